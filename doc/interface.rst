@@ -1,0 +1,588 @@
+==========================================
+Domaso-DSP Receive Lane: Interface Datasheet
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+The lane is a PAM4 receiver that takes one vector of ``LANE_WIDTH`` ADC
+samples in every cycle of the lane clock ``clk`` and delivers one vector of
+``LANE_WIDTH`` decoded symbols, two bits each, on an AXI4-Stream master. The
+default width is 224 symbols at 480 MHz. Layout runs the same RTL at a width
+of 32. Every unit on the data path has a fixed latency and never stalls, so
+the lane accepts a vector in every cycle and, while its output is enabled,
+writes one beat for every vector.
+
+The data path is ingress, FFE, slicer or MLSE, path select, decoder and
+output stream. Clock recovery, adaptation, level estimation and TI-ADC
+calibration run beside it and act on it only at vector boundaries. An APB4
+register file controls the lane.
+
+This release contains the ingress, the FFE with its coefficient banks, the
+slicer with the delay line and the path select, the decoder with the PRBS31
+checker, the output stream and the register file. Section 9 gives the rules
+for the units that are not built yet, at the level that fixes their
+interfaces and registers.
+
+Symbols, samples and vectors
+----------------------------
+
+Vector ``v`` is the vector presented on ``adc_sample`` in cycle ``v``.
+Position ``p`` of it holds the sample of symbol ``n = LANE_WIDTH*v + p``, and
+index 0 is the oldest sample. Position ``p`` always comes from ADC slice
+``p mod 32``.
+
+A symbol is a PAM4 level index from 0 to 3 for the levels -3, -1, +1 and +3.
+On the stream, symbol ``p`` of a beat occupies ``tdata[2p+1:2p]``, with bit
+``2p`` the LSB and bit ``2p+1`` the MSB of its Gray code. The serial bit
+order, used by the PRBS31 checker, is ``tdata`` bit 0 first.
+
+Numbers are two's complement where signed. Every rounding in the lane adds
+half an LSB of the result and shifts right arithmetically, so ties round
+toward plus infinity. Saturation clips to the most positive or most negative
+value of the result width.
+
+Ports
+=====
+
+All ports are synchronous to ``clk``. The table lists the ports of the top
+module ``dm_lane``.
+
+============================  =====  ==========================  ==============================================
+Port                          Dir    Width                       Description
+============================  =====  ==========================  ==============================================
+``clk``                       in     1                           Lane clock, 480 MHz
+``rst_n``                     in     1                           Lane reset, synchronous, active low
+``presetn``                   in     1                           Register file reset, synchronous, active low
+``adc_sample``                in     ``LANE_WIDTH`` x 8          Signed samples, new vector every cycle
+``pi_code``                   out    7                           Phase interpolator code, 128 per UI
+``skew_trim``                 out    32 x 6                      Signed skew trim code per slice
+``psel``                      in     1                           APB4 select
+``penable``                   in     1                           APB4 enable
+``pwrite``                    in     1                           APB4 write
+``paddr``                     in     12                          APB4 byte address
+``pwdata``                    in     32                          APB4 write data
+``pstrb``                     in     4                           APB4 write strobes
+``pprot``                     in     3                           APB4 protection, ignored
+``prdata``                    out    32                          APB4 read data
+``pready``                    out    1                           APB4 ready
+``pslverr``                   out    1                           APB4 error
+``m_axis_tvalid``             out    1                           Stream valid
+``m_axis_tready``             in     1                           Stream ready
+``m_axis_tdata``              out    2 x ``LANE_WIDTH``          Decoded bits
+``m_axis_tuser``              out    ``LANE_WIDTH`` + 3          Reliability flags and status
+``irq``                       out    1                           Level interrupt
+============================  =====  ==========================  ==============================================
+
+``adc_sample`` is packed with position ``p`` in bits ``8p+7:8p``.
+``skew_trim`` is packed with slice ``s`` in bits ``6s+5:6s``. The bits of
+``m_axis_tuser`` are given in the following table.
+
+========================  ========================================================
+Bits                      Meaning
+========================  ========================================================
+``LANE_WIDTH-1:0``        Reliability flag of each symbol, 1 for reliable
+``LANE_WIDTH``            Link locked when the beat was written
+``LANE_WIDTH+1``          Beat decided by the MLSE (0 for the slicer)
+``LANE_WIDTH+2``          Gap, one or more beats are missing before this one
+========================  ========================================================
+
+``pi_code`` and ``skew_trim`` are register outputs. The ADC port has no
+handshake. The stream has no ``tlast``, ``tkeep`` or ``tid``.
+
+Data path
+=========
+
+Ingress
+-------
+
+The ingress registers the vector, aligns slices, corrects offset and gain
+per slice and measures the signal amplitude. Its latency is 4 cycles.
+
+Alignment corrects ADC slices whose retiming delivers a sample one cycle
+early. When ``ALIGN`` of slice ``s`` is 1, every position of that slice takes
+the sample presented one cycle before the rest of its vector.
+
+The correction of a sample ``x`` of slice ``s`` with offset ``o`` (signed,
+half-LSB units) and gain ``g`` (unsigned, 512 is unity) is::
+
+    c = sat8( ((2*x + o) * g + 512) >> 10 )
+
+The intermediate values are exact. The reset values (``o = 0``, ``g = 512``)
+pass every sample unchanged.
+
+Loss of signal is judged on the corrected samples of positions 0 to 31 of
+every vector. A window is ``2**WIN_LOG2`` vectors long, and windows follow one
+another without gaps from the first vector after ``rst_n``. The measure of a
+window is the sum of ``|c|`` over its samples shifted right by
+``5 + WIN_LOG2``, which is the mean absolute sample rounded down. A window is
+low when the measure is below ``LOS_LOW`` and high when it is at least
+``LOS_HIGH``. LOS is asserted after ``ASSERT_COUNT`` consecutive low windows
+and released after ``RELEASE_COUNT`` consecutive high windows. A count of 0
+acts as 1. LOS is asserted from ``rst_n`` until the first release. It is a
+status only, and the data path runs on regardless.
+
+FFE
+---
+
+The FFE is a 32-tap filter with 10-bit signed coefficients (256 is unity)
+and a cursor ``C`` from 0 to 31 that names the main tap. For symbol ``n``::
+
+    S[n] = sum over k = 0..31 of coef[k] * c[n + C - k]
+    y[n] = sat10( (S[n] + 32) >> 6 )
+
+``S`` is exact. Samples ``c`` come from the ingress, so taps below ``C`` reach
+later samples and taps above ``C`` earlier ones. The symbol at an output
+position, and the latency, do not depend on ``C``. The window of a vector
+reaches into the vectors before and after it. The FFE latency is 5 cycles.
+
+Coefficient banks and commits
+-----------------------------
+
+A coefficient set is 32 coefficients and a cursor. The FFE holds four sets.
+
+========  ====================================================================
+Bank      Role
+========  ====================================================================
+Active    Drives the filter
+Shadow    Written by the owner, copied to active by a commit
+Staging   Written by the host, copied to preset by a publish
+Preset    Loaded into active by the sequencer at acquisition start
+========  ====================================================================
+
+Every bank is reset by ``presetn`` to the identity set (cursor 0,
+``coef[0] = 256``, other taps 0) and is kept through ``rst_n``.
+
+A commit copies shadow (or, for a preset load, preset) into active. Every FFE
+output of a vector is computed with exactly one set. A host commit made in
+the access phase of cycle ``t`` applies to every symbol of vector ``t + 2`` and
+later, unless a higher-priority commit displaces it. At most one commit takes
+effect per vector. The sources, highest priority first, are the sequencer's
+preset load, the sequencer's shadow commit, the host and the adaptation
+engine. A preset load cancels every other commit requested in the same cycle
+or pending. Another losing commit stays pending and takes effect at the next
+vector. A publish copies staging into preset at the same boundary. A preset
+load in that cycle reads the preset as it was before the publish.
+
+The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
+
+- Under host ownership only the host writes the shadow bank and commits.
+- Under adaptation ownership only the adaptation engine writes the shadow
+  bank and commits, and only while the sequencer allows it. A host write to
+  the shadow bank or a host commit is refused.
+- An ownership change is refused while a commit is pending. Otherwise the new
+  owner takes effect in the cycle after the access.
+
+Slicer
+------
+
+The slicer decides every FFE output against three thresholds::
+
+    sym = 3 if y >= thr_hi, else 2 if y >= thr_mid, else 1 if y >= thr_lo, else 0
+
+A value equal to a threshold takes the upper symbol. The thresholds are the
+``SLICER_THR_*`` registers, or, when ``DP_CTRL.THR_DERIVED`` is 1, they are
+``-2L``, 0 and ``2L`` saturated to 10 bits, where ``L`` is
+``SLICER_CFG.SCALE``. The reliability flag is 1 when the distance from ``y``
+to the nearest threshold is at least ``SLICER_CFG.MARGIN``, so a margin of 0
+marks every symbol reliable.
+
+Delay line and path select
+--------------------------
+
+The slicer decisions, their flags and ``y`` travel through a delay line
+matched to the MLSE latency, so the slicer path and the MLSE path reach the
+path select with the same alignment. From the FFE output to the path select
+input is 50 cycles on either path. The path select chooses per vector
+between the two by ``DP_CTRL.PATH_MLSE`` and adds one cycle. Its output,
+called the late tap, carries the aligned ``y`` and the final decisions to the
+decoder and the loops. A path change never drops or repeats a symbol, since
+both paths have the same latency.
+
+In this release the MLSE is not built, and ``PATH_MLSE`` reads 0 and ignores
+writes.
+
+Decoder
+-------
+
+The decoder undoes the transmitter's 1/(1+D) mod-4 precoding when
+``DP_CTRL.PRECODE_EN`` is 1, then Gray decodes. Its latency is 2 cycles. With
+precoding on, symbol ``n`` leaves as::
+
+    g[n] = (s[n] + s[n-1]) mod 4
+    r[n] = rel[n] and rel[n-1]
+
+and with precoding off as ``g[n] = s[n]`` and ``r[n] = rel[n]``. The last
+symbol and flag of each vector are carried into the next one. They are reset
+to symbol 0 and flag 1 by ``rst_n``. An output symbol depends on two detected
+symbols under precoding, so its flag does too. Gray decoding maps level
+index 0, 1, 2 and 3 to the bit pairs (MSB, LSB) 00, 01, 11 and 10.
+
+PRBS31 checker
+--------------
+
+The checker sees every decoded vector, whether or not the stream writes it,
+as a bit stream ``r[k]`` in ``tdata`` order. The sequence is
+``x^31 + x^28 + 1``, that is ``b[k] = b[k-31] xor b[k-28]``, not inverted.
+
+While unlocked, each bit is predicted from the received bits,
+``e[k] = r[k] xor r[k-28] xor r[k-31]``, across vector boundaries. A vector
+with no prediction error is clean. After 2 consecutive clean vectors the
+checker locks, and its reference sequence continues from the last 31 bits
+received. While locked, every vector adds its number of bits that differ from
+the reference to ``PRBS_ERRORS`` and 1 to ``PRBS_BEATS``. A vector whose error
+count is at least ``PRBS_CFG.BURST`` (when ``BURST`` is not 0) unlocks the
+checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks the
+checker and holds it unlocked. The counters saturate at ``2**32 - 1``. They
+and the lock are reset by ``rst_n``, and the received bit history is cleared
+to 0.
+
+Output stream
+-------------
+
+Decoded vectors are written into an output FIFO whose head drives the
+stream. ``m_axis_tvalid`` is high whenever the FIFO holds a beat, and the
+payload of a beat is stable until it is accepted.
+
+Writing is active while ``CTRL.LANE_EN`` and ``CTRL.OUT_EN`` are both 1. It
+starts only in a cycle in which the FIFO is empty, so an enable set again
+before the FIFO has drained waits for the drain. It stops in the cycle after
+either bit clears. The FIFO then drains with ``m_axis_tvalid`` held, so no
+beat is withdrawn. While writing is active, every vector leaving the decoder
+is written.
+
+The FIFO holds ``OUT_FIFO_DEPTH + 1`` beats (5), counting the beat on the
+port. With ``m_axis_tready`` high it holds one beat, and each cycle in which
+``m_axis_tvalid`` is high and ``m_axis_tready`` is low adds one. The sink
+contract is therefore at most ``OUT_FIFO_DEPTH`` (4) such stall cycles in
+each period of active writing. Within the contract no beat is lost, and every
+stall cycle adds one cycle of latency.
+
+Past the contract, a vector that meets a full FIFO in a cycle with no
+accepted beat is not written. Each such vector adds 1 to ``OUT_DROPS`` and
+sets ``IRQ_STATUS.OUT_DROP``. The gap bit is set on the first beat written
+after a drop, after the start of writing and after ``rst_n``. A written beat
+is delivered exactly once and in order.
+
+When written, a beat takes the lock status of that cycle. While the link is
+not locked every reliability flag of the beat is 0.
+
+Latency
+-------
+
+With the FIFO empty and ``m_axis_tready`` high, the beat of vector ``v`` is on
+the stream in cycle ``v + 63``, the constant ``LANE_LATENCY``. The budget by
+unit follows.
+
+=======================  ======
+Stage                    Cycles
+=======================  ======
+Ingress                  4
+FFE                      5
+Slicer or MLSE path      50
+Path select              1
+Decoder                  2
+Output FIFO              1
+Total                    63
+=======================  ======
+
+Timing of settings
+------------------
+
+Shadowed fields take effect after an ``UPDATE.APPLY`` write. An apply whose
+access phase is in cycle ``t`` applies the shadowed values to every symbol of
+vector ``t + 2`` and later, at every unit, so a setting never splits a vector.
+The same holds for a host commit. ``pi_code`` and ``skew_trim`` follow their
+registers from cycle ``t + 2`` after a write in cycle ``t``.
+
+Resets
+======
+
+``rst_n`` and ``presetn`` are synchronous to ``clk``, active low, and
+independent. The table gives what each one does alone.
+
+=======================  ========================================  ========================================
+Item                     ``rst_n`` low                             ``presetn`` low
+=======================  ========================================  ========================================
+Data path registers      Cleared, samples read as 0                Run on
+ADC samples              Not accepted                              Accepted
+Output FIFO              Emptied, ``m_axis_tvalid`` low            Drains, since ``OUT_EN`` clears
+``m_axis_tready``        Ignored                                   Honoured
+APB                      Transfers complete                        ``pready`` low, no transfer completes
+Register contents        Kept                                      Reset to their defaults
+Coefficient banks        Kept                                      Reset to the identity set
+Lane status, counters    Reset                                     Kept (``IRQ_STATUS`` is reset)
+``pi_code``, trims       Kept                                      Reset to 0
+=======================  ========================================  ========================================
+
+Samples presented while ``rst_n`` is low count as 0 where later vectors reach
+back to them (alignment and the FFE window). The first vector accepted is the
+one presented in the first cycle with ``rst_n`` high, and its beat leaves 63
+cycles later with the gap bit set.
+
+During ``rst_n`` the register file works, but a request that needs the lane is
+refused with ``PSLVERR``. These are a host commit and a preset publish.
+
+Registers
+=========
+
+Conventions
+-----------
+
+The register file is an APB4 slave with zero wait states. ``pready`` is high
+in every access phase while ``presetn`` is high. ``paddr[1:0]`` and ``pprot``
+are ignored. Reads return data in the access phase.
+
+The access types are as follows.
+
+======  ====================================================================
+Type    Behaviour
+======  ====================================================================
+RW      Read and write. A write updates only the bytes whose strobe is set.
+RO      Read only. A write completes with ``PSLVERR`` and changes nothing.
+WO      Write only, each set bit is a one-cycle command. Reads return 0.
+W1C     Writing 1 clears the bit. Only bytes whose strobe is set act.
+======  ====================================================================
+
+A command bit acts only when its byte strobe is set. A write with no strobe
+set completes without error and changes nothing. An access to an address
+that is not in the map completes with ``PSLVERR`` and changes nothing, and
+reads return 0. A refused write changes nothing at all, even where only one
+of its commands is refused.
+
+A shadowed field reads back the value written. The lane uses it after the
+next ``UPDATE.APPLY``. Other fields act in the cycle after the write.
+
+Map
+---
+
+The map is 4 KB. The table lists every register of this release and the
+ranges kept for later units, which complete with ``PSLVERR`` until they are
+built.
+
+===========  ===================  ======  =====================================
+Offset       Name                 Type    Description
+===========  ===================  ======  =====================================
+0x000        ID                   RO      Block identifier, 0x444D_0100
+0x004        CTRL                 RW      Lane control
+0x008        DP_CTRL              RW      Data path control, shadowed
+0x00C        UPDATE               WO      Apply shadowed fields
+0x010        STATUS               RO      Lane status
+0x014        IRQ_STATUS           W1C     Interrupt status
+0x018        IRQ_ENABLE           RW      Interrupt enable
+0x020        LOS_THRESH           RW      Loss-of-signal levels
+0x024        LOS_TIME             RW      Loss-of-signal window and counts
+0x030        SLICER_THR_LO        RW      Lower threshold, shadowed
+0x034        SLICER_THR_MID       RW      Middle threshold, shadowed
+0x038        SLICER_THR_HI        RW      Upper threshold, shadowed
+0x03C        SLICER_CFG           RW      Target scale and margin, shadowed
+0x040        PRBS_CFG             RW      PRBS burst threshold
+0x044        PRBS_ERRORS          RO      PRBS bit errors while locked
+0x048        PRBS_BEATS           RO      Vectors checked while locked
+0x04C        PRBS_CTRL            WO      PRBS counter clear
+0x050        OUT_STATUS           RO      Output FIFO state
+0x054        OUT_DROPS            RO      Vectors dropped at a full FIFO
+0x058        OUT_CTRL             WO      Drop counter clear
+0x060        PI_MANUAL            RW      Phase interpolator code
+0x070        COEF_CMD             WO      Commit and publish
+0x074        COEF_STATUS          RO      Commit state
+0x078        SHADOW_CURSOR        RW      Shadow bank cursor
+0x07C        STAGING_CURSOR       RW      Staging bank cursor
+0x080        ACTIVE_CURSOR        RO      Active bank cursor
+0x084        PRESET_CURSOR        RO      Preset bank cursor
+0x100-0x17C  INGRESS_SLICE[32]    RW      Per-slice correction, shadowed
+0x180-0x1FC  SKEW_TRIM[32]        RW      Per-slice skew trim
+0x200-0x27C  SHADOW_COEF[32]      RW      Shadow bank taps
+0x280-0x2FC  STAGING_COEF[32]     RW      Staging bank taps
+0x300-0x37C  ACTIVE_COEF[32]      RO      Active bank taps
+0x380-0x3FC  PRESET_COEF[32]      RO      Preset bank taps
+0x400-0x4FC  (clock recovery)     --      Kept, not built
+0x500-0x5FC  (adaptation)         --      Kept, not built
+0x600-0x6FC  (sequencer)          --      Kept, not built
+0x700-0x7FC  (level table, MLSE)  --      Kept, not built
+0x800-0x9FC  (calibration)        --      Kept, not built
+0xA00-0xBFC  (monitor)            --      Kept, not built
+===========  ===================  ======  =====================================
+
+Fields
+------
+
+Every field is listed below with its reset value. Bits not listed read 0 and
+ignore writes. Array registers are listed once, at the address of entry 0,
+with entry ``i`` at that address plus ``4*i``.
+
+=================  =======  ===============  ======  ==========  ==================================================
+Register           Bits     Field            Type    Reset       Description
+=================  =======  ===============  ======  ==========  ==================================================
+CTRL               0        LANE_EN          RW      0           Lane enable
+CTRL               1        OUT_EN           RW      0           Output enable
+CTRL               2        PRBS_EN          RW      0           PRBS checker enable
+CTRL               3        HOST_LOCK        RW      0           Lock status set by the host (no sequencer yet)
+CTRL               8        COEF_OWNER       RW      0           Shadow bank owner, 0 host, 1 adaptation
+DP_CTRL            0        PRECODE_EN       RW      0           Precoding inverse on, shadowed
+DP_CTRL            1        PATH_MLSE        RW      0           MLSE path, shadowed, reads 0 until built
+DP_CTRL            2        THR_DERIVED      RW      0           Thresholds from SCALE, shadowed
+UPDATE             0        APPLY            WO      0           Apply every shadowed field
+STATUS             0        LOS              RO      1           Loss of signal
+STATUS             1        PRBS_LOCK        RO      0           PRBS checker locked
+STATUS             2        LOCKED           RO      0           Link locked (``LANE_EN`` and ``HOST_LOCK``)
+STATUS             3        PATH_MLSE        RO      0           Active path select
+STATUS             4        OWNER            RO      0           Effective shadow bank owner
+STATUS             5        COMMIT_PENDING   RO      0           A commit waits for its boundary
+STATUS             6        LANE_RESET       RO      --          ``rst_n`` is low
+STATUS             7        OUT_ACTIVE       RO      0           Beats are being written
+IRQ_STATUS         0        LOS_CHANGE       W1C     0           ``STATUS.LOS`` changed
+IRQ_STATUS         1        PRBS_CHANGE      W1C     0           ``STATUS.PRBS_LOCK`` changed
+IRQ_STATUS         2        OUT_DROP         W1C     0           A vector was dropped at a full FIFO
+IRQ_STATUS         3        COEF_REFUSE      W1C     0           A coefficient request was refused
+IRQ_STATUS         4        COMMIT_DONE      W1C     0           A commit took effect
+IRQ_STATUS         5        LOCK_CHANGE      W1C     0           ``STATUS.LOCKED`` changed
+IRQ_ENABLE         5:0      ENABLE           RW      0           One enable per ``IRQ_STATUS`` bit
+LOS_THRESH         7:0      LOW              RW      4           Low level, mean ``|c|`` in LSB
+LOS_THRESH         15:8     HIGH             RW      8           High level, mean ``|c|`` in LSB
+LOS_TIME           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` vectors
+LOS_TIME           15:8     ASSERT_COUNT     RW      4           Low windows to assert
+LOS_TIME           23:16    RELEASE_COUNT    RW      4           High windows to release
+SLICER_THR_LO      9:0      THR              RW      0x380       Signed, -128, shadowed
+SLICER_THR_MID     9:0      THR              RW      0x000       Signed, 0, shadowed
+SLICER_THR_HI      9:0      THR              RW      0x080       Signed, 128, shadowed
+SLICER_CFG         8:0      SCALE            RW      64          Target level scale ``L``, shadowed
+SLICER_CFG         24:16    MARGIN           RW      16          Reliability margin, shadowed
+PRBS_CFG           8:0      BURST            RW      64          Errors in one vector that unlock, 0 never
+PRBS_ERRORS        31:0     COUNT            RO      0           Saturating
+PRBS_BEATS         31:0     COUNT            RO      0           Saturating
+PRBS_CTRL          0        CLEAR            WO      0           Clear both PRBS counters
+OUT_STATUS         2:0      OCCUPANCY        RO      0           Beats in the FIFO, 0 to 5
+OUT_DROPS          31:0     COUNT            RO      0           Saturating
+OUT_CTRL           0        CLEAR            WO      0           Clear ``OUT_DROPS``
+PI_MANUAL          6:0      CODE             RW      0           Drives ``pi_code``
+COEF_CMD           0        COMMIT           WO      0           Commit shadow to active
+COEF_CMD           1        PUBLISH          WO      0           Publish staging to preset
+COEF_STATUS        0        PENDING          RO      0           Same as ``STATUS.COMMIT_PENDING``
+COEF_STATUS        3:1      LAST_SOURCE      RO      0           Source of the last commit (below)
+COEF_STATUS        31:16    COUNT            RO      0           Commits taken, wraps at 2**16
+SHADOW_CURSOR      4:0      CURSOR           RW      0           Refused under adaptation ownership
+STAGING_CURSOR     4:0      CURSOR           RW      0
+ACTIVE_CURSOR      4:0      CURSOR           RO      0
+PRESET_CURSOR      4:0      CURSOR           RO      0
+INGRESS_SLICE      7:0      OFFSET           RW      0           Signed, half-LSB units, shadowed
+INGRESS_SLICE      25:16    GAIN             RW      512         Unsigned, 512 is unity, shadowed
+INGRESS_SLICE      31       ALIGN            RW      0           Delay this slice one cycle, shadowed
+SKEW_TRIM          5:0      TRIM             RW      0           Signed, drives ``skew_trim``
+SHADOW_COEF        9:0      COEF             RW      0x100/0     Tap ``i``, refused under adaptation ownership
+STAGING_COEF       9:0      COEF             RW      0x100/0     Tap ``i``
+ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+=================  =======  ===============  ======  ==========  ==================================================
+
+Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
+registers read back sign-extended to 32 bits, as do the slicer thresholds and
+the ingress offset within its byte. ``COEF_STATUS.LAST_SOURCE`` takes the
+following values.
+
+=====  ========================
+Value  Source
+=====  ========================
+0      None since ``presetn``
+1      Sequencer preset load
+2      Sequencer shadow commit
+3      Host
+4      Adaptation engine
+=====  ========================
+
+``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
+``rst_n`` clears along with the pending commit.
+
+Interrupts
+----------
+
+A status bit of ``IRQ_STATUS`` is set in the cycle after its event. A change
+bit is set on every change of its status while ``presetn`` is high,
+including a change caused by ``rst_n``. An event in the same cycle as a clear
+of its bit leaves the bit set. ``irq`` is a register output, high in the
+cycle after ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common.
+
+Requests that meet
+==================
+
+The table gives the outcome wherever two requests can meet on one register,
+bank or resource.
+
+=================================================  ==================================================================
+Case                                               Outcome
+=================================================  ==================================================================
+Host commit under adaptation ownership             ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+Host shadow write under adaptation ownership       ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+Owner change while a commit is pending             ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+Host commit or publish while ``rst_n`` is low      ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+``COMMIT`` and ``PUBLISH`` in one write            Both act at the same boundary
+Publish in the cycle of a preset load              The load uses the preset from before the publish
+Two commits in one cycle                           The higher-priority one takes effect, section 3.3
+Preset load with a pending or same-cycle commit    The preset loads, every other commit is cancelled
+Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
+Shadow write after a commit request                The commit copies the shadow as it was at its boundary
+``APPLY`` while ``rst_n`` is low                   Accepted, the values apply once the lane runs
+``APPLY`` with a shadowed field written twice      The last written value applies
+Counter clear in the cycle of an increment         The clear wins, the increment is lost
+W1C clear in the cycle of an event                 The bit stays set
+Output enable set while the FIFO drains            Writing starts once the FIFO is empty
+``rst_n`` with ``m_axis_tready`` low               The FIFO empties, ``m_axis_tvalid`` falls
+``presetn`` with ``m_axis_tready`` low             ``OUT_EN`` clears, the FIFO drains as the sink accepts
+Access in the first cycle after ``presetn``        Completes normally
+Access in the first cycle after ``rst_n``          Completes normally, lane requests accepted
+=================================================  ==================================================================
+
+Observation points
+==================
+
+The testbench may observe three interface instances inside ``dm_lane``. They
+are part of this specification and keep their names.
+
+=============  ================  ========================================================  =========
+Instance       Type              Contents                                                  Vector v
+=============  ================  ========================================================  =========
+``ffe_out``    ``dm_ffe_if``     ``valid``, ``y[p]``                                        ``v + 9``
+``early_tap``  ``dm_decision_if`` ``valid``, ``y``, ``sym``, ``rel`` from the slicer         ``v + 10``
+``late_tap``   ``dm_decision_if`` ``valid``, ``mlse``, ``y``, ``sym``, ``rel`` after select  ``v + 60``
+=============  ================  ========================================================  =========
+
+The last column gives the cycle in which vector ``v`` is at the instance.
+
+Units not yet built
+===================
+
+The following rules fix how the later units meet this release. Their
+registers go into the ranges kept in the map.
+
+Clock recovery drives ``pi_code`` from a Mueller-Muller detector on target
+levels, ``y[n] d[n-1] - y[n-1] d[n]`` with ``d[n] = L(a[n] + alpha a[n-1])``,
+summed over all positions, through a proportional-integral loop with a
+frequency integrator. The integer code change per update is clamped to
+``MAX_STEP``, at most 63, and computed modulo 128. ``PI_MANUAL`` stays as a
+manual mode.
+
+The adaptation engine runs delayed sign-error LMS on a rotating subset of
+positions. It holds the main tap and the first precursor tap at their
+programmed values, because a held main tap alone lets the taps interpolate a
+phase shift back and drift with the sampling phase. It reloads its
+accumulators from the active set after every commit it did not make, at
+every hand-over to adaptation ownership and at the end of ``rst_n``.
+
+The link sequencer moves through disabled, wait for signal, frequency search,
+phase lock, FFE training, MLSE enable and locked, with a timeout in every
+transient state. A relock loads the preset bank under either ownership, so
+acquisition always starts from the slicer-mode preset. Under host ownership
+the sequencer then commits the shadow bank, which still holds the host's
+last set, in the MLSE enable state. ``STATUS.LOCKED`` then comes from the
+sequencer instead of ``HOST_LOCK``.
+
+TI-ADC calibration estimates offset, gain and skew per slice and drives the
+ingress corrections and ``skew_trim``. The common mode is removed on every
+update over the slices that are updating. While a slice saturates, its own
+estimates and the skew estimates of its two neighbours are held, and it is
+left out of the all-slice mean.
+
+The MLSE, level estimator and monitor follow the architecture and change no
+port or register of this release.

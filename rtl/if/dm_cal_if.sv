@@ -1,0 +1,17 @@
+// =============================================================================
+// dm_cal_if.sv : TI-ADC calibration corrections and trims
+// =============================================================================
+
+interface dm_cal_if;
+
+  import dm_pkg::*;
+
+  logic                             enable;    // corrections come from here
+  logic [SLICES-1:0][OFFSET_W-1:0]  offset;
+  logic [SLICES-1:0][GAIN_W-1:0]    gain;
+  logic [SLICES-1:0][TRIM_W-1:0]    trim;
+
+  modport cal(output enable, output offset, output gain, output trim);
+  modport unit(input enable, input offset, input gain, input trim);
+
+endinterface

@@ -1,0 +1,187 @@
+// =============================================================================
+// dm_pkg.sv : lane widths, latencies, types and tie rules
+// =============================================================================
+
+package dm_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Lane geometry
+  // ---------------------------------------------------------------------------
+  localparam int LANE_WIDTH_DEFAULT = 224;
+  localparam int SLICES             = 32;
+  localparam int SLICE_W            = $clog2(SLICES);
+  localparam int MLSE_BLOCK         = 32;
+
+  // ---------------------------------------------------------------------------
+  // ADC port and ingress arithmetic
+  // ---------------------------------------------------------------------------
+  localparam int SAMPLE_W   = 8;   // signed ADC code
+  localparam int OFFSET_W   = 8;   // signed, half-LSB units
+  localparam int GAIN_W     = 10;  // unsigned, 1.0 = 512
+  localparam int GAIN_FRAC  = 9;
+  localparam int GAIN_UNITY = 512;
+  localparam int TRIM_W     = 6;   // signed, 1/1024 UI per step
+  localparam int PI_W       = 7;   // 128 codes per UI
+
+  // Loss-of-signal measure (mean absolute sample over one window)
+  localparam int LOS_LEVEL_W = 8;
+  localparam int LOS_WIN_W   = 4;   // window is 2**WIN_LOG2 cycles
+  localparam int LOS_COUNT_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // FFE
+  // ---------------------------------------------------------------------------
+  localparam int TAPS      = 32;
+  localparam int CURSOR_W  = $clog2(TAPS);
+  localparam int COEF_W    = 10;  // signed, 1.0 = 256
+  localparam int COEF_FRAC = 8;
+  localparam int Y_W       = 10;  // signed FFE output
+  localparam int FFE_SHIFT = 6;   // y = sat(round(sum / 2**FFE_SHIFT))
+  localparam int FFE_SUM_W = SAMPLE_W + COEF_W + $clog2(TAPS);
+
+  // ---------------------------------------------------------------------------
+  // Symbols and decisions
+  // ---------------------------------------------------------------------------
+  localparam int SYM_W = 2;
+
+  // PAM4 level index: 0 = -3, 1 = -1, 2 = +1, 3 = +3
+  typedef logic [SYM_W-1:0] sym_t;
+
+  localparam sym_t SYM_M3 = 2'd0;
+  localparam sym_t SYM_M1 = 2'd1;
+  localparam sym_t SYM_P1 = 2'd2;
+  localparam sym_t SYM_P3 = 2'd3;
+
+  localparam int SCALE_W  = 9;   // target level scale L, unsigned, y units
+  localparam int MARGIN_W = 9;   // slicer reliability margin, y units
+
+  // ---------------------------------------------------------------------------
+  // MLSE
+  // ---------------------------------------------------------------------------
+  localparam int MLSE_STATES    = 4;
+  localparam int MLSE_WARMUP    = 16;
+  localparam int MLSE_TRACEBACK = 16;
+  localparam int MLSE_PM_W      = 13;  // modulo path metric
+  localparam int MLSE_BM_W      = 11;  // branch metric, below 2**(PM_W-2)
+  localparam int LEVEL_ENTRIES  = 16;  // (current, previous) symbol pairs
+
+  // ---------------------------------------------------------------------------
+  // Latency budget in lane cycles (ADC port to output beat)
+  // ---------------------------------------------------------------------------
+  localparam int INGRESS_LATENCY = 4;
+  localparam int FFE_LATENCY     = 5;
+  localparam int MLSE_LATENCY    = 50;  // FFE output to MLSE decisions
+  localparam int PATH_LATENCY    = 1;
+  localparam int DECODER_LATENCY = 2;
+  localparam int STREAM_LATENCY  = 1;
+  localparam int LANE_LATENCY    = INGRESS_LATENCY + FFE_LATENCY + MLSE_LATENCY +
+                                   PATH_LATENCY + DECODER_LATENCY + STREAM_LATENCY;
+
+  // Cycles from an APB access phase to the ADC vector it first applies to
+  localparam int APPLY_DELAY = 2;
+
+  // ---------------------------------------------------------------------------
+  // Output stream
+  // ---------------------------------------------------------------------------
+  localparam int OUT_FIFO_DEPTH = 4;   // stall cycles absorbed per output enable
+  localparam int OUT_OCC_W      = 3;
+  localparam int TUSER_LOCK     = 0;   // offsets above the reliability flags
+  localparam int TUSER_PATH     = 1;
+  localparam int TUSER_GAP      = 2;
+  localparam int TUSER_STATUS_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // PRBS31 checker
+  // ---------------------------------------------------------------------------
+  localparam int PRBS_ORDER      = 31;
+  localparam int PRBS_TAP        = 28;
+  localparam int PRBS_LOCK_BEATS = 2;
+  localparam int PRBS_BURST_W    = 9;
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+
+  localparam int COUNT_W = 32;  // saturating event counters
+
+  // ---------------------------------------------------------------------------
+  // Coefficient sets and commits
+  // ---------------------------------------------------------------------------
+  typedef logic signed [COEF_W-1:0] coef_t;
+
+  typedef struct packed {
+    logic [CURSOR_W-1:0]          cursor;
+    logic [TAPS-1:0][COEF_W-1:0]  coef;
+  } coef_set_t;
+
+  typedef enum logic [1:0] {
+    OWNER_HOST  = 2'd0,
+    OWNER_ADAPT = 2'd1
+  } coef_owner_e;
+
+  // Commit sources in priority order, highest first
+  typedef enum logic [2:0] {
+    COMMIT_NONE       = 3'd0,
+    COMMIT_SEQ_PRESET = 3'd1,
+    COMMIT_SEQ_SHADOW = 3'd2,
+    COMMIT_HOST       = 3'd3,
+    COMMIT_ADAPT      = 3'd4
+  } commit_src_e;
+
+  // ---------------------------------------------------------------------------
+  // Configuration toward the units (active copies in the register file)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SLICES-1:0]                align;
+    logic [SLICES-1:0][OFFSET_W-1:0]  offset;
+    logic [SLICES-1:0][GAIN_W-1:0]    gain;
+  } ingress_cfg_t;
+
+  typedef struct packed {
+    logic [LOS_LEVEL_W-1:0]  low;
+    logic [LOS_LEVEL_W-1:0]  high;
+    logic [LOS_WIN_W-1:0]    win_log2;
+    logic [LOS_COUNT_W-1:0]  assert_count;
+    logic [LOS_COUNT_W-1:0]  release_count;
+  } los_cfg_t;
+
+  typedef struct packed {
+    logic                 derived;  // thresholds from the target scale
+    logic [Y_W-1:0]       thr_lo;
+    logic [Y_W-1:0]       thr_mid;
+    logic [Y_W-1:0]       thr_hi;
+    logic [SCALE_W-1:0]   scale;
+    logic [MARGIN_W-1:0]  margin;
+  } slicer_cfg_t;
+
+  typedef struct packed {
+    logic                     precode_en;
+    logic                     prbs_en;
+    logic [PRBS_BURST_W-1:0]  burst;
+  } decoder_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Interrupt sources (bit positions in IRQ_STATUS)
+  // ---------------------------------------------------------------------------
+  localparam int IRQ_LOS_CHANGE  = 0;
+  localparam int IRQ_PRBS_CHANGE = 1;
+  localparam int IRQ_OUT_DROP    = 2;
+  localparam int IRQ_COEF_REFUSE = 3;
+  localparam int IRQ_COMMIT_DONE = 4;
+  localparam int IRQ_LOCK_CHANGE = 5;
+  localparam int IRQ_W           = 6;
+
+  // ---------------------------------------------------------------------------
+  // Tie rules
+  // ---------------------------------------------------------------------------
+  // Rounding everywhere adds half an LSB and shifts right (ties toward +inf).
+  // Slicer: y equal to a threshold decides the upper symbol.
+  // Slicer reliability: set when the distance to the nearest threshold is at
+  // least the margin.
+  // MLSE compare: a <= b when (a - b) mod 2**PM_W, read as signed, is <= 0;
+  // among equal metrics the lower state index wins.
+
+endpackage

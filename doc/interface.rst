@@ -1,6 +1,6 @@
-==========================================
+============================================
 Domaso-DSP Receive Lane: Interface Datasheet
-==========================================
+============================================
 
 .. sectnum::
 
@@ -540,13 +540,13 @@ Observation points
 The testbench may observe three interface instances inside ``dm_lane``. They
 are part of this specification and keep their names.
 
-=============  ================  ========================================================  =========
-Instance       Type              Contents                                                  Vector v
-=============  ================  ========================================================  =========
-``ffe_out``    ``dm_ffe_if``     ``valid``, ``y[p]``                                        ``v + 9``
-``early_tap``  ``dm_decision_if`` ``valid``, ``y``, ``sym``, ``rel`` from the slicer         ``v + 10``
-``late_tap``   ``dm_decision_if`` ``valid``, ``mlse``, ``y``, ``sym``, ``rel`` after select  ``v + 60``
-=============  ================  ========================================================  =========
+=============  ==================  =========================================================  ==========
+Instance       Type                Contents                                                   Vector v
+=============  ==================  =========================================================  ==========
+``ffe_out``    ``dm_ffe_if``       ``valid``, ``y``                                           ``v + 9``
+``early_tap``  ``dm_decision_if``  ``valid``, ``y``, ``sym``, ``rel`` from the slicer         ``v + 10``
+``late_tap``   ``dm_decision_if``  ``valid``, ``mlse``, ``y``, ``sym``, ``rel`` after select  ``v + 60``
+=============  ==================  =========================================================  ==========
 
 The last column gives the cycle in which vector ``v`` is at the instance.
 

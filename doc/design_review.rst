@@ -1,0 +1,84 @@
+======================================
+Domaso-DSP Receive Lane: Design Review
+======================================
+
+.. sectnum::
+
+Scope
+=====
+
+The lane plan was reviewed twice before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it
+and reported faults they could show. Each finding below was checked against
+the plan and the plan was changed as stated. The last column names the test
+or run that covers the finding, or says that it is not covered yet because
+the unit concerned is not built.
+
+First review
+============
+
+The first review looked at ordinary operation, limits and mode changes, and
+the budgets. Its findings are listed in the following table.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+R1    A Mueller-Muller detector on ``y`` with plain decisions     High      Detector on target levels ``L(a[n] + alpha a[n-1])``,       Not covered, clock recovery and adaptation not built
+      reads about ``L alpha`` at the 1+alphaD target, so the                unbiased at the target
+      phase walks after every MLSE enable
+R2    With only the delay-matched late tap the CDR loop delay     High      Early tap during acquisition and training, late tap after   Not covered, clock recovery and sequencer not built
+      is about 53 cycles, pull-in ends near 21 ppm and a                    MLSE enable, stepped frequency search by integrator preset
+      +130 ppm start settles on a false lock
+R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap`` covers the manual code across the wrap; the
+      slips one UI per update at 150 ppm                                    needed step stays well below it                             loop's step assertion is not built
+R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs`` and ``make synth-acs``;
+      the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   latency ``latency`` measures 63 cycles on the slicer path,
+      and a serial traceback                                                block length 16 as the fallback                             whose delay line already matches the MLSE budget
+R5    A warm-up merge check does not prove a block equals the     Medium    Overlap-deficit events defined exactly in the model, merge  Not covered, MLSE not built
+      full-length Viterbi run                                               failures counted in hardware
+R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                Not covered, MLSE not built
+      two tables inside one block
+R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  Not covered, calibration not built
+      random-walk into their limits                                         LOS, saturated slice holds its estimates
+R8    An adaptation commit that loses to a relock's preset load   High      Sources exclusive by ownership, preset load cancels every   ``ffe`` unit test, preset loads against adaptation and host
+      overwrites the preset one cycle later                                 pending and same-cycle commit                               commits at offsets -2 to +2
+R9    A relock in the middle of a host preset update loads a      High      Preset written through a staging bank and published in one  ``ffe`` unit test (publish against preset load) and
+      mixed set                                                             step                                                        ``ownership``; relock at every write index needs the
+                                                                                                                                        sequencer and is not built
+R10   The FIFO never drains while the output is enabled, so       High      Sink contract of ``OUT_FIFO_DEPTH`` stall cycles per        ``stream`` unit test, ``backpressure_in``,
+      isolated stalls fill it for good, and the gap bit landed              output enable, gap on the first beat written after a        ``backpressure_out``
+      on the wrong beat                                                     drop, drops counted, occupancy readable
+R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disable holds ``tvalid`` until the FIFO drains, ``rst_n``   ``stream`` unit test, ``disable_drain``, ``reset_lane``,
+      waits withdraws ``tvalid`` and leaves stale beats                     empties the FIFO and gap-marks the next beat                ``reset_regs``
+R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  ``ffe`` unit test checks the reload pulse; the adaptation
+      after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       engine is not built
+                                                                            commit is pending
+R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           Not covered, sequencer not built
+      or disabled lane
+R14   The area plan left out the MLSE storage, the delay line     Medium    Budget lines added, delay line in a 1R1W RAM, low-margin    ``make synth`` reports area by unit
+      and the branch-metric squares                                         bits only in the decided region
+====  ==========================================================  ========  ==========================================================  ============================================================
+
+Second review
+=============
+
+The second review read the plan against the requirements and ran nothing.
+Its cases are listed below with the outcome of checking each one.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+S1    With only the main tap held, the free taps interpolate a    High      The first precursor tap is held too, so a phase shift       Not covered, adaptation not built; the rule is in the
+      0.1 UI phase shift back, the error and the detector read              leaves an error that the taps cannot absorb                 interface datasheet
+      zero, and phase and taps drift together
+S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A relock loads the slicer-mode preset under either          Not covered, sequencer not built; the rule is in the
+      MLSE coefficients in slicer mode, fails training and                  ownership, and the sequencer re-commits the host's shadow   interface datasheet
+      loops forever                                                         bank at MLSE enable
+S3    With precoding on, the symbol after a wrong one is also     Medium    With precoding on, flag ``n`` is the AND of detected flags  ``precode_burst``
+      wrong but is flagged reliable                                         ``n`` and ``n-1``, carried across vectors
+S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   Not covered, calibration not built; the rule is in the
+      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    interface datasheet
+                                                                            slices only
+S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
+      within the contract and hides a gap                                   beat written after every start carries the gap bit
+====  ==========================================================  ========  ==========================================================  ============================================================

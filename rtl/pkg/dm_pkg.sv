@@ -63,6 +63,7 @@ package dm_pkg;
   localparam int MLSE_TRACEBACK = 16;
   localparam int MLSE_PM_W      = 13;  // modulo path metric
   localparam int MLSE_BM_W      = 11;  // branch metric, below 2**(PM_W-2)
+  localparam int MLSE_MARGIN_W  = MLSE_BM_W;
   localparam int LEVEL_ENTRIES  = 16;  // (current, previous) symbol pairs
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,377 @@
+// =============================================================================
+// tb_ingress.sv : ingress correction, timing and LOS against a model
+// =============================================================================
+
+module tb_ingress;
+
+  import dm_pkg::*;
+
+  localparam int LANES = 64;
+  localparam int CYCLES = 40_000;
+  localparam int HISTORY = CYCLES + 16;
+  localparam int LOS_SLACK = 8;
+  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+
+  typedef logic [LANES-1:0][SAMPLE_W-1:0] vector_t;
+
+  typedef struct {
+    logic [SLICES-1:0] align;
+    int                offset[SLICES];
+    int                gain[SLICES];
+  } setting_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  dm_sample_if #(.LANES(LANES)) raw ();
+  dm_sample_if #(.LANES(LANES)) out ();
+  dm_csr_if csr ();
+  dm_cal_if cal ();
+
+  dm_ingress #(
+      .LANES(LANES)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .raw  (raw),
+      .out  (out),
+      .csr  (csr),
+      .cal  (cal)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Behavioural correction
+  // ---------------------------------------------------------------------------
+  function automatic int correct(input int x, input int offset, input int gain);
+    longint scaled;
+    longint value;
+    scaled = longint'(2 * x + offset) * longint'(gain) + 64'sd512;
+    // Floor division by 1024 for either sign
+    value  = scaled >= 0 ? scaled / 1024 : -((-scaled + 1023) / 1024);
+    if (value > longint'(SAMPLE_MAX)) value = longint'(SAMPLE_MAX);
+    if (value < longint'(SAMPLE_MIN)) value = longint'(SAMPLE_MIN);
+    return int'(value);
+  endfunction
+
+  function automatic int signed_sample(input logic [SAMPLE_W-1:0] code);
+    return code[SAMPLE_W-1] ? int'(code) - (1 << SAMPLE_W) : int'(code);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // History of every cycle
+  // ---------------------------------------------------------------------------
+  bit       reset_low[HISTORY];
+  bit       accepted [HISTORY];
+  vector_t  presented[HISTORY];
+  setting_t active   [HISTORY];
+  bit       model_los[HISTORY];
+
+  function automatic vector_t effective(input int cycle);
+    if (cycle < 0 || !accepted[cycle]) return '0;
+    return presented[cycle];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LOS model over the expected output vectors
+  // ---------------------------------------------------------------------------
+  bit     los_state;
+  int     window_position;
+  int     window_log2;
+  longint window_sum;
+  int     low_run;
+  int     high_run;
+  int     los_changes;
+
+  function automatic void los_reset();
+    los_state       = 1'b1;
+    window_position = 0;
+    window_sum      = 0;
+    low_run         = 0;
+    high_run        = 0;
+  endfunction
+
+  function automatic void los_vector(input int magnitude_sum);
+    longint measure;
+    int     assert_count;
+    int     release_count;
+    if (window_position == 0) window_log2 = int'(csr.los_cfg.win_log2);
+    window_sum += longint'(magnitude_sum);
+    window_position++;
+    if (window_position < (1 << window_log2)) return;
+
+    measure = window_sum / (longint'(32) << window_log2);
+    assert_count = csr.los_cfg.assert_count == 0 ? 1 : int'(csr.los_cfg.assert_count);
+    release_count = csr.los_cfg.release_count == 0 ? 1 : int'(csr.los_cfg.release_count);
+    low_run = measure < longint'(csr.los_cfg.low) ? (low_run < 255 ? low_run + 1 : 255) : 0;
+    high_run = measure >= longint'(csr.los_cfg.high) ? (high_run < 255 ? high_run + 1 : 255) : 0;
+    if (!los_state && low_run >= assert_count) begin
+      los_state = 1'b1;
+      los_changes++;
+    end else if (los_state && high_run >= release_count) begin
+      los_state = 1'b0;
+      los_changes++;
+    end
+    window_position = 0;
+    window_sum      = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  int amplitude;
+  bit level_phase;
+
+  function automatic int pick(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic int random_offset();
+    case ($urandom_range(
+        3
+    ))
+      0:       return $urandom_range(1) == 1 ? 127 : -128;
+      1:       return 0;
+      default: return pick(-128, 127);
+    endcase
+  endfunction
+
+  function automatic int random_gain();
+    case ($urandom_range(
+        4
+    ))
+      0:       return $urandom_range(1) == 1 ? 1023 : 0;
+      1:       return GAIN_UNITY;
+      default: return pick(0, 1023);
+    endcase
+  endfunction
+
+  function automatic vector_t random_vector();
+    vector_t vector;
+    for (int p = 0; p < LANES; p++) begin
+      int value;
+      if (level_phase) begin
+        value = $urandom_range(1) == 1 ? amplitude : -amplitude;
+      end else begin
+        case ($urandom_range(
+            9
+        ))
+          0:       value = $urandom_range(1) == 1 ? SAMPLE_MAX : SAMPLE_MIN;
+          default: value = pick(-amplitude, amplitude);
+        endcase
+      end
+      if (value < SAMPLE_MIN) value = SAMPLE_MIN;
+      if (value > SAMPLE_MAX) value = SAMPLE_MAX;
+      vector[p] = SAMPLE_W'(value);
+    end
+    return vector;
+  endfunction
+
+  task automatic randomize_settings();
+    logic [SLICES-1:0][OFFSET_W-1:0] offset;
+    logic [SLICES-1:0][  GAIN_W-1:0] gain;
+    for (int s = 0; s < SLICES; s++) begin
+      offset[s] = OFFSET_W'(random_offset());
+      gain[s]   = GAIN_W'(random_gain());
+    end
+    csr.ingress_cfg.align  <= {$urandom, $urandom} > 64'h8000_0000_0000_0000 ? '0 : $urandom;
+    csr.ingress_cfg.offset <= offset;
+    csr.ingress_cfg.gain   <= gain;
+  endtask
+
+  task automatic randomize_calibration();
+    logic [SLICES-1:0][OFFSET_W-1:0] offset;
+    logic [SLICES-1:0][  GAIN_W-1:0] gain;
+    for (int s = 0; s < SLICES; s++) begin
+      offset[s] = OFFSET_W'(random_offset());
+      gain[s]   = GAIN_W'(random_gain());
+    end
+    cal.offset <= offset;
+    cal.gain   <= gain;
+    cal.enable <= $urandom_range(2) == 0;
+  endtask
+
+  task automatic set_unity();
+    for (int s = 0; s < SLICES; s++) begin
+      csr.ingress_cfg.offset[s] <= '0;
+      csr.ingress_cfg.gain[s]   <= GAIN_W'(GAIN_UNITY);
+    end
+    csr.ingress_cfg.align <= '0;
+    cal.enable            <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Check of one cycle
+  // ---------------------------------------------------------------------------
+  int checked;
+  int saturated;
+  int aligned_checked;
+  int reset_cycles;
+
+  task automatic check_cycle(input int cycle);
+    int      vector;
+    bit      expect_valid;
+    vector_t expected;
+    bit      los_match;
+
+    vector       = cycle - INGRESS_LATENCY;
+    expect_valid = vector - APPLY_DELAY + 1 >= 0 && accepted[vector];
+    for (int i = 1; i < INGRESS_LATENCY; i++) begin
+      if (vector + i >= 0 && reset_low[vector+i]) expect_valid = 1'b0;
+    end
+
+    expected = '0;
+    if (expect_valid) begin
+      setting_t setting;
+      vector_t  current;
+      vector_t  previous;
+      int       magnitude_sum;
+      setting = active[vector-APPLY_DELAY+1];
+      current = effective(vector);
+      previous = effective(vector - 1);
+      magnitude_sum = 0;
+      for (int p = 0; p < LANES; p++) begin
+        int slice;
+        int x;
+        int value;
+        slice = p % SLICES;
+        x     = signed_sample(setting.align[slice] ? previous[p] : current[p]);
+        value = correct(x, setting.offset[slice], setting.gain[slice]);
+        if (value == SAMPLE_MAX || value == SAMPLE_MIN) saturated++;
+        if (setting.align[slice]) aligned_checked++;
+        expected[p] = SAMPLE_W'(value);
+        if (p < SLICES) magnitude_sum += value < 0 ? -value : value;
+      end
+      los_vector(magnitude_sum);
+    end
+
+    if (out.valid !== expect_valid || out.sample !== expected) begin
+      for (int p = 0; p < LANES; p++) begin
+        if (out.sample[p] !== expected[p]) begin
+          $display("cycle %0d vector %0d position %0d: expected %0d seen %0d", cycle, vector, p,
+                   signed_sample(expected[p]), signed_sample(out.sample[p]));
+        end
+      end
+      $display("cycle %0d: valid expected %0d seen %0d", cycle, expect_valid, out.valid);
+      $fatal(1, "ingress output mismatch");
+    end
+    if (expect_valid) checked++;
+
+    // LOS has no stated latency, so it must match the model within a few cycles
+    model_los[cycle] = los_state;
+    los_match = 1'b0;
+    for (int i = 0; i <= LOS_SLACK; i++) begin
+      if (cycle - i >= 0 && model_los[cycle-i] == csr.los) los_match = 1'b1;
+    end
+    if (!los_match) begin
+      $display("cycle %0d: LOS seen %0d, model %0d", cycle, csr.los, los_state);
+      $fatal(1, "LOS mismatch");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    int reset_left;
+    int phase_left;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n                     = 1'b0;
+    raw.valid                 = 1'b0;
+    raw.sample                = '0;
+    cal.enable                = 1'b0;
+    cal.offset                = '0;
+    cal.gain                  = '0;
+    cal.trim                  = '0;
+    csr.los_cfg.low           = 8'd4;
+    csr.los_cfg.high          = 8'd8;
+    level_phase               = 1'b0;
+    csr.los_cfg.win_log2      = 4'd2;
+    csr.los_cfg.assert_count  = 8'd2;
+    csr.los_cfg.release_count = 8'd3;
+    set_unity();
+    amplitude  = 60;
+    reset_left = 4;
+    phase_left = 0;
+    los_reset();
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Output of this cycle, then the inputs
+      check_cycle(cycle);
+
+      if (reset_left > 0) begin
+        reset_left--;
+      end else if ($urandom_range(2999) == 0) begin
+        reset_left = pick(1, 3);
+        // LOS settings change only under reset, where their timing is moot
+        csr.los_cfg.win_log2      <= LOS_WIN_W'(pick(0, 3));
+        csr.los_cfg.assert_count  <= LOS_COUNT_W'(pick(0, 3));
+        csr.los_cfg.release_count <= LOS_COUNT_W'(pick(0, 3));
+      end
+      rst_n     <= reset_left == 0;
+      raw.valid <= reset_left == 0;
+
+      if (phase_left == 0) begin
+        phase_left  = pick(50, 400);
+        level_phase = 1'b0;
+        case ($urandom_range(
+            4
+        ))
+          0:       amplitude = pick(0, 3);
+          1:       amplitude = pick(4, 20);
+          2: begin
+            // Every sample on one level, so window measures land on the thresholds
+            level_phase = 1'b1;
+            amplitude   = int'(csr.los_cfg.low) + pick(-1, 0);
+            if ($urandom_range(1) == 1) amplitude = int'(csr.los_cfg.high) + pick(-1, 0);
+          end
+          default: amplitude = pick(20, 200);
+        endcase
+        if (level_phase || $urandom_range(3) == 0) set_unity();
+      end
+      phase_left--;
+
+      if (!level_phase && $urandom_range(19) == 0) randomize_settings();
+      if (!level_phase && $urandom_range(29) == 0) randomize_calibration();
+
+      raw.sample <= random_vector();
+      // Record what the design sees in this cycle once the drives settle
+      @(posedge clk);
+      reset_low[cycle] = !rst_n;
+      accepted[cycle] = rst_n && raw.valid;
+      presented[cycle] = raw.sample;
+      active[cycle].align = csr.ingress_cfg.align;
+      for (int s = 0; s < SLICES; s++) begin
+        active[cycle].offset[s] =
+            signed_sample(cal.enable ? cal.offset[s] : csr.ingress_cfg.offset[s]);
+        active[cycle].gain[s] = cal.enable ? int'(cal.gain[s]) : int'(csr.ingress_cfg.gain[s]);
+      end
+      if (!rst_n) los_reset();
+      if (!rst_n) reset_cycles++;
+    end
+
+    $display(
+        "checked %0d vectors (%0d saturated samples, %0d aligned samples, %0d reset cycles, %0d LOS changes)",
+        checked, saturated, aligned_checked, reset_cycles, los_changes);
+    if (saturated == 0 || aligned_checked == 0 || reset_cycles == 0 || los_changes < 2) begin
+      $fatal(1, "stimulus missed a corner case");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

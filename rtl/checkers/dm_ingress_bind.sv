@@ -1,0 +1,14 @@
+// =============================================================================
+// dm_ingress_bind.sv : binds the ingress checker
+// =============================================================================
+
+bind dm_ingress dm_ingress_checker #(
+    .LANES(LANES)
+) u_ingress_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (raw.valid),
+    .out_valid (out.valid),
+    .out_sample(out.sample),
+    .los       (csr.los)
+);

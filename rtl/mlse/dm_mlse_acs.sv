@@ -1,0 +1,166 @@
+// =============================================================================
+// dm_mlse_acs.sv : four-state add-compare-select step
+// =============================================================================
+
+module dm_mlse_acs
+  import dm_pkg::*;
+#(
+    parameter int LOW_MARGIN_W = MLSE_BM_W
+) (
+    input  logic [ MLSE_STATES-1:0][  MLSE_PM_W-1:0]                pm_in,
+    input  logic [ MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm,
+    input  logic [LOW_MARGIN_W-1:0]                                 margin,
+    output logic [ MLSE_STATES-1:0][  MLSE_PM_W-1:0]                pm_out,
+    output logic [ MLSE_STATES-1:0][      SYM_W-1:0]                decision,
+    output logic [ MLSE_STATES-1:0]                                 low_margin
+);
+
+  localparam int PAIRS = 6;
+  localparam int TOP = MLSE_PM_W - 1;
+
+  // Candidate pairs, first operand always the lower state
+  localparam int PAIR_LEFT[PAIRS] = '{0, 2, 0, 0, 1, 1};
+  localparam int PAIR_RIGHT[PAIRS] = '{1, 3, 2, 3, 2, 3};
+  localparam int P01 = 0;
+  localparam int P23 = 1;
+  localparam int P02 = 2;
+  localparam int P03 = 3;
+  localparam int P12 = 4;
+  localparam int P13 = 5;
+
+  // Carry row of a 3:2 compressor, below the top bit
+  function automatic logic [TOP-1:0] majority(input logic [TOP-1:0] a, input logic [TOP-1:0] b,
+                                              input logic [TOP-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  if (MLSE_STATES != 4) begin : g_states_check
+    $error("dm_mlse_acs is written for four trellis states");
+  end
+  if (LOW_MARGIN_W >= MLSE_PM_W) begin : g_margin_check
+    $error("margin must be narrower than the path metric");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Negated margin terms
+  // ---------------------------------------------------------------------------
+  // The margin is static, so both negations sit off the metric path.
+  logic [MLSE_PM_W-1:0] margin_neg;
+  logic [MLSE_PM_W-1:0] margin_neg_plus2;
+
+  assign margin_neg       = MLSE_PM_W'(0) - MLSE_PM_W'(margin);
+  assign margin_neg_plus2 = MLSE_PM_W'(2) - MLSE_PM_W'(margin);
+
+  for (genvar ns = 0; ns < MLSE_STATES; ns++) begin : g_state
+
+    logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0] candidate;
+    logic [      PAIRS-1:0]                  le;
+    logic [MLSE_STATES-1:0][MLSE_STATES-1:0] near;
+    logic [MLSE_STATES-1:0]                  win;
+    logic [MLSE_STATES-1:0]                  win_near;
+
+    // -------------------------------------------------------------------------
+    // Candidate metrics
+    // -------------------------------------------------------------------------
+    for (genvar os = 0; os < MLSE_STATES; os++) begin : g_candidate
+      assign candidate[os] = pm_in[os] + MLSE_PM_W'(bm[ns][os]);
+      assign near[os][os]  = 1'b0;
+    end
+
+    // -------------------------------------------------------------------------
+    // Pairwise compare in carry-save form
+    // -------------------------------------------------------------------------
+    for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+      localparam int L = PAIR_LEFT[p];
+      localparam int R = PAIR_RIGHT[p];
+
+      logic [MLSE_PM_W-1:0] op_pm_left;
+      logic [MLSE_PM_W-1:0] op_pm_right;
+      logic [MLSE_PM_W-1:0] op_bm_left;
+      logic [MLSE_PM_W-1:0] op_bm_right;
+      logic [MLSE_PM_W-1:0] row1_sum;
+      logic [MLSE_PM_W-1:0] row1_carry;
+      logic [      TOP-1:0] row1_major;
+      logic [MLSE_PM_W-1:0] diff_sum;
+      logic [MLSE_PM_W-1:0] diff_carry;
+      logic [      TOP-1:0] diff_major;
+      logic [MLSE_PM_W-1:0] diff;
+      logic [MLSE_PM_W-1:0] zero_bit;
+      logic                 diff_zero;
+      logic [MLSE_PM_W-1:0] fwd_sum;
+      logic [MLSE_PM_W-1:0] fwd_carry;
+      logic [      TOP-1:0] fwd_major;
+      logic [MLSE_PM_W-1:0] fwd;
+      logic [MLSE_PM_W-1:0] rev_sum;
+      logic [MLSE_PM_W-1:0] rev_carry;
+      logic [      TOP-1:0] rev_major;
+      logic [MLSE_PM_W-1:0] rev;
+
+      // left minus right: pm_l + ~pm_r + bm_l + ~bm_r + 2, the two ones
+      // entering through the free carry slots
+      assign op_pm_left = pm_in[L];
+      assign op_pm_right = ~pm_in[R];
+      assign op_bm_left = MLSE_PM_W'(bm[ns][L]);
+      assign op_bm_right = ~MLSE_PM_W'(bm[ns][R]);
+
+      assign row1_sum = op_pm_left ^ op_pm_right ^ op_bm_left;
+      assign row1_major = majority(op_pm_left[TOP-1:0], op_pm_right[TOP-1:0], op_bm_left[TOP-1:0]);
+      assign row1_carry = {row1_major, 1'b1};
+
+      assign diff_sum = row1_sum ^ row1_carry ^ op_bm_right;
+      assign diff_major = majority(row1_sum[TOP-1:0], row1_carry[TOP-1:0], op_bm_right[TOP-1:0]);
+      assign diff_carry = {diff_major, 1'b1};
+
+      // Sign of the difference
+      assign diff = diff_sum + diff_carry;
+
+      // Zero test straight from the carry-save pair, in parallel with the sign
+      assign zero_bit[0] = ~(diff_sum[0] ^ diff_carry[0]);
+      for (genvar b = 1; b < MLSE_PM_W; b++) begin : g_zero
+        assign zero_bit[b] = (diff_sum[b] ^ diff_carry[b]) == (diff_sum[b-1] | diff_carry[b-1]);
+      end
+      assign diff_zero = &zero_bit;
+
+      assign le[p] = diff[TOP] | diff_zero;
+
+      // Margin tests, valid while the candidate spread stays below 2**(PM_W-1)
+      // right wins: left - right - margin
+      assign fwd_sum = diff_sum ^ diff_carry ^ margin_neg;
+      assign fwd_major = majority(diff_sum[TOP-1:0], diff_carry[TOP-1:0], margin_neg[TOP-1:0]);
+      assign fwd_carry = {fwd_major, 1'b0};
+      assign fwd = fwd_sum + fwd_carry;
+      assign near[R][L] = fwd[TOP];
+
+      // left wins: right - left - margin = ~sum + ~carry + (2 - margin)
+      assign rev_sum = ~diff_sum ^ ~diff_carry ^ margin_neg_plus2;
+      assign rev_major = majority(
+          ~diff_sum[TOP-1:0], ~diff_carry[TOP-1:0], margin_neg_plus2[TOP-1:0]
+      );
+      assign rev_carry = {rev_major, 1'b0};
+      assign rev = rev_sum + rev_carry;
+      assign near[L][R] = rev[TOP];
+    end
+
+    // -------------------------------------------------------------------------
+    // Select
+    // -------------------------------------------------------------------------
+    // Equivalent to the tree (0,1), (2,3), then the two winners, with the left
+    // operand kept on ties.
+    assign win[0] = le[P01] & (le[P23] ? le[P02] : le[P03]);
+    assign win[1] = ~le[P01] & (le[P23] ? le[P12] : le[P13]);
+    assign win[2] = le[P23] & ~(le[P01] ? le[P02] : le[P12]);
+    assign win[3] = ~le[P23] & ~(le[P01] ? le[P03] : le[P13]);
+
+    always_comb begin
+      pm_out[ns] = '0;
+      for (int os = 0; os < MLSE_STATES; os++) begin
+        pm_out[ns] |= candidate[os] & {MLSE_PM_W{win[os]}};
+        win_near[os] = win[os] & (|near[os]);
+      end
+    end
+
+    assign decision[ns]   = {win[3] | win[2], win[3] | win[1]};
+    assign low_margin[ns] = |win_near;
+  end
+
+endmodule

@@ -122,7 +122,10 @@ low when the measure is below ``LOS_LOW`` and high when it is at least
 ``LOS_HIGH``. LOS is asserted after ``ASSERT_COUNT`` consecutive low windows
 and released after ``RELEASE_COUNT`` consecutive high windows. A count of 0
 acts as 1. LOS is asserted from ``rst_n`` until the first release. It is a
-status only, and the data path runs on regardless.
+status only, and the data path runs on regardless. The window length is taken
+when a window opens, and the levels and counts are read when a window ends.
+LOS changes in cycle ``v + 9``, where ``v`` is the last vector of the
+deciding window.
 
 FFE
 ---
@@ -161,9 +164,11 @@ the access phase of cycle ``t`` applies to every symbol of vector ``t + 2`` and
 later, unless a higher-priority commit displaces it. At most one commit takes
 effect per vector. The sources, highest priority first, are the sequencer's
 preset load, the sequencer's shadow commit, the host and the adaptation
-engine. A preset load cancels every other commit requested in the same cycle
-or pending. Another losing commit stays pending and takes effect at the next
-vector. A publish copies staging into preset at the same boundary. A preset
+engine. A commit is decided in the cycle of its request and copies the bank
+as it stood at the start of that cycle. A preset load cancels every other
+commit requested in the same cycle or pending. Another losing commit stays
+pending and competes again in the next cycle, so only a commit that lost
+shows as pending, and a host commit alone never does. A publish copies staging into preset at the same boundary. A preset
 load in that cycle reads the preset as it was before the publish.
 
 The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
@@ -237,7 +242,8 @@ count is at least ``PRBS_CFG.BURST`` (when ``BURST`` is not 0) unlocks the
 checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks the
 checker and holds it unlocked. The counters saturate at ``2**32 - 1``. They
 and the lock are reset by ``rst_n``, and the received bit history is cleared
-to 0.
+to 0. ``STATUS.PRBS_LOCK`` shows the outcome of vector ``v`` from cycle
+``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``.
 
 Output stream
 -------------
@@ -248,8 +254,9 @@ payload of a beat is stable until it is accepted.
 
 Writing is active while ``CTRL.LANE_EN`` and ``CTRL.OUT_EN`` are both 1. It
 starts only in a cycle in which the FIFO is empty, so an enable set again
-before the FIFO has drained waits for the drain. It stops in the cycle after
-either bit clears. The FIFO then drains with ``m_axis_tvalid`` held, so no
+before the FIFO has drained waits for the drain. A write to ``CTRL`` in cycle
+``t`` acts from cycle ``t + 1``: the vector leaving the decoder in that cycle
+is the first one written, or the first one not written. The FIFO then drains with ``m_axis_tvalid`` held, so no
 beat is withdrawn. While writing is active, every vector leaving the decoder
 is written.
 

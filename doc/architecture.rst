@@ -1,0 +1,169 @@
+=====================================
+Domaso-DSP Receive Lane: Architecture
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+The lane equalizes and decides one vector of ``LANE_WIDTH`` PAM4 symbols in
+every cycle of a single 480 MHz clock. With 224 symbols a cycle it carries
+107.52 GBd. Every unit on the data path is a feed-forward pipeline of fixed
+depth, so nothing stalls and nothing can reorder. Loops read aligned copies
+of the data path and change it only at vector boundaries, where every
+setting travels in step with the vector it first applies to.
+
+Position ``p`` of a vector always comes from ADC slice ``p mod 32``, so
+``LANE_WIDTH`` must be a multiple of 32. Layout runs the same RTL at a width
+of 32. The ports, registers and arithmetic are specified in the interface
+datasheet, and this document does not repeat them.
+
+::
+
+    adc_sample                                                     m_axis_*
+        |                                                              ^
+        v                                                              |
+   +---------+   +-------+   +--------+  delay line  +-------+   +---------+   +--------+
+   | ingress |-->|  FFE  |-->| slicer |------------->| path  |-->| decoder |-->| stream |
+   +---------+   +-------+   +--------+              |select |   |  PRBS31 |   |  FIFO  |
+        |            ^            |    (MLSE, later)->+-------+   +---------+   +--------+
+        | LOS        | banks      early tap               | late tap
+        v            |                                    v
+   +---------------------------------------------------------------+
+   |  dm_regs: APB4, shadowed fields, banks access, interrupts     |----> pi_code, skew_trim, irq
+   +---------------------------------------------------------------+
+
+Units
+=====
+
+The units of this release are listed below. Each is a module of its own,
+and ``dm_lane`` only instantiates and connects them through SystemVerilog
+interfaces.
+
+=================  ===================  ===============================================================
+Unit               Module               Structure
+=================  ===================  ===============================================================
+Ingress            ``dm_ingress``       Input register, alignment with offset, gain multiply, rounding
+                                        and saturation, one stage each; LOS detector beside it
+FFE                ``dm_ffe``           Window and cursor shift with Booth recoding, coefficient
+                                        multiples, per-position partial-product tree, final add and
+                                        rounding; banks and commit arbiter in ``dm_ffe_coef``
+Slicer             ``dm_slicer``        Slicer stage, delay line in a 1R1W RAM, path select
+Decoder            ``dm_decoder``       Precoding inverse and Gray decode; PRBS31 checker with a
+                                        pipelined error-count tree
+Output stream      ``dm_stream_out``    Five-entry FIFO in flops with the port register at its head
+Register file      ``dm_regs``          APB4 slave, shadow and active copies, interrupt block
+=================  ===================  ===============================================================
+
+Ingress
+-------
+
+The alignment stage takes either the current or the previous input register
+per slice. The correction multiplies the offset-corrected sample, doubled so
+the half-LSB offset is exact, by the 10-bit gain and rounds once at the end.
+The loss-of-signal detector accumulates the absolute value of positions 0 to
+31 over a window, so its cost does not grow with the lane width.
+
+FFE
+---
+
+The FFE is a direct-form lane-parallel filter. Time-domain filtering is used
+rather than overlap-save, because the channel is short and frequency-domain
+processing needs longer words after the twiddle multiplications
+(Energy-Efficient Digital Signal Processing for Fiber-Optic Communication
+Systems, section 6.3.4, Fixed-Point Filter Aspects). The samples of one vector and 31 samples on each side
+form the window. The window is barrel-shifted once per vector by the cursor,
+so the cursor costs one shifter instead of a multiplexer per tap. Each
+sample is recoded once into four radix-4 Booth digits, and the multiples
+``+-c`` and ``+-2c`` of each coefficient are formed once per vector. Every
+output position then selects 128 partial products and reduces them in a
+tree of 4:2 compressors to two rows, which one carry-propagate adder joins.
+The per-position work is one module, ``dm_ffe_slice``, so synthesis maps it
+once.
+
+The four coefficient banks sit in ``dm_ffe_coef``. The active set is copied
+into a chain of registers that travels with the data, so a commit reaches
+the window, the multiples and the tree together, and every output of a vector
+uses one set.
+
+Slicer, delay line and path select
+----------------------------------
+
+The slicer compares ``y`` with three thresholds and measures the distance to
+the nearest one for the reliability flag. The delay line holds ``y``, the
+symbols and the flags of every vector for the MLSE latency in a 1R1W RAM,
+one word per vector, written and read every cycle as a circular buffer.
+Above 4,096 bits the RAM wrapper maps the array onto the ASAP7 register-file
+macros.
+
+Decoder and PRBS31 checker
+--------------------------
+
+The precoding inverse adds each symbol to the one before it modulo 4, with
+the last symbol and flag of a vector carried into the next. The PRBS31
+checker runs 448 bits a cycle. Its reference advances by a fixed XOR matrix
+of the 31-bit state, worked out by a constant function at elaboration, and
+its error count is a pipelined adder tree, so the counters lag the vector by
+a fixed number of cycles.
+
+Output stream
+-------------
+
+The source cannot stall, so the FIFO only absorbs sink stalls. It holds the
+beat on the port and four more, which is the sink contract of the interface
+datasheet. Writing starts only with the FIFO empty, so every period of
+active writing starts with the full allowance of stall cycles.
+
+Register file
+-------------
+
+Shadowed fields have a written copy and an active copy. ``UPDATE.APPLY``
+copies every shadowed field in one cycle, and the units delay the active
+copy to the stage that uses it. The coefficient banks are read and written
+through the FFE's host port, and refusals are decided in the access phase
+from the effective owner, the pending state and ``rst_n``.
+
+Units not yet built
+===================
+
+Clock recovery, adaptation, the link sequencer, the level estimator, the
+MLSE, TI-ADC calibration and the monitor are not built in this release. Their
+interfaces are defined (``dm_coef_if``, ``dm_seq_if``, ``dm_level_if``,
+``dm_cal_if``, ``dm_phase_if``) and tied off at the top, and their register
+ranges are kept. The delay line already matches the MLSE latency, so the
+lane latency will not change when the MLSE arrives. The MLSE's
+add-compare-select step exists as ``dm_mlse_acs`` with its own unit test and
+synthesis run, because its delay decides the MLSE block length.
+
+Latency
+=======
+
+The latency budget is fixed in ``dm_pkg`` and met exactly by construction.
+The lane latency measured by the ``latency`` test of ``make test`` is given
+in the README.
+
+=======================  ======  ========================================
+Stage                    Cycles  Content
+=======================  ======  ========================================
+Ingress                  4       Register, alignment and offset, gain,
+                                 rounding and saturation
+FFE                      5       Window wait, recode and multiples, tree,
+                                 tree, final add and rounding
+Slicer and delay line    50      Slicer, RAM delay, output register
+Path select              1
+Decoder                  2       Precoding inverse, Gray decode
+Output FIFO              1       Port register
+Total                    63      Requirement at most 64 in MLSE mode
+=======================  ======  ========================================
+
+Verification
+============
+
+The testbench is SystemVerilog with a C reference model over DPI-C. The
+model has three parts: the channel, TI-ADC and phase-interpolator model, the
+bit-true transaction model of the lane, and a double-precision model of the
+same receiver. The bit-true model was written from the interface datasheet
+without reading the RTL, and runs on the samples the lane actually received,
+so closed-loop runs compare exactly. The channel profiles are given in the
+channel datasheet.

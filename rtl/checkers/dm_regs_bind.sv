@@ -1,0 +1,31 @@
+// =============================================================================
+// dm_regs_bind.sv : binds the register file checker
+// =============================================================================
+
+bind dm_regs dm_regs_checker u_regs_checker (
+    .clk         (clk),
+    .presetn     (presetn),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .select      (select),
+    .write       (write),
+    .refused     (refused),
+    .irq_status  (irq_status),
+    .irq_enable  (irq_enable),
+    .irq         (irq),
+    .phase_enable(phase.enable),
+    .phase_code  (phase.code),
+    .pi_manual   (pi_manual_q),
+    .pi_code     (pi_code),
+    .cal_enable  (cal.enable),
+    .cal_trim    (cal.trim),
+    .trim        (trim_q),
+    .skew_trim   (skew_trim)
+);

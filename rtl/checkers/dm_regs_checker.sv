@@ -1,0 +1,140 @@
+// =============================================================================
+// dm_regs_checker.sv : APB4 slave, interrupt and port register checks
+// =============================================================================
+
+module dm_regs_checker
+  import dm_pkg::*;
+  import dm_regs_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  presetn,
+    input logic                                  psel,
+    input logic                                  penable,
+    input logic                                  pwrite,
+    input logic     [APB_ADDR_W-1:0]             paddr,
+    input logic     [APB_DATA_W-1:0]             pwdata,
+    input logic     [APB_STRB_W-1:0]             pstrb,
+    input logic     [APB_DATA_W-1:0]             prdata,
+    input logic                                  pready,
+    input logic                                  pslverr,
+    input reg_sel_t                              select,
+    input reg_sel_t                              write,
+    input logic                                  refused,
+    input logic     [     IRQ_W-1:0]             irq_status,
+    input logic     [     IRQ_W-1:0]             irq_enable,
+    input logic                                  irq,
+    input logic                                  phase_enable,
+    input logic     [      PI_W-1:0]             phase_code,
+    input logic     [      PI_W-1:0]             pi_manual,
+    input logic     [      PI_W-1:0]             pi_code,
+    input logic                                  cal_enable,
+    input logic     [    SLICES-1:0][TRIM_W-1:0] cal_trim,
+    input logic     [    SLICES-1:0][TRIM_W-1:0] trim,
+    input logic     [    SLICES-1:0][TRIM_W-1:0] skew_trim
+);
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  logic started;
+  logic setup;
+  logic access;
+  logic done;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign setup  = psel & ~penable;
+  assign access = psel & penable;
+  assign done   = access & pready;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Master side of the protocol
+  // ---------------------------------------------------------------------------
+  // The slave registers its address decode in the setup phase, so these rules
+  // are what make that decode valid in the access phase.
+  a_setup_to_access :
+  assert property (disable iff (!started) setup |=> access);
+
+  a_penable_with_psel :
+  assert property (disable iff (!started) penable |-> psel);
+
+  a_access_after_setup :
+  assert property (disable iff (!started) access |-> $past(psel));
+
+  a_stable_request :
+  assert property (disable iff (!started) access |-> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_wait_holds_access :
+  assert property (disable iff (!started) access && !pready |=> access);
+
+  // ---------------------------------------------------------------------------
+  // Slave response
+  // ---------------------------------------------------------------------------
+  a_pready_reset :
+  assert property (pready == presetn);
+
+  a_no_transfer_in_reset :
+  assert property (!presetn |-> !done);
+
+  a_pslverr_in_access :
+  assert property (pslverr |-> done);
+
+  a_prdata_known :
+  assert property (done && !pwrite |-> !$isunknown(prdata));
+
+  a_response_known :
+  assert property (disable iff (!started) !$isunknown({pready, pslverr, irq}));
+
+  a_select_one_hot :
+  assert property (disable iff (!started) access |-> $onehot0(select));
+
+  a_write_in_access :
+  assert property (|write |-> done && pwrite && (write == select));
+
+  a_refused_is_error :
+  assert property (refused |-> pslverr && write == '0);
+
+  // ---------------------------------------------------------------------------
+  // Interrupt output
+  // ---------------------------------------------------------------------------
+  a_irq_reset :
+  assert property (disable iff (!started) !$past(presetn) |-> !irq && irq_status == '0);
+
+  a_irq_follows_status :
+  assert property (disable iff (!started) $past(
+      presetn
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Port registers
+  // ---------------------------------------------------------------------------
+  a_pi_code_register :
+  assert property (disable iff (!started) pi_code == ($past(
+      presetn
+  ) ? $past(
+      phase_enable ? phase_code : pi_manual
+  ) : '0));
+
+  a_skew_trim_register :
+  assert property (disable iff (!started) skew_trim == ($past(
+      presetn
+  ) ? $past(
+      cal_enable ? cal_trim : trim
+  ) : '0));
+
+endmodule

@@ -1,0 +1,40 @@
+// =============================================================================
+// dm_lane.f : synthesizable lane sources in compile order
+// =============================================================================
+rtl/pkg/dm_pkg.sv
+rtl/if/dm_sample_if.sv
+rtl/if/dm_ffe_if.sv
+rtl/if/dm_decision_if.sv
+rtl/if/dm_beat_if.sv
+rtl/if/dm_csr_if.sv
+rtl/if/dm_coef_host_if.sv
+rtl/if/dm_coef_if.sv
+rtl/if/dm_phase_if.sv
+rtl/if/dm_cal_if.sv
+rtl/if/dm_level_if.sv
+rtl/if/dm_seq_if.sv
+rtl/common/dm_ram_1r1w.sv
+rtl/ingress/dm_ingress_correct.sv
+rtl/ingress/dm_ingress_los.sv
+rtl/ingress/dm_ingress.sv
+rtl/ffe/dm_ffe_recode.sv
+rtl/ffe/dm_ffe_multiples.sv
+rtl/ffe/dm_ffe_compress42.sv
+rtl/ffe/dm_ffe_round.sv
+rtl/ffe/dm_ffe_slice.sv
+rtl/ffe/dm_ffe_window.sv
+rtl/ffe/dm_ffe_coef.sv
+rtl/ffe/dm_ffe.sv
+rtl/slicer/dm_slicer_core.sv
+rtl/slicer/dm_slicer_delay.sv
+rtl/slicer/dm_path_select.sv
+rtl/slicer/dm_slicer.sv
+rtl/decoder/dm_adder_tree.sv
+rtl/decoder/dm_prbs31_check.sv
+rtl/decoder/dm_decoder.sv
+rtl/stream/dm_stream_out.sv
+rtl/regs/dm_regs_pkg.sv
+rtl/regs/dm_regs_apb.sv
+rtl/regs/dm_regs_irq.sv
+rtl/regs/dm_regs.sv
+rtl/top/dm_lane.sv

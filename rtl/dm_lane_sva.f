@@ -1,0 +1,13 @@
+// =============================================================================
+// dm_lane_sva.f : bound checker modules and their binds
+// =============================================================================
+rtl/checkers/dm_ingress_checker.sv
+rtl/checkers/dm_ingress_bind.sv
+rtl/checkers/dm_ffe_checker.sv
+rtl/checkers/dm_ffe_checker_bind.sv
+rtl/checkers/dm_decoder_checker.sv
+rtl/checkers/dm_stream_checker.sv
+rtl/checkers/dm_regs_checker.sv
+rtl/checkers/dm_regs_bind.sv
+rtl/checkers/dm_lane_checker.sv
+rtl/checkers/dm_lane_bind.sv

@@ -1,0 +1,421 @@
+// =============================================================================
+// dm_regs.sv : lane register file on APB4
+// =============================================================================
+
+module dm_regs
+  import dm_pkg::*;
+  import dm_regs_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             presetn,
+    input  logic                                             rst_n,
+    input  logic                                             psel,
+    input  logic                                             penable,
+    input  logic                                             pwrite,
+    input  logic                [APB_ADDR_W-1:0]             paddr,
+    input  logic                [APB_DATA_W-1:0]             pwdata,
+    input  logic                [APB_STRB_W-1:0]             pstrb,
+    input  logic                [           2:0]             pprot,
+    output logic                [APB_DATA_W-1:0]             prdata,
+    output logic                                             pready,
+    output logic                                             pslverr,
+           dm_csr_if.regs                                    csr,
+           dm_coef_host_if.regs                              coef_host,
+           dm_phase_if.unit                                  phase,
+           dm_cal_if.unit                                    cal,
+    output logic                [      PI_W-1:0]             pi_code,
+    output logic                [    SLICES-1:0][TRIM_W-1:0] skew_trim,
+    output logic                                             irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Local types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic lane_en;
+    logic out_en;
+    logic prbs_en;
+    logic host_lock;
+    logic coef_owner;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic precode_en;
+    logic thr_derived;
+  } dp_ctrl_t;
+
+  localparam ingress_cfg_t INGRESS_RESET = '{
+      align: '0,
+      offset: {SLICES{OFFSET_RESET}},
+      gain: {SLICES{GAIN_RESET}}
+  };
+
+  localparam slicer_cfg_t SLICER_RESET = '{
+      derived: 1'b0,
+      thr_lo: THR_LO_RESET,
+      thr_mid: THR_MID_RESET,
+      thr_hi: THR_HI_RESET,
+      scale: SCALE_RESET,
+      margin: MARGIN_RESET
+  };
+
+  localparam los_cfg_t LOS_RESET = '{
+      low: LOS_LOW_RESET,
+      high: LOS_HIGH_RESET,
+      win_log2: LOS_WIN_RESET,
+      assert_count: LOS_ASSERT_RESET,
+      release_count: LOS_RELEASE_RESET
+  };
+
+  // pprot carries no meaning for this slave
+  logic unused_pprot;
+  assign unused_pprot = ^pprot;
+
+  // ---------------------------------------------------------------------------
+  // APB front end
+  // ---------------------------------------------------------------------------
+  reg_sel_t                  select;
+  // Read-only registers never get a write strobe
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_sel_t                  write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [   SLICE_W-1:0] index;
+  logic     [APB_DATA_W-1:0] write_mask;
+  logic                      refused;
+
+  ctrl_t                     ctrl_q;
+
+  dm_regs_apb u_apb (
+      .clk           (clk),
+      .presetn       (presetn),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .owner_adapt   (coef_host.owner == OWNER_ADAPT),
+      .commit_pending(coef_host.pending),
+      .lane_reset    (!rst_n),
+      .owner_written (ctrl_q.coef_owner),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .select        (select),
+      .index         (index),
+      .write         (write),
+      .write_mask    (write_mask),
+      .refused       (refused)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register state
+  // ---------------------------------------------------------------------------
+  dp_ctrl_t                                    dp_ctrl_q;
+  logic         [         Y_W-1:0]             thr_lo_q;
+  logic         [         Y_W-1:0]             thr_mid_q;
+  logic         [         Y_W-1:0]             thr_hi_q;
+  logic         [     SCALE_W-1:0]             scale_q;
+  logic         [    MARGIN_W-1:0]             margin_q;
+  ingress_cfg_t                                ingress_q;
+  los_cfg_t                                    los_cfg_q;
+  logic         [PRBS_BURST_W-1:0]             burst_q;
+  logic         [        PI_W-1:0]             pi_manual_q;
+  logic         [      SLICES-1:0][TRIM_W-1:0] trim_q;
+
+  // Active copies of the shadowed fields
+  logic                                        precode_active_q;
+  slicer_cfg_t                                 slicer_active_q;
+  ingress_cfg_t                                ingress_active_q;
+
+  logic         [       IRQ_W-1:0]             irq_status;
+  logic         [       IRQ_W-1:0]             irq_enable;
+  logic                                        link_locked;
+
+  assign link_locked = ctrl_q.lane_en & ctrl_q.host_lock;
+
+  // ---------------------------------------------------------------------------
+  // Register words
+  // ---------------------------------------------------------------------------
+  logic [APB_DATA_W-1:0] word     [REG_COUNT];
+  logic [APB_DATA_W-1:0] word_next[REG_COUNT];
+
+  always_comb begin
+    for (int r = 0; r < REG_COUNT; r++) begin
+      word[r] = '0;
+    end
+
+    // Control and status
+    word[REG_ID] = ID_VALUE;
+    word[REG_CTRL][CTRL_LANE_EN] = ctrl_q.lane_en;
+    word[REG_CTRL][CTRL_OUT_EN] = ctrl_q.out_en;
+    word[REG_CTRL][CTRL_PRBS_EN] = ctrl_q.prbs_en;
+    word[REG_CTRL][CTRL_HOST_LOCK] = ctrl_q.host_lock;
+    word[REG_CTRL][CTRL_COEF_OWNER] = ctrl_q.coef_owner;
+    word[REG_DP_CTRL][DP_PRECODE_EN] = dp_ctrl_q.precode_en;
+    word[REG_DP_CTRL][DP_THR_DERIVED] = dp_ctrl_q.thr_derived;
+    word[REG_STATUS][STATUS_LOS] = csr.los;
+    word[REG_STATUS][STATUS_PRBS_LOCK] = csr.prbs_locked;
+    word[REG_STATUS][STATUS_LOCKED] = link_locked;
+    word[REG_STATUS][STATUS_PATH_MLSE] = csr.path_mlse;
+    word[REG_STATUS][STATUS_OWNER] = coef_host.owner == OWNER_ADAPT;
+    word[REG_STATUS][STATUS_COMMIT_PENDING] = coef_host.pending;
+    word[REG_STATUS][STATUS_LANE_RESET] = !rst_n;
+    word[REG_STATUS][STATUS_OUT_ACTIVE] = csr.out_active;
+    word[REG_IRQ_STATUS][IRQ_W-1:0] = irq_status;
+    word[REG_IRQ_ENABLE][IRQ_W-1:0] = irq_enable;
+
+    // Loss of signal
+    word[REG_LOS_THRESH][LOS_LOW_LSB+:LOS_LEVEL_W] = los_cfg_q.low;
+    word[REG_LOS_THRESH][LOS_HIGH_LSB+:LOS_LEVEL_W] = los_cfg_q.high;
+    word[REG_LOS_TIME][LOS_WIN_LSB+:LOS_WIN_W] = los_cfg_q.win_log2;
+    word[REG_LOS_TIME][LOS_ASSERT_LSB+:LOS_COUNT_W] = los_cfg_q.assert_count;
+    word[REG_LOS_TIME][LOS_RELEASE_LSB+:LOS_COUNT_W] = los_cfg_q.release_count;
+
+    // Slicer
+    word[REG_SLICER_THR_LO] = APB_DATA_W'(signed'(thr_lo_q));
+    word[REG_SLICER_THR_MID] = APB_DATA_W'(signed'(thr_mid_q));
+    word[REG_SLICER_THR_HI] = APB_DATA_W'(signed'(thr_hi_q));
+    word[REG_SLICER_CFG][SLICER_SCALE_LSB+:SCALE_W] = scale_q;
+    word[REG_SLICER_CFG][SLICER_MARGIN_LSB+:MARGIN_W] = margin_q;
+
+    // PRBS checker and output stream
+    word[REG_PRBS_CFG][PRBS_BURST_W-1:0] = burst_q;
+    word[REG_PRBS_ERRORS] = csr.prbs_errors;
+    word[REG_PRBS_BEATS] = csr.prbs_beats;
+    word[REG_OUT_STATUS][OUT_OCC_W-1:0] = csr.out_occupancy;
+    word[REG_OUT_DROPS] = csr.out_drops;
+    word[REG_PI_MANUAL][PI_W-1:0] = pi_manual_q;
+
+    // Coefficient banks
+    word[REG_COEF_STATUS][COEF_STATUS_PENDING] = coef_host.pending;
+    word[REG_COEF_STATUS][COEF_STATUS_SOURCE+:$bits(commit_src_e)] = coef_host.last_src;
+    word[REG_COEF_STATUS][COEF_STATUS_COUNT+:16] = coef_host.commit_count;
+    word[REG_SHADOW_CURSOR][CURSOR_W-1:0] = coef_host.shadow.cursor;
+    word[REG_STAGING_CURSOR][CURSOR_W-1:0] = coef_host.staging.cursor;
+    word[REG_ACTIVE_CURSOR][CURSOR_W-1:0] = coef_host.active.cursor;
+    word[REG_PRESET_CURSOR][CURSOR_W-1:0] = coef_host.preset.cursor;
+    word[REG_SHADOW_COEF] = APB_DATA_W'(signed'(coef_host.shadow.coef[index]));
+    word[REG_STAGING_COEF] = APB_DATA_W'(signed'(coef_host.staging.coef[index]));
+    word[REG_ACTIVE_COEF] = APB_DATA_W'(signed'(coef_host.active.coef[index]));
+    word[REG_PRESET_COEF] = APB_DATA_W'(signed'(coef_host.preset.coef[index]));
+
+    // Per-slice arrays
+    word[REG_INGRESS_SLICE][SLICE_OFFSET_LSB+:OFFSET_W] = ingress_q.offset[index];
+    word[REG_INGRESS_SLICE][SLICE_GAIN_LSB+:GAIN_W] = ingress_q.gain[index];
+    word[REG_INGRESS_SLICE][SLICE_ALIGN] = ingress_q.align[index];
+    word[REG_SKEW_TRIM][TRIM_W-1:0] = trim_q[index];
+  end
+
+  // Byte merge of the write data into the current word
+  always_comb begin
+    for (int r = 0; r < REG_COUNT; r++) begin
+      word_next[r] = (word[r] & ~write_mask) | (pwdata & write_mask);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    prdata = '0;
+    for (int r = 0; r < REG_COUNT; r++) begin
+      prdata |= select[r] ? word[r] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  logic apply;
+  logic prbs_clear;
+  logic drop_clear;
+  logic commit;
+  logic publish;
+
+  assign apply      = write[REG_UPDATE] & pwdata[CMD_APPLY] & write_mask[CMD_APPLY];
+  assign prbs_clear = write[REG_PRBS_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
+  assign drop_clear = write[REG_OUT_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
+  assign commit     = write[REG_COEF_CMD] & pwdata[CMD_COMMIT] & write_mask[CMD_COMMIT];
+  assign publish    = write[REG_COEF_CMD] & pwdata[CMD_PUBLISH] & write_mask[CMD_PUBLISH];
+
+  // ---------------------------------------------------------------------------
+  // Register writes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      ctrl_q      <= '0;
+      dp_ctrl_q   <= '0;
+      thr_lo_q    <= THR_LO_RESET;
+      thr_mid_q   <= THR_MID_RESET;
+      thr_hi_q    <= THR_HI_RESET;
+      scale_q     <= SCALE_RESET;
+      margin_q    <= MARGIN_RESET;
+      ingress_q   <= INGRESS_RESET;
+      los_cfg_q   <= LOS_RESET;
+      burst_q     <= BURST_RESET;
+      pi_manual_q <= '0;
+      trim_q      <= '0;
+    end else begin
+      if (write[REG_CTRL]) begin
+        ctrl_q.lane_en    <= word_next[REG_CTRL][CTRL_LANE_EN];
+        ctrl_q.out_en     <= word_next[REG_CTRL][CTRL_OUT_EN];
+        ctrl_q.prbs_en    <= word_next[REG_CTRL][CTRL_PRBS_EN];
+        ctrl_q.host_lock  <= word_next[REG_CTRL][CTRL_HOST_LOCK];
+        ctrl_q.coef_owner <= word_next[REG_CTRL][CTRL_COEF_OWNER];
+      end
+
+      if (write[REG_DP_CTRL]) begin
+        dp_ctrl_q.precode_en  <= word_next[REG_DP_CTRL][DP_PRECODE_EN];
+        dp_ctrl_q.thr_derived <= word_next[REG_DP_CTRL][DP_THR_DERIVED];
+      end
+
+      if (write[REG_LOS_THRESH]) begin
+        los_cfg_q.low  <= word_next[REG_LOS_THRESH][LOS_LOW_LSB+:LOS_LEVEL_W];
+        los_cfg_q.high <= word_next[REG_LOS_THRESH][LOS_HIGH_LSB+:LOS_LEVEL_W];
+      end
+
+      if (write[REG_LOS_TIME]) begin
+        los_cfg_q.win_log2      <= word_next[REG_LOS_TIME][LOS_WIN_LSB+:LOS_WIN_W];
+        los_cfg_q.assert_count  <= word_next[REG_LOS_TIME][LOS_ASSERT_LSB+:LOS_COUNT_W];
+        los_cfg_q.release_count <= word_next[REG_LOS_TIME][LOS_RELEASE_LSB+:LOS_COUNT_W];
+      end
+
+      if (write[REG_SLICER_THR_LO]) begin
+        thr_lo_q <= word_next[REG_SLICER_THR_LO][Y_W-1:0];
+      end
+
+      if (write[REG_SLICER_THR_MID]) begin
+        thr_mid_q <= word_next[REG_SLICER_THR_MID][Y_W-1:0];
+      end
+
+      if (write[REG_SLICER_THR_HI]) begin
+        thr_hi_q <= word_next[REG_SLICER_THR_HI][Y_W-1:0];
+      end
+
+      if (write[REG_SLICER_CFG]) begin
+        scale_q  <= word_next[REG_SLICER_CFG][SLICER_SCALE_LSB+:SCALE_W];
+        margin_q <= word_next[REG_SLICER_CFG][SLICER_MARGIN_LSB+:MARGIN_W];
+      end
+
+      if (write[REG_PRBS_CFG]) begin
+        burst_q <= word_next[REG_PRBS_CFG][PRBS_BURST_W-1:0];
+      end
+
+      if (write[REG_PI_MANUAL]) begin
+        pi_manual_q <= word_next[REG_PI_MANUAL][PI_W-1:0];
+      end
+
+      if (write[REG_INGRESS_SLICE]) begin
+        ingress_q.offset[index] <= word_next[REG_INGRESS_SLICE][SLICE_OFFSET_LSB+:OFFSET_W];
+        ingress_q.gain[index]   <= word_next[REG_INGRESS_SLICE][SLICE_GAIN_LSB+:GAIN_W];
+        ingress_q.align[index]  <= word_next[REG_INGRESS_SLICE][SLICE_ALIGN];
+      end
+
+      if (write[REG_SKEW_TRIM]) begin
+        trim_q[index] <= word_next[REG_SKEW_TRIM][TRIM_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active copies
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      precode_active_q <= 1'b0;
+      slicer_active_q  <= SLICER_RESET;
+      ingress_active_q <= INGRESS_RESET;
+    end else if (apply) begin
+      precode_active_q        <= dp_ctrl_q.precode_en;
+      slicer_active_q.derived <= dp_ctrl_q.thr_derived;
+      slicer_active_q.thr_lo  <= thr_lo_q;
+      slicer_active_q.thr_mid <= thr_mid_q;
+      slicer_active_q.thr_hi  <= thr_hi_q;
+      slicer_active_q.scale   <= scale_q;
+      slicer_active_q.margin  <= margin_q;
+      ingress_active_q        <= ingress_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane configuration
+  // ---------------------------------------------------------------------------
+  assign csr.lane_en                = ctrl_q.lane_en;
+  assign csr.out_en                 = ctrl_q.out_en;
+  assign csr.locked                 = link_locked;
+  assign csr.los_cfg                = los_cfg_q;
+  assign csr.prbs_clear             = prbs_clear;
+  assign csr.drop_clear             = drop_clear;
+  assign csr.ingress_cfg            = ingress_active_q;
+  assign csr.slicer_cfg             = slicer_active_q;
+  assign csr.decoder_cfg.precode_en = precode_active_q;
+  assign csr.decoder_cfg.prbs_en    = ctrl_q.prbs_en;
+  assign csr.decoder_cfg.burst      = burst_q;
+
+  // The MLSE is not built, so the slicer path is always selected
+  assign csr.path_mlse              = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Coefficient bank requests
+  // ---------------------------------------------------------------------------
+  logic cursor_write;
+
+  assign cursor_write = select[REG_SHADOW_CURSOR] | select[REG_STAGING_CURSOR];
+
+  assign coef_host.wr_shadow = write[REG_SHADOW_COEF] | write[REG_SHADOW_CURSOR];
+  assign coef_host.wr_staging = write[REG_STAGING_COEF] | write[REG_STAGING_CURSOR];
+  assign coef_host.wr_index = cursor_write ? COEF_INDEX_CURSOR : COEF_INDEX_W'(index);
+  assign coef_host.commit = commit;
+  assign coef_host.publish = publish;
+  assign coef_host.owner_wr   = write[REG_CTRL] & write_mask[CTRL_COEF_OWNER] &
+                                (pwdata[CTRL_COEF_OWNER] != ctrl_q.coef_owner);
+  assign coef_host.owner_req = pwdata[CTRL_COEF_OWNER] ? OWNER_ADAPT : OWNER_HOST;
+
+  always_comb begin
+    if (select[REG_SHADOW_CURSOR]) begin
+      coef_host.wr_data = COEF_W'(word_next[REG_SHADOW_CURSOR][CURSOR_W-1:0]);
+    end else if (select[REG_STAGING_CURSOR]) begin
+      coef_host.wr_data = COEF_W'(word_next[REG_STAGING_CURSOR][CURSOR_W-1:0]);
+    end else if (select[REG_STAGING_COEF]) begin
+      coef_host.wr_data = word_next[REG_STAGING_COEF][COEF_W-1:0];
+    end else begin
+      coef_host.wr_data = word_next[REG_SHADOW_COEF][COEF_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  dm_regs_irq u_irq (
+      .clk         (clk),
+      .presetn     (presetn),
+      .los         (csr.los),
+      .prbs_locked (csr.prbs_locked),
+      .locked      (link_locked),
+      .out_drop    (csr.out_drop),
+      .refused     (refused),
+      .commit_done (coef_host.commit_done),
+      .clear       (write[REG_IRQ_STATUS] ? pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0] : '0),
+      .enable_write(write[REG_IRQ_ENABLE]),
+      .enable_data (word_next[REG_IRQ_ENABLE][IRQ_W-1:0]),
+      .status      (irq_status),
+      .enable      (irq_enable),
+      .irq         (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port registers
+  // ---------------------------------------------------------------------------
+  // Clock recovery and calibration take over these outputs once they are
+  // built. Their enables are held low at the top in this release.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      pi_code   <= '0;
+      skew_trim <= '0;
+    end else begin
+      pi_code   <= phase.enable ? phase.code : pi_manual_q;
+      skew_trim <= cal.enable ? cal.trim : trim_q;
+    end
+  end
+
+endmodule

@@ -1,0 +1,238 @@
+// =============================================================================
+// dm_regs_pkg.sv : register map, field layout and reset values
+// =============================================================================
+
+package dm_regs_pkg;
+
+  import dm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Register selects
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    REG_ID,
+    REG_CTRL,
+    REG_DP_CTRL,
+    REG_UPDATE,
+    REG_STATUS,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_LOS_THRESH,
+    REG_LOS_TIME,
+    REG_SLICER_THR_LO,
+    REG_SLICER_THR_MID,
+    REG_SLICER_THR_HI,
+    REG_SLICER_CFG,
+    REG_PRBS_CFG,
+    REG_PRBS_ERRORS,
+    REG_PRBS_BEATS,
+    REG_PRBS_CTRL,
+    REG_OUT_STATUS,
+    REG_OUT_DROPS,
+    REG_OUT_CTRL,
+    REG_PI_MANUAL,
+    REG_COEF_CMD,
+    REG_COEF_STATUS,
+    REG_SHADOW_CURSOR,
+    REG_STAGING_CURSOR,
+    REG_ACTIVE_CURSOR,
+    REG_PRESET_CURSOR,
+    REG_INGRESS_SLICE,
+    REG_SKEW_TRIM,
+    REG_SHADOW_COEF,
+    REG_STAGING_COEF,
+    REG_ACTIVE_COEF,
+    REG_PRESET_COEF,
+    REG_COUNT
+  } reg_e;
+
+  typedef logic [REG_COUNT-1:0] reg_sel_t;
+
+  // ---------------------------------------------------------------------------
+  // Byte offsets
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DP_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UPDATE = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOS_THRESH = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOS_TIME = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SLICER_THR_LO = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SLICER_THR_MID = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SLICER_THR_HI = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SLICER_CFG = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRBS_CFG = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRBS_ERRORS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRBS_BEATS = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRBS_CTRL = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OUT_STATUS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OUT_DROPS = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OUT_CTRL = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PI_MANUAL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_CMD = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COEF_STATUS = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_CURSOR = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAGING_CURSOR = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_CURSOR = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_CURSOR = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INGRESS_SLICE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SKEW_TRIM = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_COEF = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAGING_COEF = 12'h280;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_COEF = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_COEF = 12'h380;
+
+  // Arrays are 32 words of 4 bytes, one 128-byte block each
+  localparam int WORD_LSB = 2;
+  localparam int BLOCK_LSB = WORD_LSB + SLICE_W;
+
+
+  // ---------------------------------------------------------------------------
+  // Register addresses
+  // ---------------------------------------------------------------------------
+  function automatic logic [APB_ADDR_W-1:0] reg_address(reg_e r);
+    case (r)
+      REG_ID:             return ADDR_ID;
+      REG_CTRL:           return ADDR_CTRL;
+      REG_DP_CTRL:        return ADDR_DP_CTRL;
+      REG_UPDATE:         return ADDR_UPDATE;
+      REG_STATUS:         return ADDR_STATUS;
+      REG_IRQ_STATUS:     return ADDR_IRQ_STATUS;
+      REG_IRQ_ENABLE:     return ADDR_IRQ_ENABLE;
+      REG_LOS_THRESH:     return ADDR_LOS_THRESH;
+      REG_LOS_TIME:       return ADDR_LOS_TIME;
+      REG_SLICER_THR_LO:  return ADDR_SLICER_THR_LO;
+      REG_SLICER_THR_MID: return ADDR_SLICER_THR_MID;
+      REG_SLICER_THR_HI:  return ADDR_SLICER_THR_HI;
+      REG_SLICER_CFG:     return ADDR_SLICER_CFG;
+      REG_PRBS_CFG:       return ADDR_PRBS_CFG;
+      REG_PRBS_ERRORS:    return ADDR_PRBS_ERRORS;
+      REG_PRBS_BEATS:     return ADDR_PRBS_BEATS;
+      REG_PRBS_CTRL:      return ADDR_PRBS_CTRL;
+      REG_OUT_STATUS:     return ADDR_OUT_STATUS;
+      REG_OUT_DROPS:      return ADDR_OUT_DROPS;
+      REG_OUT_CTRL:       return ADDR_OUT_CTRL;
+      REG_PI_MANUAL:      return ADDR_PI_MANUAL;
+      REG_COEF_CMD:       return ADDR_COEF_CMD;
+      REG_COEF_STATUS:    return ADDR_COEF_STATUS;
+      REG_SHADOW_CURSOR:  return ADDR_SHADOW_CURSOR;
+      REG_STAGING_CURSOR: return ADDR_STAGING_CURSOR;
+      REG_ACTIVE_CURSOR:  return ADDR_ACTIVE_CURSOR;
+      REG_PRESET_CURSOR:  return ADDR_PRESET_CURSOR;
+      REG_INGRESS_SLICE:  return ADDR_INGRESS_SLICE;
+      REG_SKEW_TRIM:      return ADDR_SKEW_TRIM;
+      REG_SHADOW_COEF:    return ADDR_SHADOW_COEF;
+      REG_STAGING_COEF:   return ADDR_STAGING_COEF;
+      REG_ACTIVE_COEF:    return ADDR_ACTIVE_COEF;
+      REG_PRESET_COEF:    return ADDR_PRESET_COEF;
+      default:            return '0;
+    endcase
+  endfunction
+
+  function automatic logic reg_is_array(reg_e r);
+    return r inside {REG_INGRESS_SLICE, REG_SKEW_TRIM, REG_SHADOW_COEF, REG_STAGING_COEF,
+                     REG_ACTIVE_COEF, REG_PRESET_COEF};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Access types
+  // ---------------------------------------------------------------------------
+  function automatic reg_sel_t one_hot(reg_e r);
+    return reg_sel_t'(1) << r;
+  endfunction
+
+  localparam reg_sel_t READ_ONLY = one_hot(
+      REG_ID
+  ) | one_hot(
+      REG_STATUS
+  ) | one_hot(
+      REG_PRBS_ERRORS
+  ) | one_hot(
+      REG_PRBS_BEATS
+  ) | one_hot(
+      REG_OUT_STATUS
+  ) | one_hot(
+      REG_OUT_DROPS
+  ) | one_hot(
+      REG_COEF_STATUS
+  ) | one_hot(
+      REG_ACTIVE_CURSOR
+  ) | one_hot(
+      REG_PRESET_CURSOR
+  ) | one_hot(
+      REG_ACTIVE_COEF
+  ) | one_hot(
+      REG_PRESET_COEF
+  );
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h444D_0100;
+
+  localparam int CTRL_LANE_EN = 0;
+  localparam int CTRL_OUT_EN = 1;
+  localparam int CTRL_PRBS_EN = 2;
+  localparam int CTRL_HOST_LOCK = 3;
+  localparam int CTRL_COEF_OWNER = 8;
+
+  localparam int DP_PRECODE_EN = 0;
+  localparam int DP_THR_DERIVED = 2;
+
+  localparam int CMD_APPLY = 0;
+  localparam int CMD_CLEAR = 0;
+  localparam int CMD_COMMIT = 0;
+  localparam int CMD_PUBLISH = 1;
+
+  localparam int STATUS_LOS = 0;
+  localparam int STATUS_PRBS_LOCK = 1;
+  localparam int STATUS_LOCKED = 2;
+  localparam int STATUS_PATH_MLSE = 3;
+  localparam int STATUS_OWNER = 4;
+  localparam int STATUS_COMMIT_PENDING = 5;
+  localparam int STATUS_LANE_RESET = 6;
+  localparam int STATUS_OUT_ACTIVE = 7;
+
+  localparam int LOS_LOW_LSB = 0;
+  localparam int LOS_HIGH_LSB = 8;
+  localparam int LOS_WIN_LSB = 0;
+  localparam int LOS_ASSERT_LSB = 8;
+  localparam int LOS_RELEASE_LSB = 16;
+  localparam int SLICER_SCALE_LSB = 0;
+  localparam int SLICER_MARGIN_LSB = 16;
+
+  localparam int COEF_STATUS_PENDING = 0;
+  localparam int COEF_STATUS_SOURCE = 1;
+  localparam int COEF_STATUS_COUNT = 16;
+
+  localparam int SLICE_OFFSET_LSB = 0;
+  localparam int SLICE_GAIN_LSB = 16;
+  localparam int SLICE_ALIGN = 31;
+
+  localparam int COEF_INDEX_W = CURSOR_W + 1;
+  localparam logic [COEF_INDEX_W-1:0] COEF_INDEX_CURSOR = COEF_INDEX_W'(TAPS);
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  localparam logic [LOS_LEVEL_W-1:0] LOS_LOW_RESET = 8'd4;
+  localparam logic [LOS_LEVEL_W-1:0] LOS_HIGH_RESET = 8'd8;
+  localparam logic [LOS_WIN_W-1:0] LOS_WIN_RESET = 4'd8;
+  localparam logic [LOS_COUNT_W-1:0] LOS_ASSERT_RESET = 8'd4;
+  localparam logic [LOS_COUNT_W-1:0] LOS_RELEASE_RESET = 8'd4;
+
+  localparam logic [Y_W-1:0] THR_LO_RESET = 10'h380;
+  localparam logic [Y_W-1:0] THR_MID_RESET = 10'h000;
+  localparam logic [Y_W-1:0] THR_HI_RESET = 10'h080;
+  localparam logic [SCALE_W-1:0] SCALE_RESET = 9'd64;
+  localparam logic [MARGIN_W-1:0] MARGIN_RESET = 9'd16;
+
+  localparam logic [PRBS_BURST_W-1:0] BURST_RESET = 9'd64;
+
+  localparam logic [OFFSET_W-1:0] OFFSET_RESET = '0;
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(GAIN_UNITY);
+
+endpackage

@@ -1,0 +1,182 @@
+// =============================================================================
+// dm_lane.sv : PAM4 receive lane top
+// =============================================================================
+
+module dm_lane
+  import dm_pkg::*;
+#(
+    parameter int LANE_WIDTH = LANE_WIDTH_DEFAULT
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 presetn,
+    input  logic [      LANE_WIDTH*SAMPLE_W-1:0] adc_sample,
+    output logic [                     PI_W-1:0] pi_code,
+    output logic [            SLICES*TRIM_W-1:0] skew_trim,
+    input  logic                                 psel,
+    input  logic                                 penable,
+    input  logic                                 pwrite,
+    input  logic [               APB_ADDR_W-1:0] paddr,
+    input  logic [               APB_DATA_W-1:0] pwdata,
+    input  logic [               APB_STRB_W-1:0] pstrb,
+    input  logic [                          2:0] pprot,
+    output logic [               APB_DATA_W-1:0] prdata,
+    output logic                                 pready,
+    output logic                                 pslverr,
+    output logic                                 m_axis_tvalid,
+    input  logic                                 m_axis_tready,
+    output logic [         SYM_W*LANE_WIDTH-1:0] m_axis_tdata,
+    output logic [LANE_WIDTH+TUSER_STATUS_W-1:0] m_axis_tuser,
+    output logic                                 irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------
+  dm_sample_if #(.LANES(LANE_WIDTH)) raw ();
+  dm_sample_if #(.LANES(LANE_WIDTH)) ingress_out ();
+  dm_ffe_if #(.LANES(LANE_WIDTH)) ffe_out ();
+  dm_decision_if #(.LANES(LANE_WIDTH)) early_tap ();
+  dm_decision_if #(.LANES(LANE_WIDTH)) mlse_out ();
+  dm_decision_if #(.LANES(LANE_WIDTH)) late_tap ();
+  dm_beat_if #(.LANES(LANE_WIDTH)) beat ();
+  dm_csr_if csr ();
+  dm_coef_host_if coef_host ();
+  dm_coef_if coef_loops ();
+  dm_phase_if phase ();
+  dm_cal_if cal ();
+
+  // ---------------------------------------------------------------------------
+  // ADC port
+  // ---------------------------------------------------------------------------
+  assign raw.valid               = rst_n;
+  assign raw.sample              = adc_sample;
+
+  // ---------------------------------------------------------------------------
+  // Units not built in this release
+  // ---------------------------------------------------------------------------
+  // Adaptation engine and link sequencer
+  assign coef_loops.adapt_wr     = 1'b0;
+  assign coef_loops.adapt_index  = '0;
+  assign coef_loops.adapt_data   = '0;
+  assign coef_loops.adapt_commit = 1'b0;
+  assign coef_loops.adapt_enable = 1'b0;
+  assign coef_loops.seq_preset   = 1'b0;
+  assign coef_loops.seq_shadow   = 1'b0;
+
+  // Bank events and the active set are read by the adaptation engine alone
+  logic unused_loops;
+  assign unused_loops = ^{
+      coef_loops.owner,
+      coef_loops.commit_done,
+      coef_loops.commit_src,
+      coef_loops.adapt_cancel,
+      coef_loops.reload,
+      coef_loops.active
+  };
+
+  // MLSE
+  assign mlse_out.valid = 1'b0;
+  assign mlse_out.mlse = 1'b0;
+  assign mlse_out.y = '0;
+  assign mlse_out.sym = '0;
+  assign mlse_out.rel = '0;
+
+  // Clock recovery
+  assign phase.enable = 1'b0;
+  assign phase.code = '0;
+
+  // TI-ADC calibration
+  assign cal.enable = 1'b0;
+  assign cal.offset = '0;
+  assign cal.gain = '0;
+  assign cal.trim = '0;
+
+  // ---------------------------------------------------------------------------
+  // Data path
+  // ---------------------------------------------------------------------------
+  dm_ingress #(
+      .LANES(LANE_WIDTH)
+  ) u_ingress (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .raw  (raw),
+      .out  (ingress_out),
+      .csr  (csr),
+      .cal  (cal)
+  );
+
+  dm_ffe #(
+      .LANES(LANE_WIDTH)
+  ) u_ffe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .presetn(presetn),
+      .samples(ingress_out),
+      .ffe_out(ffe_out),
+      .host   (coef_host),
+      .loops  (coef_loops)
+  );
+
+  dm_slicer #(
+      .LANES(LANE_WIDTH)
+  ) u_slicer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ffe_in   (ffe_out),
+      .csr      (csr),
+      .mlse_in  (mlse_out),
+      .early_tap(early_tap),
+      .late_tap (late_tap)
+  );
+
+  dm_decoder #(
+      .LANES(LANE_WIDTH)
+  ) u_decoder (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .late_tap(late_tap),
+      .csr     (csr),
+      .beat    (beat)
+  );
+
+  dm_stream_out #(
+      .LANES(LANE_WIDTH)
+  ) u_stream_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat         (beat),
+      .csr          (csr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register file
+  // ---------------------------------------------------------------------------
+  dm_regs u_regs (
+      .clk      (clk),
+      .presetn  (presetn),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .csr      (csr),
+      .coef_host(coef_host),
+      .phase    (phase),
+      .cal      (cal),
+      .pi_code  (pi_code),
+      .skew_trim(skew_trim),
+      .irq      (irq)
+  );
+
+endmodule

@@ -1,0 +1,198 @@
+/* =============================================================================
+ * dm_lane_regs.h : receive lane register map for software
+ * =============================================================================
+ */
+
+#ifndef DM_LANE_REGS_H
+#define DM_LANE_REGS_H
+
+/* -----------------------------------------------------------------------------
+ * Map
+ * ---------------------------------------------------------------------------*/
+#define DM_MAP_SIZE                 0x1000u
+
+#define DM_ID                       0x000u
+#define DM_CTRL                     0x004u
+#define DM_DP_CTRL                  0x008u
+#define DM_UPDATE                   0x00Cu
+#define DM_STATUS                   0x010u
+#define DM_IRQ_STATUS               0x014u
+#define DM_IRQ_ENABLE               0x018u
+#define DM_LOS_THRESH               0x020u
+#define DM_LOS_TIME                 0x024u
+#define DM_SLICER_THR_LO            0x030u
+#define DM_SLICER_THR_MID           0x034u
+#define DM_SLICER_THR_HI            0x038u
+#define DM_SLICER_CFG               0x03Cu
+#define DM_PRBS_CFG                 0x040u
+#define DM_PRBS_ERRORS              0x044u
+#define DM_PRBS_BEATS               0x048u
+#define DM_PRBS_CTRL                0x04Cu
+#define DM_OUT_STATUS               0x050u
+#define DM_OUT_DROPS                0x054u
+#define DM_OUT_CTRL                 0x058u
+#define DM_PI_MANUAL                0x060u
+#define DM_COEF_CMD                 0x070u
+#define DM_COEF_STATUS              0x074u
+#define DM_SHADOW_CURSOR            0x078u
+#define DM_STAGING_CURSOR           0x07Cu
+#define DM_ACTIVE_CURSOR            0x080u
+#define DM_PRESET_CURSOR            0x084u
+
+/* Arrays, entry i at base + i * DM_ARRAY_STRIDE */
+#define DM_ARRAY_STRIDE             4u
+#define DM_INGRESS_SLICE(i)         (0x100u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_SKEW_TRIM(i)             (0x180u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_SHADOW_COEF(i)           (0x200u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_STAGING_COEF(i)          (0x280u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_ACTIVE_COEF(i)           (0x300u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_PRESET_COEF(i)           (0x380u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_SLICES                   32u
+#define DM_TAPS                     32u
+
+/* Ranges kept for later units, accesses complete with PSLVERR */
+#define DM_KEPT_CDR_BASE            0x400u
+#define DM_KEPT_ADAPT_BASE          0x500u
+#define DM_KEPT_SEQ_BASE            0x600u
+#define DM_KEPT_LEVEL_BASE          0x700u
+#define DM_KEPT_CAL_BASE            0x800u
+#define DM_KEPT_MONITOR_BASE        0xA00u
+#define DM_KEPT_END                 0xC00u
+
+/* -----------------------------------------------------------------------------
+ * Fields
+ * ---------------------------------------------------------------------------*/
+#define DM_ID_VALUE                 0x444D0100u
+
+#define DM_CTRL_LANE_EN             (1u << 0)
+#define DM_CTRL_OUT_EN              (1u << 1)
+#define DM_CTRL_PRBS_EN             (1u << 2)
+#define DM_CTRL_HOST_LOCK           (1u << 3)
+#define DM_CTRL_COEF_OWNER          (1u << 8)
+#define DM_CTRL_MASK                0x0000010Fu
+
+#define DM_DP_CTRL_PRECODE_EN       (1u << 0)
+#define DM_DP_CTRL_PATH_MLSE        (1u << 1)
+#define DM_DP_CTRL_THR_DERIVED      (1u << 2)
+/* PATH_MLSE reads 0 and ignores writes until the MLSE is built */
+#define DM_DP_CTRL_MASK             0x00000005u
+
+#define DM_UPDATE_APPLY             (1u << 0)
+
+#define DM_STATUS_LOS               (1u << 0)
+#define DM_STATUS_PRBS_LOCK         (1u << 1)
+#define DM_STATUS_LOCKED            (1u << 2)
+#define DM_STATUS_PATH_MLSE         (1u << 3)
+#define DM_STATUS_OWNER             (1u << 4)
+#define DM_STATUS_COMMIT_PENDING    (1u << 5)
+#define DM_STATUS_LANE_RESET        (1u << 6)
+#define DM_STATUS_OUT_ACTIVE        (1u << 7)
+
+#define DM_IRQ_LOS_CHANGE           (1u << 0)
+#define DM_IRQ_PRBS_CHANGE          (1u << 1)
+#define DM_IRQ_OUT_DROP             (1u << 2)
+#define DM_IRQ_COEF_REFUSE          (1u << 3)
+#define DM_IRQ_COMMIT_DONE          (1u << 4)
+#define DM_IRQ_LOCK_CHANGE          (1u << 5)
+#define DM_IRQ_MASK                 0x0000003Fu
+
+#define DM_LOS_THRESH_LOW_LSB       0
+#define DM_LOS_THRESH_LOW_MASK      0x000000FFu
+#define DM_LOS_THRESH_HIGH_LSB      8
+#define DM_LOS_THRESH_HIGH_MASK     0x0000FF00u
+
+#define DM_LOS_TIME_WIN_LOG2_LSB    0
+#define DM_LOS_TIME_WIN_LOG2_MASK   0x0000000Fu
+#define DM_LOS_TIME_ASSERT_LSB      8
+#define DM_LOS_TIME_ASSERT_MASK     0x0000FF00u
+#define DM_LOS_TIME_RELEASE_LSB     16
+#define DM_LOS_TIME_RELEASE_MASK    0x00FF0000u
+
+/* Thresholds are signed 10-bit and read back sign-extended */
+#define DM_SLICER_THR_LSB           0
+#define DM_SLICER_THR_MASK          0x000003FFu
+#define DM_SLICER_THR_BITS          10
+
+#define DM_SLICER_CFG_SCALE_LSB     0
+#define DM_SLICER_CFG_SCALE_MASK    0x000001FFu
+#define DM_SLICER_CFG_MARGIN_LSB    16
+#define DM_SLICER_CFG_MARGIN_MASK   0x01FF0000u
+
+#define DM_PRBS_CFG_BURST_LSB       0
+#define DM_PRBS_CFG_BURST_MASK      0x000001FFu
+
+#define DM_PRBS_CTRL_CLEAR          (1u << 0)
+
+#define DM_OUT_STATUS_OCC_LSB       0
+#define DM_OUT_STATUS_OCC_MASK      0x00000007u
+
+#define DM_OUT_CTRL_CLEAR           (1u << 0)
+
+#define DM_PI_MANUAL_CODE_LSB       0
+#define DM_PI_MANUAL_CODE_MASK      0x0000007Fu
+
+#define DM_COEF_CMD_COMMIT          (1u << 0)
+#define DM_COEF_CMD_PUBLISH         (1u << 1)
+
+#define DM_COEF_STATUS_PENDING      (1u << 0)
+#define DM_COEF_STATUS_SOURCE_LSB   1
+#define DM_COEF_STATUS_SOURCE_MASK  0x0000000Eu
+#define DM_COEF_STATUS_COUNT_LSB    16
+#define DM_COEF_STATUS_COUNT_MASK   0xFFFF0000u
+
+/* Values of COEF_STATUS.LAST_SOURCE */
+#define DM_SOURCE_NONE              0u
+#define DM_SOURCE_SEQ_PRESET        1u
+#define DM_SOURCE_SEQ_SHADOW        2u
+#define DM_SOURCE_HOST              3u
+#define DM_SOURCE_ADAPT             4u
+
+#define DM_CURSOR_LSB               0
+#define DM_CURSOR_MASK              0x0000001Fu
+
+/* Offset is signed within its byte, bits 15:8 read 0 */
+#define DM_SLICE_OFFSET_LSB         0
+#define DM_SLICE_OFFSET_MASK        0x000000FFu
+#define DM_SLICE_GAIN_LSB           16
+#define DM_SLICE_GAIN_MASK          0x03FF0000u
+#define DM_SLICE_ALIGN              (1u << 31)
+#define DM_SLICE_MASK               0x83FF00FFu
+
+#define DM_SKEW_TRIM_LSB            0
+#define DM_SKEW_TRIM_MASK           0x0000003Fu
+
+/* Taps are signed 10-bit, 256 is unity, and read back sign-extended */
+#define DM_COEF_LSB                 0
+#define DM_COEF_MASK                0x000003FFu
+#define DM_COEF_BITS                10
+#define DM_COEF_UNITY               0x100u
+
+/* -----------------------------------------------------------------------------
+ * Reset values (after presetn)
+ * ---------------------------------------------------------------------------*/
+#define DM_CTRL_RESET               0x00000000u
+#define DM_DP_CTRL_RESET            0x00000000u
+/* STATUS.LANE_RESET follows rst_n and is left out here */
+#define DM_STATUS_RESET             0x00000001u
+#define DM_IRQ_STATUS_RESET         0x00000000u
+#define DM_IRQ_ENABLE_RESET         0x00000000u
+#define DM_LOS_THRESH_RESET         0x00000804u
+#define DM_LOS_TIME_RESET           0x00040408u
+#define DM_SLICER_THR_LO_RESET      0xFFFFFF80u
+#define DM_SLICER_THR_MID_RESET     0x00000000u
+#define DM_SLICER_THR_HI_RESET      0x00000080u
+#define DM_SLICER_CFG_RESET         0x00100040u
+#define DM_PRBS_CFG_RESET           0x00000040u
+#define DM_PRBS_ERRORS_RESET        0x00000000u
+#define DM_PRBS_BEATS_RESET         0x00000000u
+#define DM_OUT_STATUS_RESET         0x00000000u
+#define DM_OUT_DROPS_RESET          0x00000000u
+#define DM_PI_MANUAL_RESET          0x00000000u
+#define DM_COEF_STATUS_RESET        0x00000000u
+#define DM_CURSOR_RESET             0x00000000u
+#define DM_INGRESS_SLICE_RESET      0x02000000u
+#define DM_SKEW_TRIM_RESET          0x00000000u
+#define DM_COEF0_RESET              0x00000100u
+#define DM_COEF_RESET               0x00000000u
+
+#endif

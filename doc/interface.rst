@@ -168,15 +168,19 @@ engine. A commit is decided in the cycle of its request and copies the bank
 as it stood at the start of that cycle. A preset load cancels every other
 commit requested in the same cycle or pending. Another losing commit stays
 pending and competes again in the next cycle, so only a commit that lost
-shows as pending, and a host commit alone never does. A publish copies staging into preset at the same boundary. A preset
-load in that cycle reads the preset as it was before the publish.
+shows as pending, and a host commit alone never does. Requests from the
+sequencer and the adaptation engine in cycle ``t`` also apply to vector
+``t + 2``. A publish copies staging into preset at the same boundary. A
+preset load in that cycle reads the preset as it was before the publish.
 
 The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
 
 - Under host ownership only the host writes the shadow bank and commits.
 - Under adaptation ownership only the adaptation engine writes the shadow
-  bank and commits, and only while the sequencer allows it. A host write to
-  the shadow bank or a host commit is refused.
+  bank and commits, and only while the sequencer allows it and ``rst_n`` is
+  high. A host write to the shadow bank or a host commit is refused. A
+  pending adaptation commit is dropped when the ownership or the sequencer's
+  permission ends.
 - An ownership change is refused while a commit is pending. Otherwise the new
   owner takes effect in the cycle after the access.
 
@@ -324,8 +328,9 @@ Lane status, counters    Reset                                     Kept (``IRQ_S
 ``pi_code``, trims       Kept                                      Reset to 0
 =======================  ========================================  ========================================
 
-Samples presented while ``rst_n`` is low count as 0 where later vectors reach
-back to them (alignment and the FFE window). The first vector accepted is the
+Samples presented while ``rst_n`` is low count as raw samples of 0 where
+alignment reaches back to them, and as corrected samples of 0 where the FFE
+window does. The first vector accepted is the
 one presented in the first cycle with ``rst_n`` high, and its beat leaves 63
 cycles later with the gap bit set.
 
@@ -353,14 +358,18 @@ WO      Write only, each set bit is a one-cycle command. Reads return 0.
 W1C     Writing 1 clears the bit. Only bytes whose strobe is set act.
 ======  ====================================================================
 
-A command bit acts only when its byte strobe is set. A write with no strobe
-set completes without error and changes nothing. An access to an address
+A command bit acts only when its byte strobe is set. A write with no strobe set to a mapped address, read-only or not, completes
+without error and changes nothing. An access to an address
 that is not in the map completes with ``PSLVERR`` and changes nothing, and
 reads return 0. A refused write changes nothing at all, even where only one
 of its commands is refused.
 
 A shadowed field reads back the value written. The lane uses it after the
-next ``UPDATE.APPLY``. Other fields act in the cycle after the write.
+next ``UPDATE.APPLY``. ``PRBS_EN`` and ``PRBS_CFG.BURST`` apply to vector
+``t + 2`` and later for a write in cycle ``t``, without an apply. Other fields
+act in the cycle after the write. Status and counter registers follow their
+events within a few cycles, and only the lags stated in section 3 are
+exact.
 
 Map
 ---

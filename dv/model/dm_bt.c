@@ -1,0 +1,733 @@
+// =============================================================================
+// dm_bt.c : lane data path, coefficient banks and output stream
+// =============================================================================
+#include "dm_bt_int.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+// -----------------------------------------------------------------------------
+// Arithmetic kernels
+// -----------------------------------------------------------------------------
+static int sat(int value, int bits) {
+  int hi = (1 << (bits - 1)) - 1;
+  int lo = -(1 << (bits - 1));
+  return value > hi ? hi : (value < lo ? lo : value);
+}
+
+int bt_sext(uint32_t value, int bits) {
+  uint32_t sign = 1u << (bits - 1);
+  value &= (sign << 1) - 1;
+  return (int)(value ^ sign) - (int)sign;
+}
+
+int dm_bt_correct(int x, int offset, int gain) {
+  int product = (2 * x + offset) * gain + 512;
+  return sat(product >> 10, 8);
+}
+
+int dm_bt_ffe_round(int64_t sum) {
+  int64_t shifted = (sum + 32) >> 6;
+  if (shifted > 511) return 511;
+  if (shifted < -512) return -512;
+  return (int)shifted;
+}
+
+int dm_bt_slice(int y, int thr_lo, int thr_mid, int thr_hi, int margin,
+                int *rel) {
+  int sym = y >= thr_hi ? 3 : y >= thr_mid ? 2 : y >= thr_lo ? 1 : 0;
+  int d_lo = abs(y - thr_lo);
+  int d_mid = abs(y - thr_mid);
+  int d_hi = abs(y - thr_hi);
+  int d = d_lo < d_mid ? d_lo : d_mid;
+  if (d_hi < d) d = d_hi;
+  if (rel) *rel = d >= margin;
+  return sym;
+}
+
+void dm_bt_derived_thresholds(int scale, int *lo, int *mid, int *hi) {
+  *lo = sat(-2 * scale, 10);
+  *mid = 0;
+  *hi = sat(2 * scale, 10);
+}
+
+int dm_bt_gray(int level) {
+  static const int table[4] = {0, 1, 3, 2};
+  return table[level & 3];
+}
+
+void bt_set_identity(bt_set_t *s) {
+  memset(s, 0, sizeof(*s));
+  s->coef[0] = 256;
+}
+
+// -----------------------------------------------------------------------------
+// Reset history
+// -----------------------------------------------------------------------------
+static int64_t last_low_at(const dm_bt_t *m, int64_t c) {
+  if (c < 0) return -1;
+  if (c > m->cycle) c = m->cycle;
+  if (m->cycle - c >= CYC_RING) return c;  // too old to tell, treat as reset
+  return m->last_low[c & CYC_MASK];
+}
+
+// Vector v is at a point of depth d with valid set in cycle v + d when rst_n
+// was high in every cycle from v to v + d - 1.
+int bt_valid_at(const dm_bt_t *m, int64_t v, int d) {
+  if (v < 0) return 0;
+  if (v + d > m->cycle) return 0;
+  return last_low_at(m, v + d - 1) < v;
+}
+
+int dm_bt_valid_at(const dm_bt_t *m, int64_t v, int d) { return bt_valid_at(m, v, d); }
+
+static bt_vec_t *vec_at(const dm_bt_t *m, int64_t v) {
+  if (v < 0) return NULL;
+  bt_vec_t *e = &m->vec[v & VEC_MASK];
+  return e->number == v ? e : NULL;
+}
+
+// -----------------------------------------------------------------------------
+// Life cycle
+// -----------------------------------------------------------------------------
+static void decoder_reset(dm_bt_t *m) {
+  m->carry_sym = 0;
+  m->carry_rel = 1;
+}
+
+static void prbs_reset(dm_bt_t *m) {
+  m->prbs_hist = 0;
+  m->prbs_ref = 0;
+  m->prbs_locked = 0;
+  m->prbs_clean = 0;
+}
+
+static void coef_reset(dm_bt_t *m) {
+  bt_set_identity(&m->active);
+  bt_set_identity(&m->shadow);
+  bt_set_identity(&m->staging);
+  bt_set_identity(&m->preset);
+  m->owner_reg = 0;
+  m->owner_eff = 0;
+  memset(m->pend, 0, sizeof(m->pend));
+  m->last_src = DM_BT_SRC_NONE;
+  m->commit_count = 0;
+  m->took_last = 0;
+}
+
+dm_bt_t *dm_bt_create(int lanes) {
+  if (lanes < 32 || lanes > DM_BT_LANES_MAX || lanes % 32) return NULL;
+  dm_bt_t *m = (dm_bt_t *)calloc(1, sizeof(*m));
+  if (!m) return NULL;
+  m->vec = (bt_vec_t *)calloc(VEC_RING, sizeof(bt_vec_t));
+  if (!m->vec) {
+    free(m);
+    return NULL;
+  }
+  m->lanes = lanes;
+  for (int i = 0; i < VEC_RING; i++) m->vec[i].number = -1;
+  for (int i = 0; i < CYC_RING; i++) m->last_low[i] = -1;
+  m->rst_n = 1;
+  m->presetn = 1;
+  bt_regs_reset(m);
+  coef_reset(m);
+  decoder_reset(m);
+  prbs_reset(m);
+  m->last_commit_req = -1000;
+  m->los = 1;
+  m->gap_pending = 1;
+  for (int i = 0; i < 4; i++) {
+    bt_regs_snapshot(m, &m->cfg_ring[i]);
+    m->set_ring[i] = m->active;
+  }
+  for (int i = 0; i < IMG_RING; i++) {
+    memset(&m->img[i], 0, sizeof(bt_img_t));
+    m->img[i].cycle = -1;
+  }
+  m->cycle = -1;
+  return m;
+}
+
+void dm_bt_free(dm_bt_t *m) {
+  if (!m) return;
+  free(m->vec);
+  free(m);
+}
+
+int dm_bt_lanes(const dm_bt_t *m) { return m->lanes; }
+
+void dm_bt_set_options(dm_bt_t *m, uint32_t options) { m->options = options; }
+
+int64_t dm_bt_cycle(const dm_bt_t *m) { return m->cycle; }
+
+// -----------------------------------------------------------------------------
+// Readable image of the current cycle
+// -----------------------------------------------------------------------------
+static void image_capture(dm_bt_t *m) {
+  bt_img_t *im = &m->img[m->cycle & IMG_MASK];
+  int locked = (m->ctrl_seen & DM_CTRL_LANE_EN) && (m->ctrl_seen & DM_CTRL_HOST_LOCK);
+  int pending = 0;
+  for (int s = 1; s <= 4; s++) pending |= m->pend[s];
+  im->cycle = m->cycle;
+  im->status = (m->los ? DM_STATUS_LOS : 0) |
+               (m->prbs_lock_reg ? DM_STATUS_PRBS_LOCK : 0) |
+               (locked ? DM_STATUS_LOCKED : 0) |
+               (m->owner_eff ? DM_STATUS_OWNER : 0) |
+               (pending ? DM_STATUS_COMMIT_PENDING : 0) |
+               (m->rst_n ? 0 : DM_STATUS_LANE_RESET) |
+               (m->writing ? DM_STATUS_OUT_ACTIVE : 0);
+  im->irq_status = m->irq_status;
+  im->irq_enable = m->irq_enable;
+  im->prbs_errors = m->prbs_errors;
+  im->prbs_beats = m->prbs_beats;
+  im->occupancy = (uint32_t)m->fifo_count;
+  im->out_drops = m->out_drops;
+  im->coef_status = (pending ? DM_COEF_STATUS_PENDING : 0) |
+                    ((uint32_t)m->last_src << DM_COEF_STATUS_SOURCE_LSB) |
+                    ((uint32_t)(m->commit_count & 0xFFFF) << DM_COEF_STATUS_COUNT_LSB);
+  im->active = m->active;
+  im->preset = m->preset;
+}
+
+static const bt_img_t *image_now(const dm_bt_t *m) {
+  return &m->img[m->cycle & IMG_MASK];
+}
+
+// -----------------------------------------------------------------------------
+// Loss of signal, one vector at the ingress output
+// -----------------------------------------------------------------------------
+static void los_vector(dm_bt_t *m, const bt_vec_t *e) {
+  const bt_cfg_t *cfg = &e->cfg;
+  for (int p = 0; p < 32; p++) m->los_sum += abs(e->c[p]);
+  m->los_count++;
+  if (m->los_count < (1 << cfg->los_win_log2)) return;
+
+  int64_t measure = m->los_sum >> (5 + cfg->los_win_log2);
+  int low = measure < cfg->los_low;
+  int high = measure >= cfg->los_high;
+  m->los_sum = 0;
+  m->los_count = 0;
+  m->los_low_run = low ? m->los_low_run + 1 : 0;
+  m->los_high_run = high ? m->los_high_run + 1 : 0;
+  int need_assert = cfg->los_assert ? cfg->los_assert : 1;
+  int need_release = cfg->los_release ? cfg->los_release : 1;
+  if (!m->los && m->los_low_run >= need_assert) m->los = 1;
+  else if (m->los && m->los_high_run >= need_release) m->los = 0;
+}
+
+// -----------------------------------------------------------------------------
+// Ingress of one vector
+// -----------------------------------------------------------------------------
+static void ingress_vector(dm_bt_t *m, bt_vec_t *e) {
+  const bt_vec_t *prev = vec_at(m, e->number - 1);
+  const bt_cfg_t *cfg = &e->cfg;
+  if (m->options & DM_BT_OPT_BYPASS_INGRESS) {
+    memcpy(e->c, e->raw, (size_t)m->lanes);
+    return;
+  }
+  for (int p = 0; p < m->lanes; p++) {
+    int s = p & 31;
+    int x = e->raw[p];
+    if (cfg->align >> s & 1) x = prev ? prev->raw[p] : 0;
+    e->c[p] = (int8_t)dm_bt_correct(x, cfg->offset[s], cfg->gain[s]);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// FFE, slicer, decoder and PRBS checker of one vector
+// -----------------------------------------------------------------------------
+static void prbs_vector(dm_bt_t *m, bt_vec_t *e) {
+  int prbs_en = e->cfg.prbs_en;
+  int burst = e->cfg.burst;
+  if (m->options & DM_BT_OPT_PRBS_CYCLE) {
+    prbs_en = (m->ctrl_seen & DM_CTRL_PRBS_EN) != 0;
+    burst = (int)(m->prbs_cfg_seen & DM_PRBS_CFG_BURST_MASK);
+  }
+  int nbits = 2 * m->lanes;
+  int locked = m->prbs_locked && prbs_en;
+  uint32_t errors = 0;
+  int clean = 1;
+  uint32_t hist = m->prbs_hist;
+  uint32_t ref = m->prbs_ref;
+
+  for (int k = 0; k < nbits; k++) {
+    uint32_t r = e->tdata[k >> 5] >> (k & 31) & 1;
+    uint32_t predicted = (hist >> 27 & 1) ^ (hist >> 30 & 1);
+    if (r != predicted) clean = 0;
+    if (locked) {
+      uint32_t expected = (ref >> 27 & 1) ^ (ref >> 30 & 1);
+      errors += r ^ expected;
+      ref = ((ref << 1) | expected) & 0x7FFFFFFFu;
+    }
+    hist = ((hist << 1) | r) & 0x7FFFFFFFu;
+  }
+  m->prbs_hist = hist;
+
+  e->prbs_counted = locked;
+  e->prbs_errors = errors;
+  if (!prbs_en) {
+    m->prbs_locked = 0;
+    m->prbs_clean = 0;
+  } else if (locked) {
+    m->prbs_ref = ref;
+    if (burst && errors >= (uint32_t)burst) {
+      m->prbs_locked = 0;
+      m->prbs_clean = 0;
+    }
+  } else {
+    m->prbs_clean = clean ? m->prbs_clean + 1 : 0;
+    if (m->prbs_clean >= 2) {
+      m->prbs_locked = 1;
+      m->prbs_clean = 0;
+      m->prbs_ref = hist;
+    }
+  }
+  e->prbs_lock_after = m->prbs_locked;
+}
+
+static void back_end_vector(dm_bt_t *m, bt_vec_t *e) {
+  const bt_vec_t *prev = vec_at(m, e->number - 1);
+  const bt_vec_t *next = vec_at(m, e->number + 1);
+  const bt_cfg_t *cfg = &e->cfg;
+  const bt_set_t *set = &e->set;
+  int lanes = m->lanes;
+  int8_t window[DM_BT_LANES_MAX + 64];
+
+  // FFE window, previous 32 and next 32 samples around the vector
+  for (int i = 0; i < 32; i++) {
+    window[i] = prev ? prev->c[lanes - 32 + i] : 0;
+    window[32 + lanes + i] = next ? next->c[i] : 0;
+  }
+  memcpy(&window[32], e->c, (size_t)lanes);
+
+  int coef[DM_BT_TAPS];
+  for (int k = 0; k < DM_BT_TAPS; k++) coef[k] = set->coef[k];
+  for (int p = 0; p < lanes; p++) {
+    const int8_t *base = &window[32 + p + set->cursor];
+    int32_t sum = 0;
+    for (int k = 0; k < DM_BT_TAPS; k++) sum += coef[k] * base[-k];
+    e->y[p] = (int16_t)dm_bt_ffe_round(sum);
+  }
+
+  // slicer
+  int lo = cfg->thr[0], mid = cfg->thr[1], hi = cfg->thr[2];
+  if (cfg->thr_derived) dm_bt_derived_thresholds(cfg->scale, &lo, &mid, &hi);
+  for (int p = 0; p < lanes; p++) {
+    int rel;
+    e->sym[p] = (uint8_t)dm_bt_slice(e->y[p], lo, mid, hi, cfg->margin, &rel);
+    e->rel[p] = (uint8_t)rel;
+  }
+  e->mlse = 0;
+
+  // decoder
+  memset(e->tdata, 0, sizeof(e->tdata));
+  memset(e->rel_words, 0, sizeof(e->rel_words));
+  for (int p = 0; p < lanes; p++) {
+    int s = e->sym[p];
+    int r = e->rel[p];
+    int g = cfg->precode ? (s + m->carry_sym) & 3 : s;
+    int rr = cfg->precode ? (r && m->carry_rel) : r;
+    m->carry_sym = s;
+    m->carry_rel = r;
+    e->tdata[(2 * p) >> 5] |= (uint32_t)dm_bt_gray(g) << ((2 * p) & 31);
+    e->rel_words[p >> 5] |= (uint32_t)rr << (p & 31);
+  }
+
+  e->computed = 1;
+}
+
+// -----------------------------------------------------------------------------
+// Coefficient banks
+// -----------------------------------------------------------------------------
+static void bank_write(bt_set_t *s, int index, int data) {
+  if (index == DM_BT_CURSOR_INDEX) s->cursor = data & 31;
+  else if (index >= 0 && index < DM_BT_TAPS) s->coef[index] = (int16_t)bt_sext((uint32_t)data, 10);
+}
+
+void dm_bt_host_port(dm_bt_t *m, int wr_shadow, int wr_staging, int wr_index,
+                     int wr_data, int commit, int publish, int owner_wr,
+                     int owner_req) {
+  if (wr_shadow) bank_write(&m->shadow, wr_index, wr_data);
+  if (wr_staging) bank_write(&m->staging, wr_index, wr_data);
+  if (commit && m->rst_n) {
+    m->req[DM_BT_SRC_HOST] = 1;
+    m->last_commit_req = m->cycle;
+  }
+  if (publish && m->rst_n) m->publish_req = 1;
+  if (owner_wr) m->owner_reg = owner_req & 1;
+}
+
+void dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index, int adapt_data,
+                     int adapt_commit, int adapt_enable, int seq_preset,
+                     int seq_shadow) {
+  int adapt_owner = m->owner_eff == 1;
+  m->adapt_enable = adapt_enable != 0;
+  int wr_ok = adapt_owner && (adapt_enable || (m->options & DM_BT_OPT_ADAPT_WR_FREE));
+  if (adapt_wr && wr_ok) bank_write(&m->shadow, adapt_index, adapt_data);
+  if (!m->rst_n) return;
+  if (adapt_commit && adapt_owner && adapt_enable) m->req[DM_BT_SRC_ADAPT] = 1;
+  if (seq_preset) m->req[DM_BT_SRC_SEQ_PRESET] = 1;
+  if (seq_shadow) m->req[DM_BT_SRC_SEQ_SHADOW] = 1;
+  if (adapt_commit || seq_preset || seq_shadow) m->last_commit_req = m->cycle;
+}
+
+// Arbitration at the clock edge ending the current cycle. The winner applies
+// to vector cycle + 2, and a loser waits for the next edge.
+static void coef_edge(dm_bt_t *m) {
+  m->took_last = 0;
+
+  for (int s = 1; s <= 4; s++) {
+    m->pend[s] |= m->req[s];
+    m->req[s] = 0;
+  }
+
+  // an adaptation commit needs the sequencer's consent when it takes effect
+  if (!m->adapt_enable) m->pend[DM_BT_SRC_ADAPT] = 0;
+  // a write in this cycle lands at the same edge as the copy, so it misses it
+  if (m->pend[DM_BT_SRC_SEQ_PRESET]) {
+    m->active = m->preset;
+    m->last_src = DM_BT_SRC_SEQ_PRESET;
+    memset(m->pend, 0, sizeof(m->pend));
+    m->took_last = 1;
+  } else {
+    for (int s = 2; s <= 4; s++) {
+      if (!m->pend[s]) continue;
+      m->active = (m->options & DM_BT_OPT_COPY_SAME_CYCLE) ? m->shadow : m->shadow_start;
+      m->last_src = s;
+      m->pend[s] = 0;
+      m->took_last = 1;
+      break;
+    }
+  }
+  if (m->took_last) m->commit_count = (m->commit_count + 1) & 0xFFFF;
+  if (m->publish_req) m->preset = m->staging_start;
+  m->publish_req = 0;
+}
+
+int dm_bt_bank(const dm_bt_t *m, int bank, int16_t *coef) {
+  const bt_set_t *s = bank == 0 ? &m->active : bank == 1 ? &m->shadow
+                    : bank == 2 ? &m->staging : &m->preset;
+  if (coef) memcpy(coef, s->coef, sizeof(s->coef));
+  return s->cursor;
+}
+
+int dm_bt_owner(const dm_bt_t *m) { return m->owner_eff; }
+
+int dm_bt_pending(const dm_bt_t *m) {
+  return (image_now(m)->status & DM_STATUS_COMMIT_PENDING) != 0;
+}
+
+int dm_bt_last_source(const dm_bt_t *m) { return m->last_src; }
+
+int dm_bt_commit_count(const dm_bt_t *m) { return m->commit_count; }
+
+// -----------------------------------------------------------------------------
+// Cycle protocol
+// -----------------------------------------------------------------------------
+void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
+  m->cycle++;
+  m->rst_n = rst_n != 0;
+  m->presetn = presetn != 0;
+  m->sampled = 0;
+  int64_t prev_low = m->cycle ? m->last_low[(m->cycle - 1) & CYC_MASK] : -1;
+  m->last_low[m->cycle & CYC_MASK] = m->rst_n ? prev_low : m->cycle;
+
+  // rst_n drops every commit still waiting for its vector
+  if (!m->rst_n) memset(m->pend, 0, sizeof(m->pend));
+  m->owner_eff = m->owner_reg;
+  m->shadow_start = m->shadow;
+  m->staging_start = m->staging;
+  m->adapt_enable = 0;
+
+  // loss of signal for the vector leaving the ingress now
+  int64_t v = m->cycle - DM_BT_AT_INGRESS;
+  if (!m->rst_n) {
+    m->los = 1;
+    m->los_sum = 0;
+    m->los_count = 0;
+    m->los_low_run = 0;
+    m->los_high_run = 0;
+  } else if (bt_valid_at(m, v, DM_BT_AT_INGRESS)) {
+    bt_vec_t *e = vec_at(m, v);
+    if (e) los_vector(m, e);
+  }
+
+  // the lane's view of the enables and writing state
+  uint32_t ctrl = (m->options & DM_BT_OPT_STREAM_LATE) ? m->ctrl_seen_prev : m->ctrl_seen;
+  m->writing = (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_OUT_EN) &&
+               (m->writing_prev || m->fifo_count == 0);
+
+  image_capture(m);
+  m->irq_events = 0;
+  m->irq_clear = 0;
+}
+
+void dm_bt_sample(dm_bt_t *m, const int8_t *sample) {
+  int64_t v = m->cycle;
+  bt_vec_t *e = &m->vec[v & VEC_MASK];
+  memset(e, 0, sizeof(*e));
+  e->number = v;
+  if (sample && m->rst_n) memcpy(e->raw, sample, (size_t)m->lanes);
+  e->cfg = m->cfg_ring[v & 3];
+  e->set = m->set_ring[v & 3];
+  m->sampled = 1;
+  if (m->rst_n) ingress_vector(m, e);
+
+  bt_vec_t *prev = vec_at(m, v - 1);
+  if (prev && m->last_low[(v - 1) & CYC_MASK] != v - 1 && !prev->computed)
+    back_end_vector(m, prev);
+
+  // samples presented in reset count as zero, and the decoder restarts
+  if (!m->rst_n) decoder_reset(m);
+}
+
+// Stream, counters and interrupts at the edge ending the current cycle
+static void stream_edge(dm_bt_t *m, int tready) {
+  int accept = m->fifo_count > 0 && tready;
+  if (!m->rst_n) {
+    m->fifo_count = 0;
+    m->gap_pending = 1;
+    m->writing_prev = 0;
+    m->out_drops = 0;
+    return;
+  }
+  if (m->writing && !m->writing_prev) m->gap_pending = 1;
+  if (accept) {
+    m->fifo_head = (m->fifo_head + 1) % FIFO_BEATS;
+    m->fifo_count--;
+  }
+  int64_t v = m->cycle - DM_BT_AT_DECODER;
+  if (m->writing && bt_valid_at(m, v, DM_BT_AT_DECODER)) {
+    const bt_vec_t *e = vec_at(m, v);
+    if (e && m->fifo_count < FIFO_BEATS) {
+      bt_beat_t *b = &m->fifo[(m->fifo_head + m->fifo_count) % FIFO_BEATS];
+      uint32_t ctrl = (m->options & DM_BT_OPT_STREAM_LATE) ? m->ctrl_seen_prev : m->ctrl_seen;
+      int lock = (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_HOST_LOCK);
+      b->vector = v;
+      b->status = (lock ? DM_BT_BEAT_LOCK : 0) | (e->mlse ? DM_BT_BEAT_MLSE : 0) |
+                  (m->gap_pending ? DM_BT_BEAT_GAP : 0);
+      memcpy(b->tdata, e->tdata, sizeof(b->tdata));
+      memset(b->tuser, 0, sizeof(b->tuser));
+      for (int w = 0; w < (m->lanes + 31) / 32; w++) b->tuser[w] = lock ? e->rel_words[w] : 0;
+      for (int i = 0; i < 3; i++)
+        if (b->status >> i & 1) b->tuser[(m->lanes + i) >> 5] |= 1u << ((m->lanes + i) & 31);
+      m->fifo_count++;
+      m->gap_pending = 0;
+    } else if (e) {
+      if (m->out_drops != 0xFFFFFFFFu) m->out_drops++;
+      m->irq_events |= DM_IRQ_OUT_DROP;
+      m->gap_pending = 1;
+    }
+  }
+  if (m->drop_clear_now) m->out_drops = 0;
+  m->writing_prev = m->writing;
+}
+
+static void prbs_edge(dm_bt_t *m) {
+  if (!m->rst_n) {
+    prbs_reset(m);
+    m->prbs_errors = 0;
+    m->prbs_beats = 0;
+    m->prbs_lock_reg = 0;
+    return;
+  }
+  int64_t v = m->cycle - DM_BT_AT_DECODER;
+  if (bt_valid_at(m, v, DM_BT_AT_DECODER)) {
+    bt_vec_t *e = vec_at(m, v);
+    if (e && e->computed) {
+      prbs_vector(m, e);
+      if (e->prbs_counted) {
+        uint64_t sum = (uint64_t)m->prbs_errors + e->prbs_errors;
+        m->prbs_errors = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
+        if (m->prbs_beats != 0xFFFFFFFFu) m->prbs_beats++;
+      }
+      m->prbs_lock_reg = e->prbs_lock_after;
+    }
+  }
+  if (m->prbs_clear_now) {
+    m->prbs_errors = 0;
+    m->prbs_beats = 0;
+  }
+}
+
+void dm_bt_end(dm_bt_t *m, int tready) {
+  if (!m->sampled) dm_bt_sample(m, NULL);
+
+  // settings for vector cycle + 2, after this cycle's access
+  bt_cfg_t *cfg = &m->cfg_ring[(m->cycle + 2) & 3];
+  bt_regs_snapshot(m, cfg);
+
+  m->prbs_clear_now = m->prbs_clear_req;
+  m->drop_clear_now = m->drop_clear_req;
+  m->prbs_clear_req = 0;
+  m->drop_clear_req = 0;
+
+  stream_edge(m, tready);
+  prbs_edge(m);
+  coef_edge(m);
+  if (m->took_last) m->irq_events |= DM_IRQ_COMMIT_DONE;
+
+  // status changes seen in this cycle set their interrupt bits next cycle
+  const bt_img_t *now = image_now(m);
+  const bt_img_t *before = &m->img[(m->cycle - 1) & IMG_MASK];
+  if (before->cycle == m->cycle - 1) {
+    uint32_t diff = now->status ^ before->status;
+    if (diff & DM_STATUS_LOS) m->irq_events |= DM_IRQ_LOS_CHANGE;
+    if (diff & DM_STATUS_PRBS_LOCK) m->irq_events |= DM_IRQ_PRBS_CHANGE;
+    if (diff & DM_STATUS_LOCKED) m->irq_events |= DM_IRQ_LOCK_CHANGE;
+  }
+
+  // register file edge
+  if (!m->presetn) {
+    bt_regs_reset(m);
+    coef_reset(m);
+    bt_regs_snapshot(m, cfg);
+    m->irq_status = 0;
+    m->prbs_clear_req = 0;
+    m->drop_clear_req = 0;
+  } else {
+    m->irq_status = (m->irq_status & ~m->irq_clear) | m->irq_events;
+  }
+  m->ctrl_seen_prev = m->ctrl_seen;
+  m->ctrl_seen = m->ctrl;
+  m->prbs_cfg_seen = m->prbs_cfg;
+  m->set_ring[(m->cycle + 2) & 3] = m->active;
+
+  // register outputs follow two cycles after a write
+  m->pi_hist[(m->cycle + 2) & CYC_MASK] = (uint8_t)(m->pi_manual & 0x7F);
+  for (int s = 0; s < DM_BT_SLICES; s++)
+    m->trim_hist[(m->cycle + 2) & 3][s] = (int8_t)bt_sext(m->skew[s], 6);
+}
+
+// -----------------------------------------------------------------------------
+// Observation points
+// -----------------------------------------------------------------------------
+static const bt_vec_t *point(const dm_bt_t *m, int d, int64_t *vector) {
+  int64_t v = m->cycle - d;
+  if (!bt_valid_at(m, v, d)) return NULL;
+  const bt_vec_t *e = vec_at(m, v);
+  if (!e || !e->computed) return NULL;
+  if (vector) *vector = v;
+  return e;
+}
+
+int dm_bt_ffe_out(const dm_bt_t *m, int64_t *vector, int16_t *y) {
+  const bt_vec_t *e = point(m, DM_BT_AT_FFE_OUT, vector);
+  if (!e) return 0;
+  if (y) memcpy(y, e->y, sizeof(int16_t) * (size_t)m->lanes);
+  return 1;
+}
+
+int dm_bt_early_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
+                    uint8_t *sym, uint8_t *rel) {
+  const bt_vec_t *e = point(m, DM_BT_AT_EARLY_TAP, vector);
+  if (!e) return 0;
+  if (y) memcpy(y, e->y, sizeof(int16_t) * (size_t)m->lanes);
+  if (sym) memcpy(sym, e->sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->rel, (size_t)m->lanes);
+  return 1;
+}
+
+int dm_bt_late_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
+                   uint8_t *sym, uint8_t *rel, int *mlse) {
+  const bt_vec_t *e = point(m, DM_BT_AT_LATE_TAP, vector);
+  if (!e) return 0;
+  if (y) memcpy(y, e->y, sizeof(int16_t) * (size_t)m->lanes);
+  if (sym) memcpy(sym, e->sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->rel, (size_t)m->lanes);
+  if (mlse) *mlse = e->mlse;
+  return 1;
+}
+
+// -----------------------------------------------------------------------------
+// Per-vector results
+// -----------------------------------------------------------------------------
+static const bt_vec_t *result(const dm_bt_t *m, int64_t v) {
+  const bt_vec_t *e = vec_at(m, v);
+  if (!e || !e->computed) return NULL;
+  if (last_low_at(m, v + DM_BT_AT_INGRESS - 1) >= v) return NULL;
+  return e;
+}
+
+int dm_bt_vector_y(const dm_bt_t *m, int64_t v, int16_t *y) {
+  const bt_vec_t *e = result(m, v);
+  if (!e) return 0;
+  memcpy(y, e->y, sizeof(int16_t) * (size_t)m->lanes);
+  return 1;
+}
+
+int dm_bt_vector_decision(const dm_bt_t *m, int64_t v, uint8_t *sym,
+                          uint8_t *rel) {
+  const bt_vec_t *e = result(m, v);
+  if (!e) return 0;
+  if (sym) memcpy(sym, e->sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->rel, (size_t)m->lanes);
+  return 1;
+}
+
+int dm_bt_vector_beat(const dm_bt_t *m, int64_t v, uint32_t *tdata,
+                      uint32_t *rel, int *mlse) {
+  const bt_vec_t *e = result(m, v);
+  if (!e) return 0;
+  if (tdata) memcpy(tdata, e->tdata, sizeof(e->tdata));
+  if (rel) memcpy(rel, e->rel_words, sizeof(e->rel_words));
+  if (mlse) *mlse = e->mlse;
+  return 1;
+}
+
+int dm_bt_vector_ingress(const dm_bt_t *m, int64_t v, int8_t *c) {
+  const bt_vec_t *e = vec_at(m, v);
+  if (!e || v > m->cycle || m->last_low[v & CYC_MASK] == v) {
+    if (c) memset(c, 0, (size_t)m->lanes);
+    return 0;
+  }
+  if (c) memcpy(c, e->c, (size_t)m->lanes);
+  return 1;
+}
+
+// -----------------------------------------------------------------------------
+// Output stream and status
+// -----------------------------------------------------------------------------
+int dm_bt_port(const dm_bt_t *m, int64_t *vector, int *status, uint32_t *tdata,
+               uint32_t *tuser) {
+  if (m->fifo_count == 0) return 0;
+  const bt_beat_t *b = &m->fifo[m->fifo_head];
+  if (vector) *vector = b->vector;
+  if (status) *status = b->status;
+  if (tdata) memcpy(tdata, b->tdata, sizeof(b->tdata));
+  if (tuser) memcpy(tuser, b->tuser, sizeof(b->tuser));
+  return 1;
+}
+
+int dm_bt_occupancy(const dm_bt_t *m) { return m->fifo_count; }
+
+int dm_bt_out_active(const dm_bt_t *m) { return m->writing; }
+
+uint32_t dm_bt_out_drops(const dm_bt_t *m) { return m->out_drops; }
+
+int dm_bt_los(const dm_bt_t *m) { return m->los; }
+
+int dm_bt_prbs_locked(const dm_bt_t *m) { return m->prbs_lock_reg; }
+
+uint32_t dm_bt_prbs_errors(const dm_bt_t *m) { return m->prbs_errors; }
+
+uint32_t dm_bt_prbs_beats(const dm_bt_t *m) { return m->prbs_beats; }
+
+int dm_bt_pi_code(const dm_bt_t *m) { return m->pi_hist[m->cycle & CYC_MASK]; }
+
+int dm_bt_skew_trim(const dm_bt_t *m, int slice) {
+  return m->trim_hist[m->cycle & 3][slice & 31];
+}
+
+int dm_bt_irq(const dm_bt_t *m, int *known) {
+  const bt_img_t *before = &m->img[(m->cycle - 1) & IMG_MASK];
+  int value = (before->irq_status & before->irq_enable) != 0;
+  if (known) {
+    *known = 1;
+    for (int i = 2; i <= DM_BT_READ_LAG + 1; i++) {
+      const bt_img_t *im = &m->img[(m->cycle - i) & IMG_MASK];
+      if (((im->irq_status & im->irq_enable) != 0) != value) *known = 0;
+    }
+  }
+  return value;
+}

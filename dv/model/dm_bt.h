@@ -1,0 +1,200 @@
+// =============================================================================
+// dm_bt.h : bit-true transaction model of the receive lane
+// =============================================================================
+#ifndef DM_BT_H
+#define DM_BT_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define DM_BT_LANES_MAX       224
+#define DM_BT_SLICES          32
+#define DM_BT_TAPS            32
+#define DM_BT_TDATA_WORDS     ((2 * DM_BT_LANES_MAX + 31) / 32)
+#define DM_BT_TUSER_WORDS     ((DM_BT_LANES_MAX + 3 + 31) / 32)
+
+// Cycle of vector v at each point, counted from its ADC cycle
+#define DM_BT_AT_INGRESS      4
+#define DM_BT_AT_FFE_OUT      9
+#define DM_BT_AT_EARLY_TAP    10
+#define DM_BT_AT_LATE_TAP     60
+#define DM_BT_AT_DECODER      62
+#define DM_BT_AT_STREAM       63
+
+// Status bits of a beat, above the reliability flags in m_axis_tuser
+#define DM_BT_BEAT_LOCK       0x1
+#define DM_BT_BEAT_MLSE       0x2
+#define DM_BT_BEAT_GAP        0x4
+
+// Commit sources, as in COEF_STATUS.LAST_SOURCE
+#define DM_BT_SRC_NONE        0
+#define DM_BT_SRC_SEQ_PRESET  1
+#define DM_BT_SRC_SEQ_SHADOW  2
+#define DM_BT_SRC_HOST        3
+#define DM_BT_SRC_ADAPT       4
+
+// Index of the cursor word on the bank write ports (0..31 are taps)
+#define DM_BT_CURSOR_INDEX    32
+
+// Choices where the specification allows more than one reading
+#define DM_BT_OPT_ADAPT_WR_FREE          0x1  // adaptation writes ignore adapt_enable
+#define DM_BT_OPT_BYPASS_INGRESS         0x2  // samples go to the FFE unchanged
+#define DM_BT_OPT_STREAM_LATE            0x4  // stream sees CTRL one cycle later
+#define DM_BT_OPT_PRBS_CYCLE             0x8  // PRBS_EN and BURST act on the vector
+                                              // at the checker, not on vector t + 2
+#define DM_BT_OPT_COPY_SAME_CYCLE        0x10 // a commit copies a shadow write of
+                                              // its own cycle
+
+typedef struct dm_bt dm_bt_t;
+
+// -----------------------------------------------------------------------------
+// Life cycle
+// -----------------------------------------------------------------------------
+// lanes is a multiple of 32 from 32 to 224. The model starts in cycle 0 with
+// every register and bank at its reset value and the lane pipeline empty.
+dm_bt_t *dm_bt_create(int lanes);
+void     dm_bt_free(dm_bt_t *m);
+int      dm_bt_lanes(const dm_bt_t *m);
+void     dm_bt_set_options(dm_bt_t *m, uint32_t options);
+
+// -----------------------------------------------------------------------------
+// Cycle protocol
+// -----------------------------------------------------------------------------
+// Every clock cycle t, in this order:
+//   dm_bt_begin       rst_n and presetn as sampled at the end of cycle t
+//   dm_bt_apb         the APB access whose access phase is in cycle t, if any
+//   dm_bt_coef_port   adaptation and sequencer requests of cycle t, if any
+//   dm_bt_sample      the ADC vector of cycle t (vector number t)
+//   queries           expected outputs of cycle t (port, taps, status)
+//   dm_bt_end         m_axis_tready of cycle t, then the clock edge
+// dm_bt_cycle returns the current cycle number t.
+void     dm_bt_begin(dm_bt_t *m, int rst_n, int presetn);
+void     dm_bt_sample(dm_bt_t *m, const int8_t *sample);   // NULL gives zeros
+void     dm_bt_end(dm_bt_t *m, int tready);
+int64_t  dm_bt_cycle(const dm_bt_t *m);
+
+// Valid bit of vector v at a point d cycles from the ADC port (cycle v + d),
+// from the rst_n history so far. Defined once cycle v + d has begun.
+int      dm_bt_valid_at(const dm_bt_t *m, int64_t v, int d);
+
+// -----------------------------------------------------------------------------
+// APB
+// -----------------------------------------------------------------------------
+// One access completing in the current cycle. Returns the expected pready
+// (0 while presetn is low, and then the access has no effect and must be
+// presented again). prdata_mask has a 1 for every bit whose value the model
+// predicts exactly in this cycle. Bits outside it depend on a latency the
+// specification leaves open (status, counters, bank state after a commit);
+// check them with dm_bt_read_ok. pslverr_known is 0 where the specification
+// allows either response.
+int      dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
+                   uint32_t strb, uint32_t *prdata, uint32_t *prdata_mask,
+                   int *pslverr, int *pslverr_known);
+
+// Tolerant check of a read seen in the current cycle (call after dm_bt_apb
+// of the same access). Returns 1 when every bit of seen equals the model's
+// value of that bit in some cycle of the last DM_BT_READ_LAG cycles.
+#define DM_BT_READ_LAG 8
+int      dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen);
+
+// Register outputs and interrupt line in the current cycle
+int      dm_bt_irq(const dm_bt_t *m, int *known);
+int      dm_bt_pi_code(const dm_bt_t *m);
+int      dm_bt_skew_trim(const dm_bt_t *m, int slice);
+
+// -----------------------------------------------------------------------------
+// Coefficient bank ports (FFE unit testbench; the lane ties them off)
+// -----------------------------------------------------------------------------
+// Requests of the current cycle on dm_coef_if. adapt_index 0..31 is a tap,
+// 32 the cursor. adapt_enable is the level of that signal in this cycle.
+void     dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index,
+                         int adapt_data, int adapt_commit, int adapt_enable,
+                         int seq_preset, int seq_shadow);
+
+// Host requests of the current cycle on dm_coef_host_if, for a testbench
+// that drives the FFE without the register file. The register file model
+// issues the same requests itself from dm_bt_apb. Refusals are not applied
+// here: the caller sends only what the register file would send.
+void     dm_bt_host_port(dm_bt_t *m, int wr_shadow, int wr_staging,
+                         int wr_index, int wr_data, int commit, int publish,
+                         int owner_wr, int owner_req);
+
+// Bank state. bank: 0 active, 1 shadow, 2 staging, 3 preset. coef holds 32
+// signed taps. Returns the cursor. Requests are arbitrated at the edge ending
+// their cycle t: the winner copies the banks as they were during cycle t and
+// drives vector t + 2 on, and a loser stays pending for the next edge. After
+// dm_bt_end the active bank is the set of vector dm_bt_cycle() + 2.
+int      dm_bt_bank(const dm_bt_t *m, int bank, int16_t *coef);
+int      dm_bt_owner(const dm_bt_t *m);          // effective owner this cycle
+int      dm_bt_pending(const dm_bt_t *m);        // a commit waits this cycle
+int      dm_bt_last_source(const dm_bt_t *m);
+int      dm_bt_commit_count(const dm_bt_t *m);
+
+// -----------------------------------------------------------------------------
+// Observation points, current cycle
+// -----------------------------------------------------------------------------
+// Each returns the expected valid bit of the point in the current cycle and,
+// when valid, fills the arrays (lanes entries) and *vector.
+int      dm_bt_ffe_out(const dm_bt_t *m, int64_t *vector, int16_t *y);
+int      dm_bt_early_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
+                         uint8_t *sym, uint8_t *rel);
+int      dm_bt_late_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
+                       uint8_t *sym, uint8_t *rel, int *mlse);
+
+// -----------------------------------------------------------------------------
+// Per-vector results
+// -----------------------------------------------------------------------------
+// Results of vector v, kept for the last 256 vectors. Each returns 1 when v
+// was accepted by the lane (valid at the ingress output) and is computed,
+// 0 otherwise. A vector is computed once vector v + 1 has been sampled.
+int      dm_bt_vector_y(const dm_bt_t *m, int64_t v, int16_t *y);
+int      dm_bt_vector_decision(const dm_bt_t *m, int64_t v, uint8_t *sym,
+                               uint8_t *rel);
+// Decoded beat before lock gating: tdata and rel as packed 32-bit words
+// (DM_BT_TDATA_WORDS and DM_BT_TUSER_WORDS), mlse bit.
+int      dm_bt_vector_beat(const dm_bt_t *m, int64_t v, uint32_t *tdata,
+                           uint32_t *rel, int *mlse);
+// Corrected ingress samples of vector v (lanes entries)
+int      dm_bt_vector_ingress(const dm_bt_t *m, int64_t v, int8_t *c);
+
+// -----------------------------------------------------------------------------
+// Output stream, current cycle
+// -----------------------------------------------------------------------------
+// Expected m_axis_tvalid. When 1, *vector is the vector number of the beat on
+// the port and *status its DM_BT_BEAT_* bits. tdata and tuser (may be NULL)
+// receive the packed port words, tuser with lock-gated flags and status.
+int      dm_bt_port(const dm_bt_t *m, int64_t *vector, int *status,
+                    uint32_t *tdata, uint32_t *tuser);
+int      dm_bt_occupancy(const dm_bt_t *m);
+int      dm_bt_out_active(const dm_bt_t *m);
+uint32_t dm_bt_out_drops(const dm_bt_t *m);
+
+// -----------------------------------------------------------------------------
+// Status and counters
+// -----------------------------------------------------------------------------
+int      dm_bt_los(const dm_bt_t *m);
+int      dm_bt_prbs_locked(const dm_bt_t *m);
+uint32_t dm_bt_prbs_errors(const dm_bt_t *m);
+uint32_t dm_bt_prbs_beats(const dm_bt_t *m);
+
+// -----------------------------------------------------------------------------
+// Arithmetic kernels (also used by the self-test)
+// -----------------------------------------------------------------------------
+int      dm_bt_correct(int x, int offset, int gain);
+int      dm_bt_ffe_round(int64_t sum);
+int      dm_bt_slice(int y, int thr_lo, int thr_mid, int thr_hi, int margin,
+                     int *rel);
+void     dm_bt_derived_thresholds(int scale, int *lo, int *mid, int *hi);
+int      dm_bt_gray(int level);   // (MSB << 1) | LSB
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

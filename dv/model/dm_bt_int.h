@@ -1,0 +1,223 @@
+// =============================================================================
+// dm_bt_int.h : internal state of the bit-true lane model
+// =============================================================================
+#ifndef DM_BT_INT_H
+#define DM_BT_INT_H
+
+#include "dm_bt.h"
+#include "../../sw/dm_lane_regs.h"
+
+// -----------------------------------------------------------------------------
+// Sizes
+// -----------------------------------------------------------------------------
+#define VEC_RING      256
+#define VEC_MASK      (VEC_RING - 1)
+#define CYC_RING      1024
+#define CYC_MASK      (CYC_RING - 1)
+#define IMG_RING      16
+#define IMG_MASK      (IMG_RING - 1)
+#define FIFO_BEATS    5
+#define PRBS_WORDS    (2 * DM_BT_LANES_MAX / 32)
+
+// -----------------------------------------------------------------------------
+// Coefficient set
+// -----------------------------------------------------------------------------
+typedef struct {
+  int16_t coef[DM_BT_TAPS];
+  int     cursor;
+} bt_set_t;
+
+// -----------------------------------------------------------------------------
+// Settings that travel with a vector
+// -----------------------------------------------------------------------------
+typedef struct {
+  uint32_t align;                   // one bit per slice
+  int      offset[DM_BT_SLICES];
+  int      gain[DM_BT_SLICES];
+  int      precode;
+  int      thr_derived;
+  int      thr[3];                  // lo, mid, hi
+  int      scale;
+  int      margin;
+  int      prbs_en;
+  int      burst;
+  int      los_low;
+  int      los_high;
+  int      los_win_log2;
+  int      los_assert;
+  int      los_release;
+} bt_cfg_t;
+
+// -----------------------------------------------------------------------------
+// Per-vector results
+// -----------------------------------------------------------------------------
+typedef struct {
+  int64_t  number;
+  int      computed;
+  int8_t   raw[DM_BT_LANES_MAX];
+  int8_t   c[DM_BT_LANES_MAX];
+  int16_t  y[DM_BT_LANES_MAX];
+  uint8_t  sym[DM_BT_LANES_MAX];
+  uint8_t  rel[DM_BT_LANES_MAX];
+  uint32_t tdata[DM_BT_TDATA_WORDS];
+  uint32_t rel_words[DM_BT_TUSER_WORDS];
+  int      mlse;
+  int      prbs_counted;            // checked while locked
+  uint32_t prbs_errors;
+  int      prbs_lock_after;
+  bt_cfg_t cfg;
+  bt_set_t set;
+} bt_vec_t;
+
+// -----------------------------------------------------------------------------
+// Readable state of one cycle, for tolerant reads
+// -----------------------------------------------------------------------------
+typedef struct {
+  int64_t  cycle;
+  uint32_t status;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+  uint32_t prbs_errors;
+  uint32_t prbs_beats;
+  uint32_t occupancy;
+  uint32_t out_drops;
+  uint32_t coef_status;
+  bt_set_t active;
+  bt_set_t preset;
+} bt_img_t;
+
+// -----------------------------------------------------------------------------
+// Output FIFO entry
+// -----------------------------------------------------------------------------
+typedef struct {
+  int64_t  vector;
+  int      status;
+  uint32_t tdata[DM_BT_TDATA_WORDS];
+  uint32_t tuser[DM_BT_TUSER_WORDS];
+} bt_beat_t;
+
+// -----------------------------------------------------------------------------
+// Model
+// -----------------------------------------------------------------------------
+struct dm_bt {
+  int      lanes;
+  uint32_t options;
+  int64_t  cycle;
+  int      rst_n;
+  int      presetn;
+  int      sampled;
+
+  // reset history
+  int64_t  last_low[CYC_RING];      // latest cycle <= c with rst_n low
+
+  // register file, written values
+  uint32_t ctrl;
+  uint32_t dp_ctrl;
+  int      thr[3];
+  uint32_t slicer_cfg;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+  uint32_t los_thresh;
+  uint32_t los_time;
+  uint32_t prbs_cfg;
+  uint32_t pi_manual;
+  uint32_t slice[DM_BT_SLICES];
+  uint32_t skew[DM_BT_SLICES];
+
+  // active copies of shadowed fields
+  uint32_t act_dp_ctrl;
+  int      act_thr[3];
+  uint32_t act_slicer_cfg;
+  uint32_t act_slice[DM_BT_SLICES];
+
+  // register outputs, per cycle
+  uint8_t  pi_hist[CYC_RING];
+  int8_t   trim_hist[4][DM_BT_SLICES];
+
+  // events of the current cycle
+  uint32_t irq_events;
+  uint32_t irq_clear;
+  int      prbs_clear_req;          // write in this cycle
+  int      prbs_clear_now;          // acts in this cycle
+  int      drop_clear_req;
+  int      drop_clear_now;
+  uint32_t ctrl_seen;               // CTRL as the lane sees it this cycle
+  uint32_t ctrl_seen_prev;
+  uint32_t prbs_cfg_seen;
+  uint32_t irq_unknown;
+
+  // coefficient banks
+  bt_set_t active;
+  bt_set_t shadow;
+  bt_set_t staging;
+  bt_set_t preset;
+  bt_set_t shadow_start;            // banks as they were when the cycle began
+  bt_set_t staging_start;
+  int      owner_reg;
+  int      owner_eff;
+  int      pend[5];                 // pending request per source
+  int      req[5];                  // requests of this cycle
+  int      publish_req;
+  int      adapt_enable;            // level in this cycle
+  int      last_src;
+  int      commit_count;
+  int      took_last;               // a commit took effect at the last edge
+  int64_t  last_commit_req;
+
+  // settings and coefficient set per vector, index (vector & 3)
+  bt_cfg_t cfg_ring[4];
+  bt_set_t set_ring[4];
+
+  // data path
+  bt_vec_t *vec;                    // VEC_RING entries
+  int      carry_sym;
+  int      carry_rel;
+  uint32_t prbs_hist;               // last 31 received bits, bit 0 newest
+  uint32_t prbs_ref;                // reference state, bit 0 newest
+  int      prbs_locked;
+  int      prbs_clean;
+
+  // loss of signal
+  int      los;
+  int64_t  los_sum;
+  int      los_count;
+  int      los_low_run;
+  int      los_high_run;
+
+  // counters and status, cycle domain
+  uint32_t prbs_errors;
+  uint32_t prbs_beats;
+  int      prbs_lock_reg;
+  uint32_t out_drops;
+
+  // output stream
+  bt_beat_t fifo[FIFO_BEATS];
+  int      fifo_head;
+  int      fifo_count;
+  int      writing;                 // writing active in this cycle
+  int      writing_prev;
+  int      gap_pending;
+
+  // readable images
+  bt_img_t img[IMG_RING];
+};
+
+// -----------------------------------------------------------------------------
+// Shared helpers
+// -----------------------------------------------------------------------------
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int      bt_sext(uint32_t value, int bits);
+void     bt_set_identity(bt_set_t *s);
+void     bt_regs_reset(dm_bt_t *m);
+void     bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg);
+uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg);
+int      bt_valid_at(const dm_bt_t *m, int64_t v, int d);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

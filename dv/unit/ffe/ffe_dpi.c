@@ -1,0 +1,542 @@
+// =============================================================================
+// ffe_dpi.c : FFE unit stimulus and bit-true comparison
+// =============================================================================
+#include "svdpi.h"
+
+#include "../../model/dm_bt.h"
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define QUIET_CYCLES   12     // bank state is compared after this long without a request
+#define PLAN_RING      16
+#define HOST_QUEUE     128
+#define SET_BITS       (5 + 10 * DM_BT_TAPS)
+
+enum { HOST_NONE, HOST_SHADOW, HOST_STAGING, HOST_COMMIT, HOST_PUBLISH, HOST_BOTH };
+
+typedef struct {
+  int op;
+  int index;
+  int data;
+} host_op_t;
+
+typedef struct {
+  int adapt_commit;
+  int seq_preset;
+  int seq_shadow;
+  int host_op;             // HOST_COMMIT or HOST_BOTH placed at a fixed cycle
+} plan_t;
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+static dm_bt_t  *model;
+static int       lanes;
+static int64_t   cycle = -1;
+static int64_t   cycles_total;
+static uint64_t  rng;
+static char      message[512];
+static int       trace;
+
+static int       sample_mode;
+static int64_t   sample_mode_until;
+static int       scenario;
+static int64_t   scenario_until;
+static int       adapt_enable;
+static int64_t   reset_at = 300;
+static int       reset_len;
+static int       preset_reset;
+static int64_t   last_request = -100;
+static host_op_t host_queue[HOST_QUEUE];
+static int       host_head, host_count;
+static plan_t    plan[PLAN_RING];
+
+static int8_t    vectors[8][DM_BT_LANES_MAX];  // lane vectors by number & 7
+
+// counters for the report
+static long      n_compared, n_valid, n_host_commits, n_adapt_commits, n_seq_preset,
+                 n_seq_shadow, n_publish, n_owner, n_collide, n_quiet_checks,
+                 n_resets;
+
+// -----------------------------------------------------------------------------
+// Random numbers
+// -----------------------------------------------------------------------------
+static uint64_t next_u64(void) {
+  rng ^= rng << 13;
+  rng ^= rng >> 7;
+  rng ^= rng << 17;
+  return rng;
+}
+
+static int below(int n) { return (int)(next_u64() % (uint64_t)n); }
+
+static int chance(int percent) { return below(1000) < percent * 10; }
+
+// -----------------------------------------------------------------------------
+// Packed vectors
+// -----------------------------------------------------------------------------
+static uint32_t get_bits(const svBitVecVal *v, int lo, int width) {
+  uint64_t x = v[lo >> 5];
+  if ((lo & 31) + width > 32) x |= (uint64_t)v[(lo >> 5) + 1] << 32;
+  return (uint32_t)(x >> (lo & 31)) & ((1u << width) - 1);
+}
+
+static int sext(uint32_t value, int bits) {
+  uint32_t sign = 1u << (bits - 1);
+  return (int)(value ^ sign) - (int)sign;
+}
+
+static void unpack_set(const svBitVecVal *v, int16_t *coef, int *cursor) {
+  for (int k = 0; k < DM_BT_TAPS; k++) coef[k] = (int16_t)sext(get_bits(v, 10 * k, 10), 10);
+  *cursor = (int)get_bits(v, 10 * DM_BT_TAPS, 5);
+}
+
+// -----------------------------------------------------------------------------
+// Stimulus: samples
+// -----------------------------------------------------------------------------
+static void make_vector(int8_t *s) {
+  if (cycle >= sample_mode_until) {
+    sample_mode = below(6);
+    sample_mode_until = cycle + 20 + below(200);
+  }
+  static const int8_t pam[4] = {-96, -32, 32, 96};
+  int fill = below(2) ? 127 : -128;
+  int impulse = below(lanes);
+  for (int p = 0; p < lanes; p++) {
+    switch (sample_mode) {
+      case 0: s[p] = (int8_t)below(256); break;
+      case 1: s[p] = (int8_t)(below(2) ? 127 : -128); break;
+      case 2: s[p] = (int8_t)(pam[below(4)] + below(9) - 4); break;
+      case 3: s[p] = (int8_t)(p == impulse ? (below(2) ? 100 : -100) : 0); break;
+      case 4: s[p] = (int8_t)fill; break;
+      default: s[p] = (int8_t)(below(2) ? below(256) : (below(2) ? 127 : -128)); break;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Stimulus: coefficient words
+// -----------------------------------------------------------------------------
+static int coef_word(int index, int style, int cursor) {
+  if (index == DM_BT_CURSOR_INDEX) return cursor;
+  switch (style) {
+    case 0: return (below(81) - 40) & 0x3FF;
+    case 1: return below(1024);
+    case 2: return below(2) ? 0x1FF : 0x200;
+    default: return index == cursor ? 0x100 : (below(17) - 8) & 0x3FF;
+  }
+}
+
+static void host_push(int op, int index, int data) {
+  if (host_count >= HOST_QUEUE) return;
+  host_op_t *h = &host_queue[(host_head + host_count) % HOST_QUEUE];
+  h->op = op;
+  h->index = index;
+  h->data = data;
+  host_count++;
+}
+
+static void queue_set(int op) {
+  int style = below(4);
+  int cursor = below(32);
+  int order = below(2);
+  for (int i = 0; i <= DM_BT_TAPS; i++) {
+    int index = order ? DM_BT_TAPS - i : i;
+    host_push(op, index, coef_word(index, style, cursor));
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Scenario choice
+// -----------------------------------------------------------------------------
+// 0 host programs sets and commits, 1 adaptation owns the shadow bank,
+// 2 commit collisions at offsets -2..+2, 3 staging, publish and preset loads
+static void choose_scenario(void) {
+  scenario = below(4);
+  scenario_until = cycle + 150 + below(450);
+}
+
+static int in_guard(int64_t t) { return t >= reset_at && t < reset_at + reset_len; }
+
+// -----------------------------------------------------------------------------
+// One cycle of stimulus decisions, after dm_bt_begin
+// -----------------------------------------------------------------------------
+typedef struct {
+  int wr_shadow, wr_staging, wr_index, wr_data, commit, publish, owner_wr, owner_req;
+  int adapt_wr, adapt_index, adapt_data, adapt_commit, seq_preset, seq_shadow;
+} stim_t;
+
+static void decide(stim_t *st, int rst_n, int rtl_pending) {
+  memset(st, 0, sizeof(*st));
+  int owner = dm_bt_owner(model);
+  int guard = in_guard(cycle) || !rst_n;
+  plan_t *now = &plan[cycle % PLAN_RING];
+
+  if (cycle >= scenario_until && host_count == 0) choose_scenario();
+
+  // owner hand-over at scenario edges, only while nothing is pending
+  int want_owner = scenario == 1 ? 1 : 0;
+  int model_pending = dm_bt_pending(model);
+  if (want_owner != owner && host_count == 0 && !model_pending && !rtl_pending && !guard &&
+      !now->host_op && !now->seq_preset && !now->seq_shadow && !now->adapt_commit) {
+    st->owner_wr = 1;
+    st->owner_req = want_owner;
+    n_owner++;
+    last_request = cycle;
+    memset(now, 0, sizeof(*now));
+    return;
+  }
+
+  // planned collisions
+  if (!guard) {
+    if (now->host_op && owner == 0) {
+      st->commit = 1;
+      st->publish = now->host_op == HOST_BOTH;
+    }
+    st->seq_preset = now->seq_preset;
+    st->seq_shadow = now->seq_shadow;
+    st->adapt_commit = now->adapt_commit;
+  }
+  memset(now, 0, sizeof(*now));
+
+  // host queue, one access per cycle
+  if (!st->commit && host_count > 0) {
+    host_op_t *h = &host_queue[host_head];
+    int blocked = (h->op == HOST_SHADOW || h->op == HOST_COMMIT || h->op == HOST_BOTH) && owner;
+    int needs_lane = h->op == HOST_COMMIT || h->op == HOST_PUBLISH || h->op == HOST_BOTH;
+    if (blocked) {
+      host_head = (host_head + 1) % HOST_QUEUE;
+      host_count--;
+    } else if (!(needs_lane && guard) && chance(70)) {
+      st->wr_shadow = h->op == HOST_SHADOW;
+      st->wr_staging = h->op == HOST_STAGING;
+      st->wr_index = h->index;
+      st->wr_data = h->data;
+      st->commit = h->op == HOST_COMMIT || h->op == HOST_BOTH;
+      st->publish = h->op == HOST_PUBLISH || h->op == HOST_BOTH;
+      host_head = (host_head + 1) % HOST_QUEUE;
+      host_count--;
+    }
+  }
+
+  // new programs
+  if (host_count == 0) {
+    switch (scenario) {
+      case 0:
+        if (chance(5)) {
+          queue_set(HOST_SHADOW);
+          host_push(HOST_COMMIT, 0, 0);
+        } else if (chance(10)) {
+          int index = below(DM_BT_TAPS + 1);
+          host_push(HOST_SHADOW, index, coef_word(index, below(4), below(32)));
+          if (chance(50)) host_push(HOST_COMMIT, 0, 0);
+        }
+        break;
+      case 1:
+        if (chance(3)) {
+          queue_set(HOST_STAGING);
+          host_push(HOST_PUBLISH, 0, 0);
+        } else if (chance(6)) {
+          // adaptation commit against a sequencer request at offsets -2..+2
+          int base = 3 + below(4);
+          plan_t *a = &plan[(cycle + base) % PLAN_RING];
+          plan_t *b = &plan[(cycle + base + below(5) - 2) % PLAN_RING];
+          a->adapt_commit = 1;
+          if (below(2)) b->seq_preset = 1;
+          else b->seq_shadow = 1;
+          n_collide++;
+        }
+        break;
+      case 2:
+        if (chance(8)) {
+          int base = 3 + below(4);
+          int offset = below(5) - 2;
+          plan_t *a = &plan[(cycle + base) % PLAN_RING];
+          plan_t *b = &plan[(cycle + base + offset) % PLAN_RING];
+          a->host_op = below(4) ? HOST_COMMIT : HOST_BOTH;
+          switch (below(3)) {
+            case 0: b->seq_preset = 1; break;
+            case 1: b->seq_shadow = 1; break;
+            default: b->adapt_commit = 1; break;
+          }
+          if (below(3) == 0) plan[(cycle + base + below(5) - 2) % PLAN_RING].seq_preset = 1;
+          n_collide++;
+          int index = below(DM_BT_TAPS + 1);
+          host_push(HOST_SHADOW, index, coef_word(index, 0, below(32)));
+        }
+        break;
+      default:
+        if (chance(4)) {
+          queue_set(HOST_STAGING);
+          host_push(below(2) ? HOST_PUBLISH : HOST_BOTH, 0, 0);
+        } else if (chance(10)) {
+          int index = below(DM_BT_TAPS + 1);
+          host_push(below(2) ? HOST_STAGING : HOST_SHADOW, index, coef_word(index, 3, below(32)));
+        }
+        break;
+    }
+  }
+
+  // adaptation and sequencer ports
+  if (chance(2)) adapt_enable = !adapt_enable;
+  if (scenario == 1 || chance(5)) {
+    if (chance(40)) {
+      st->adapt_wr = 1;
+      st->adapt_index = below(DM_BT_TAPS + 1);
+      st->adapt_data = coef_word(st->adapt_index, below(4), below(32));
+    }
+    if (!guard && chance(scenario == 1 ? 6 : 1)) st->adapt_commit = 1;
+  }
+  if (!guard && scenario != 2) {
+    if (chance(scenario == 3 || scenario == 1 ? 2 : 0)) st->seq_preset = 1;
+    if (chance(scenario == 1 ? 2 : 0)) st->seq_shadow = 1;
+  }
+  if (guard) st->adapt_commit = st->seq_preset = st->seq_shadow = 0;
+
+  // the loops are held in reset with the lane, so their ports stay quiet
+  if (!rst_n) st->adapt_wr = 0;
+}
+
+// -----------------------------------------------------------------------------
+// Exported functions
+// -----------------------------------------------------------------------------
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int ffe_dpi_init(int seed, int width, int total, int options) {
+  lanes = width;
+  cycles_total = total;
+  rng = 0x9E3779B97F4A7C15ull ^ (uint64_t)(uint32_t)seed * 0x2545F4914F6CDD1Dull;
+  if (!rng) rng = 1;
+  model = dm_bt_create(lanes);
+  if (!model) return -1;
+  dm_bt_set_options(model, DM_BT_OPT_BYPASS_INGRESS | (uint32_t)options);
+  choose_scenario();
+  reset_len = 2;
+  trace = getenv("FFE_DPI_TRACE") != NULL;
+  return 0;
+}
+
+const char *ffe_dpi_message(void) { return message; }
+
+void ffe_dpi_report(void) {
+  printf("ffe: %lld cycles, %ld vectors compared (%ld outputs), %ld host commits, "
+         "%ld adaptation commits, %ld preset loads, %ld sequencer shadow commits, "
+         "%ld publishes, %ld owner changes, %ld collisions, %ld quiet bank checks, "
+         "%ld resets\n",
+         (long long)cycle + 1, n_valid, n_compared, n_host_commits, n_adapt_commits,
+         n_seq_preset, n_seq_shadow, n_publish, n_owner, n_collide, n_quiet_checks,
+         n_resets);
+}
+
+static int fail(void) { return -1; }
+
+// Compare the DUT outputs of the current cycle. Returns -1 on a mismatch.
+static int compare(int out_valid, const svBitVecVal *out_y, int owner, int pending,
+                   const svBitVecVal *active, const svBitVecVal *shadow,
+                   const svBitVecVal *staging, const svBitVecVal *preset,
+                   int last_src, int commit_count) {
+  int16_t y[DM_BT_LANES_MAX];
+  int64_t v = -1;
+  if (cycle < 1) return 0;
+
+  int valid = dm_bt_ffe_out(model, &v, y);
+  if (out_valid != valid) {
+    snprintf(message, sizeof(message),
+             "cycle %lld: ffe_out.valid expected %d seen %d (vector %lld)",
+             (long long)cycle, valid, out_valid, (long long)(cycle - DM_BT_AT_FFE_OUT));
+    return fail();
+  }
+  if (valid) {
+    n_valid++;
+    for (int p = 0; p < lanes; p++) {
+      int seen = sext(get_bits(out_y, 10 * p, 10), 10);
+      n_compared++;
+      if (seen != y[p]) {
+        int16_t set[DM_BT_TAPS];
+        int cursor = dm_bt_bank(model, 0, set);
+        snprintf(message, sizeof(message),
+                 "cycle %lld: ffe_out vector %lld position %d expected %d seen %d "
+                 "(model active cursor now %d, last source %d, commits %d)",
+                 (long long)cycle, (long long)v, p, y[p], seen, cursor,
+                 dm_bt_last_source(model), dm_bt_commit_count(model));
+        if (trace) {
+          static const char *names[4] = {"active", "shadow", "staging", "preset"};
+          const svBitVecVal *banks[4] = {active, shadow, staging, preset};
+          for (int b = 0; b < 4; b++) {
+            int16_t want[DM_BT_TAPS], got[DM_BT_TAPS];
+            int wc = dm_bt_bank(model, b, want), gc;
+            unpack_set(banks[b], got, &gc);
+            printf("%-8s cursor %2d/%2d:", names[b], wc, gc);
+            for (int k = 0; k < DM_BT_TAPS; k++)
+              if (want[k] != got[k]) printf(" [%d] %d/%d", k, want[k], got[k]);
+            printf("\n");
+          }
+        }
+        return fail();
+      }
+    }
+  }
+
+  if (trace) {
+    static int last_model = -1, last_rtl = -1;
+    if (last_model != dm_bt_commit_count(model) || last_rtl != (commit_count & 0xFFFF))
+      printf("c %lld count model %d src %d | rtl %d src %d pend %d\n", (long long)cycle,
+             dm_bt_commit_count(model), dm_bt_last_source(model), commit_count & 0xFFFF,
+             last_src, pending);
+    last_model = dm_bt_commit_count(model);
+    last_rtl = commit_count & 0xFFFF;
+  }
+
+  if (owner != dm_bt_owner(model)) {
+    snprintf(message, sizeof(message), "cycle %lld: owner expected %d seen %d",
+             (long long)cycle, dm_bt_owner(model), owner);
+    return fail();
+  }
+  if (pending != dm_bt_pending(model)) {
+    snprintf(message, sizeof(message), "cycle %lld: pending expected %d seen %d",
+             (long long)cycle, dm_bt_pending(model), pending);
+    return fail();
+  }
+
+  // bank state once every request has settled
+  if (cycle - last_request > QUIET_CYCLES) {
+    static const char *names[4] = {"active", "shadow", "staging", "preset"};
+    const svBitVecVal *banks[4] = {active, shadow, staging, preset};
+    n_quiet_checks++;
+    for (int b = 0; b < 4; b++) {
+      int16_t want[DM_BT_TAPS], got[DM_BT_TAPS];
+      int want_cursor = dm_bt_bank(model, b, want);
+      int got_cursor;
+      unpack_set(banks[b], got, &got_cursor);
+      if (want_cursor != got_cursor) {
+        snprintf(message, sizeof(message), "cycle %lld: %s cursor expected %d seen %d",
+                 (long long)cycle, names[b], want_cursor, got_cursor);
+        return fail();
+      }
+      for (int k = 0; k < DM_BT_TAPS; k++)
+        if (want[k] != got[k]) {
+          snprintf(message, sizeof(message), "cycle %lld: %s tap %d expected %d seen %d",
+                   (long long)cycle, names[b], k, want[k], got[k]);
+          return fail();
+        }
+    }
+    if (pending || last_src != dm_bt_last_source(model) ||
+        (commit_count & 0xFFFF) != dm_bt_commit_count(model)) {
+      snprintf(message, sizeof(message),
+               "cycle %lld: settled commit state expected pending 0 source %d count %d, "
+               "seen pending %d source %d count %d",
+               (long long)cycle, dm_bt_last_source(model), dm_bt_commit_count(model),
+               pending, last_src, commit_count & 0xFFFF);
+      return fail();
+    }
+  }
+  return 0;
+}
+
+// One cycle: returns 0 to go on, 1 when done, -1 on a mismatch (see message)
+int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit pending,
+                  const svBitVecVal *active, const svBitVecVal *shadow,
+                  const svBitVecVal *staging, const svBitVecVal *preset, int last_src,
+                  int commit_count, svBit *rst_n, svBit *presetn, svBit *s_valid,
+                  svBitVecVal *s_sample, svBit *wr_shadow, svBit *wr_staging, int *wr_index,
+                  int *wr_data, svBit *commit, svBit *publish, svBit *owner_wr,
+                  svBit *owner_req, svBit *adapt_wr, int *adapt_index, int *adapt_data,
+                  svBit *adapt_commit, svBit *adapt_en, svBit *seq_preset,
+                  svBit *seq_shadow) {
+  cycle++;
+  if (cycle >= cycles_total) {
+    ffe_dpi_report();
+    return 1;
+  }
+
+  // resets: both low at the start, then rst_n pulses, some with presetn inside
+  int r = 1, pr = 1;
+  if (cycle < 4) {
+    r = 0;
+    pr = 0;
+  } else if (cycle >= reset_at && cycle < reset_at + reset_len) {
+    r = 0;
+    pr = !(preset_reset && cycle > reset_at && cycle < reset_at + reset_len - 1);
+    if (cycle == reset_at) n_resets++;
+  } else if (cycle == reset_at + reset_len) {
+    reset_at = cycle + 1500 + below(2500);
+    reset_len = 1 + below(6);
+    preset_reset = reset_len >= 4 && below(3) == 0;
+  }
+  if (!r || !pr) last_request = cycle;
+
+  dm_bt_begin(model, r, pr);
+  int status = compare(out_valid, out_y, owner, pending, active, shadow, staging, preset,
+                       last_src, commit_count);
+  if (status) return status;
+
+  stim_t st;
+  decide(&st, r, pending);
+  if (!pr) memset(&st, 0, sizeof(st));
+  dm_bt_host_port(model, st.wr_shadow, st.wr_staging, st.wr_index, st.wr_data, st.commit,
+                  st.publish, st.owner_wr, st.owner_req);
+  dm_bt_coef_port(model, st.adapt_wr, st.adapt_index, st.adapt_data, st.adapt_commit,
+                  adapt_enable, st.seq_preset, st.seq_shadow);
+  if (st.wr_shadow || st.wr_staging || st.commit || st.publish || st.owner_wr ||
+      st.adapt_wr || st.adapt_commit || st.seq_preset || st.seq_shadow)
+    last_request = cycle;
+  if (trace && (st.wr_shadow || st.wr_staging || st.commit || st.publish || st.owner_wr ||
+                st.adapt_wr || st.adapt_commit || st.seq_preset || st.seq_shadow || !r || !pr))
+    printf("t %lld rst %d pre %d own %d pend %d/%d | host sh %d st %d i %d d %d c %d p %d ow %d/%d | "
+           "ad wr %d i %d d %d c %d en %d | seq pre %d sh %d\n",
+           (long long)cycle, r, pr, dm_bt_owner(model), dm_bt_pending(model), pending,
+           st.wr_shadow, st.wr_staging, st.wr_index, st.wr_data, st.commit, st.publish,
+           st.owner_wr, st.owner_req, st.adapt_wr, st.adapt_index, st.adapt_data,
+           st.adapt_commit, adapt_enable, st.seq_preset, st.seq_shadow);
+  n_host_commits += st.commit;
+  n_publish += st.publish;
+  n_adapt_commits += st.adapt_commit;
+  n_seq_preset += st.seq_preset;
+  n_seq_shadow += st.seq_shadow;
+
+  // lane vector of this cycle into the model, ingress output of cycle - 4 to the DUT
+  int8_t *vec = vectors[cycle & 7];
+  make_vector(vec);
+  dm_bt_sample(model, vec);
+
+  int8_t c[DM_BT_LANES_MAX];
+  int64_t v = cycle - DM_BT_AT_INGRESS;
+  int valid = dm_bt_valid_at(model, v, DM_BT_AT_INGRESS) && dm_bt_vector_ingress(model, v, c);
+  int words = (lanes * 8 + 31) / 32;
+  for (int w = 0; w < words; w++) s_sample[w] = 0;
+  if (valid)
+    for (int p = 0; p < lanes; p++) s_sample[p >> 2] |= (uint32_t)(uint8_t)c[p] << (8 * (p & 3));
+  *s_valid = (svBit)valid;
+  dm_bt_end(model, 1);
+
+  *rst_n = (svBit)r;
+  *presetn = (svBit)pr;
+  *wr_shadow = (svBit)st.wr_shadow;
+  *wr_staging = (svBit)st.wr_staging;
+  *wr_index = st.wr_index;
+  *wr_data = st.wr_data;
+  *commit = (svBit)st.commit;
+  *publish = (svBit)st.publish;
+  *owner_wr = (svBit)st.owner_wr;
+  *owner_req = (svBit)st.owner_req;
+  *adapt_wr = (svBit)st.adapt_wr;
+  *adapt_index = st.adapt_index;
+  *adapt_data = st.adapt_data;
+  *adapt_commit = (svBit)st.adapt_commit;
+  *adapt_en = (svBit)adapt_enable;
+  *seq_preset = (svBit)st.seq_preset;
+  *seq_shadow = (svBit)st.seq_shadow;
+  return 0;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,13 @@
+-y rtl/ffe
+-y rtl/common
++libext+.sv
+rtl/pkg/dm_pkg.sv
+rtl/if/dm_sample_if.sv
+rtl/if/dm_ffe_if.sv
+rtl/if/dm_coef_host_if.sv
+rtl/if/dm_coef_if.sv
+rtl/ffe/dm_ffe.sv
+dv/unit/ffe/tb_ffe.sv
+dv/unit/ffe/ffe_dpi.c
+dv/model/dm_bt.c
+dv/model/dm_bt_regs.c

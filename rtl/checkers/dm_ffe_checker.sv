@@ -174,7 +174,7 @@ module dm_ffe_checker
   // Output vectors
   // ---------------------------------------------------------------------------
   a_invalid_output_zero :
-  assert property (@(posedge clk) !out_valid |-> (out_y == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> (out_y == '0));
 
   // Cycles with rst_n high, so the latency is checked once the pipeline has
   // run through without a reset

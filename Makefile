@@ -1,0 +1,280 @@
+# =============================================================================
+# Makefile : lint, simulation, elaboration and synthesis of the lane
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -ec
+.DEFAULT_GOAL := ci
+
+# ---- Inputs ------------------------------------------------------------------
+
+BUILD        ?= build
+RTL_F        := rtl/dm_lane.f
+SVA_F        := rtl/dm_lane_sva.f
+TB_F         := dv/tb/tb_lane.f
+TESTS_LIST   := dv/tests/tests.list
+KNOWN_LIST   := dv/tests/known_issues.list
+VLT_WAIVERS  := rtl/lint/waivers.vlt
+SLANG_FLAGS  := rtl/lint/slang.f
+WIDTHS       := 224 32
+SEED         ?= 1
+TEST_TIMEOUT ?= 900
+UNIT_TIMEOUT ?= 300
+BUILD_JOBS   ?= $(shell nproc)
+export TMPDIR := /tmp
+
+# ---- File lists --------------------------------------------------------------
+
+# A list may name its files from its own folder or from the repository root.
+# The first source file decides which, so the tools get -F or -f.
+f_items = $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1) 2>/dev/null | tr -s ' \t' '\n' | grep -E '\.(sv|v|svh|vh)$$')
+f_root  = $(if $(wildcard $(dir $(1))$(firstword $(call f_items,$(1)))),$(dir $(1)))
+f_opt   = $(if $(call f_root,$(1)),-F,-f) $(1)
+f_srcs  = $(abspath $(addprefix $(call f_root,$(1)),$(call f_items,$(1))))
+f_all   = $(abspath $(addprefix $(call f_root,$(1)),$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1) \
+            2>/dev/null | tr -s ' \t' '\n' | grep -E '\.(sv|v|svh|vh|c|cc|cpp|h)$$')))
+
+RTL_SRCS   = $(call f_srcs,$(RTL_F))
+SVA_SRCS   = $(call f_srcs,$(SVA_F))
+TB_SRCS    = $(call f_srcs,$(TB_F))
+UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/null)
+
+# ---- Tools -------------------------------------------------------------------
+
+VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+VL_SIM_FLAGS   := --binary --assert --timing -Wno-fatal -fno-dfg \
+                  --x-assign unique --x-initial unique \
+                  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lm \
+                  --build-jobs $(BUILD_JOBS)
+RUN_FLAGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# LANES builds the lane testbench and the width-parameterized unit
+# testbenches at a reduced width, as the mutant runs do.
+LANES          ?=
+LANE_WIDTH_OPT  = $(if $(LANES),+define+TB_LANES=$(LANES))
+unit_width_opt  = $(if $(LANES),$(if $(shell grep -l 'parameter int LANES' dv/unit/$(1)/tb_$(1).sv),-GLANES=$(LANES)))
+MAIN_RE        := ^[[:space:]]*int[[:space:]]+main[[:space:]]*[(]
+MODEL_SRCS     := $(shell grep -L -E '$(MAIN_RE)' dv/model/*.c 2>/dev/null)
+MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
+MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
+                  -I$(VERILATOR_ROOT)/include/vltstd
+
+.PHONY: ci lint test test-builds test-runs elab synth synth-acs mutants clean FORCE
+.SECONDEXPANSION:
+
+ci:
+	@rc=0; \
+	$(MAKE) --no-print-directory lint || rc=1; \
+	$(MAKE) --no-print-directory elab || rc=1; \
+	$(MAKE) --no-print-directory test || rc=1; \
+	exit $$rc
+
+clean:
+	rm -rf $(BUILD)
+
+# ---- Lint --------------------------------------------------------------------
+
+lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w))
+
+lint-verilator-%: FORCE
+	@mkdir -p $(BUILD)/lint
+	@if verilator --lint-only -Wall --top-module dm_lane -GLANE_WIDTH=$* \
+	    $(VLT_WAIVERS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+	    > $(BUILD)/lint/verilator_$*.log 2>&1; then \
+	  echo "lint verilator LANE_WIDTH=$*: clean"; \
+	else \
+	  cat $(BUILD)/lint/verilator_$*.log; \
+	  echo "lint verilator LANE_WIDTH=$*: FAILED"; exit 1; \
+	fi
+
+lint-slang-%: FORCE
+	@mkdir -p $(BUILD)/lint
+	@if slang --top dm_lane -G LANE_WIDTH=$* -Wextra -Werror \
+	    -f $(SLANG_FLAGS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+	    > $(BUILD)/lint/slang_$*.log 2>&1; then \
+	  echo "lint slang LANE_WIDTH=$*: clean"; \
+	else \
+	  cat $(BUILD)/lint/slang_$*.log; \
+	  echo "lint slang LANE_WIDTH=$*: FAILED"; exit 1; \
+	fi
+
+# ---- Simulation builds -------------------------------------------------------
+
+$(BUILD)/model/%.o: dv/model/%.c
+	@mkdir -p $(@D)
+	gcc $(MODEL_CFLAGS) -MMD -c -o $@ $<
+
+-include $(MODEL_OBJS:.o=.d)
+
+# Missing sources are left to the compiler, which names them in the build log.
+# A unit testbench that imports DPI functions and names no C file in its list
+# is linked with the whole C model. A build first removes its old binary, so a
+# failed build never runs a stale one.
+unit_model = $(if $(filter %.c,$(call f_all,$(1))),,$(if $(shell grep -l DPI-C $(call f_srcs,$(1))),$(MODEL_OBJS)))
+
+$(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard $$(call f_all,dv/unit/$$*/files.f)) \
+                     $$(call unit_model,dv/unit/$$*/files.f)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build unit/$*"
+	+@verilator $(VL_SIM_FLAGS) $(call unit_width_opt,$*) --top-module tb_$* -Mdir $(@D)/obj -o $(abspath $@) \
+	  $(call f_opt,$<) $(abspath $(filter %.o,$^)) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build unit/$*: FAILED, log $(@D)/build.log"; exit 1; }
+
+$(BUILD)/lane/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
+                   $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build tb_lane"
+	+@verilator $(VL_SIM_FLAGS) $(LANE_WIDTH_OPT) --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
+	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
+	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane: FAILED, log $(@D)/build.log"; exit 1; }
+
+# ---- Test runs ---------------------------------------------------------------
+
+# A run leaves one result line: PASS, or FAIL with the reason. A missing
+# binary is a failed build, so every test still gets its line.
+define run_sim
+mkdir -p $(@D); \
+log=$(@:.res=.log); \
+if [ ! -x $(1) ]; then echo "FAIL build error" > $@; exit 0; fi; \
+rc=0; timeout -k 10 $(3) $(1) $(RUN_FLAGS) $(2) > $$log 2>&1 || rc=$$?; \
+if   [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo "FAIL time-out after $(3) s" > $@; \
+elif [ $$rc -ne 0 ]; then echo "FAIL exit status $$rc" > $@; \
+elif grep -q -E '^%(Error|Fatal)|TEST FAILED' $$log; then echo "FAIL error in log" > $@; \
+elif ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$$' $$log; then echo "FAIL no TEST PASSED line" > $@; \
+else echo "PASS" > $@; fi
+endef
+
+$(BUILD)/test/unit/%.res: FORCE
+	@$(call run_sim,$(BUILD)/unit/$*/sim,,$(UNIT_TIMEOUT))
+
+$(BUILD)/test/%.res: FORCE
+	@$(call run_sim,$(BUILD)/lane/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(TESTS_LIST)),$(TEST_TIMEOUT))
+
+UNIT_SIMS    := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
+UNIT_RESULTS := $(foreach u,$(UNITS),$(BUILD)/test/unit/$(u).res)
+TEST_RESULTS := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
+
+# Every testbench is built first, the lane testbench once for all its tests.
+# Build failures are kept going (-k) and show up as failed tests.
+test: FORCE
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k test-builds || true
+	@$(MAKE) --no-print-directory test-runs
+	@known=$$(sed -e 's/[[:space:]]*#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
+	pass=0; fail=0; kfail=0; kpass=0; bad=0; \
+	for name in $(addprefix unit/,$(UNITS)) $(TESTS); do \
+	  result=$$(cat $(BUILD)/test/$$name.res 2>/dev/null || echo "FAIL no result"); \
+	  listed=0; grep -q -x -F "$$name" <<< "$$known" && listed=1; \
+	  if [ "$$result" = PASS ]; then \
+	    pass=$$((pass + 1)); \
+	    if [ $$listed = 1 ]; then kpass=$$((kpass + 1)); \
+	      printf 'PASS  %-32s listed as a known issue, now passes\n' $$name; \
+	    else printf 'PASS  %s\n' $$name; fi; \
+	  else \
+	    fail=$$((fail + 1)); \
+	    if [ $$listed = 1 ]; then kfail=$$((kfail + 1)); \
+	      printf 'FAIL  %-32s %s (known issue)\n' $$name "$${result#FAIL }"; \
+	    else bad=$$((bad + 1)); \
+	      printf 'FAIL  %-32s %s, log %s\n' $$name "$${result#FAIL }" $(BUILD)/test/$$name.log; fi; \
+	  fi; \
+	done; \
+	echo "known issues: $$kfail failed as listed, $$kpass listed but passed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$bad -eq 0 ]
+
+test-builds: $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim)
+
+test-runs: $(UNIT_RESULTS) $(TEST_RESULTS)
+
+# ---- Elaboration -------------------------------------------------------------
+
+elab: $(foreach w,$(WIDTHS),elab-$(w))
+
+# At LANE_WIDTH=32 the design is flattened, so a loop through several modules
+# is found too. At full width every module is checked once in its own
+# hierarchy, because the flattened lane takes too long for CI and its
+# module-crossing paths are the ones already checked at 32. The slang front
+# end ties a variable that is never assigned to x through a buffer, which check
+# does not report, so those buffers are listed from the netlist as read.
+ELAB_READ_32  := 
+ELAB_FLAT_32  := flatten;
+ELAB_READ_224 := --keep-hierarchy --disable-instance-caching=false
+ELAB_FLAT_224 :=
+ELAB_SCRIPT = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=$* $(ELAB_READ_$*) $(call f_opt,$(RTL_F)); \
+              write_rtlil $(BUILD)/elab/read_$*.il; \
+              hierarchy -check -top dm_lane; \
+              proc; \
+              $(ELAB_FLAT_$*) \
+              opt_clean; \
+              tee -o $(BUILD)/elab/stat_$*.txt stat; \
+              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*; \
+              check -assert
+
+UNDRIVEN = awk '/^ *cell \$$buf / { buf = 1; a = ""; next } \
+                buf && /connect \\A / { a = $$3 } \
+                buf && /connect \\Y / { y = $$3 " " $$4 } \
+                /^ *end$$/ { if (buf && a ~ /^[0-9]+.x+$$/) print "undriven: " y; buf = 0 }'
+
+elab-%: FORCE
+	@mkdir -p $(BUILD)/elab
+	@if yosys -q -l $(BUILD)/elab/elab_$*.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
+	    && ! $(UNDRIVEN) $(BUILD)/elab/read_$*.il | tee -a $(BUILD)/elab/elab_$*.log | grep -q .; then \
+	  echo "elab LANE_WIDTH=$*: $$(grep -c '^=== ' $(BUILD)/elab/stat_$*.txt) modules," \
+	    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/stat_$*.txt) cells," \
+	    "no latch, loop, undriven or multiply driven net"; \
+	else \
+	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
+	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
+	fi
+
+# ---- Synthesis ---------------------------------------------------------------
+
+# Both targets run the stock flow's synthesis step and then syn/report.tcl,
+# which prints area and the worst setup path of every unit. The per-module
+# table comes from the flow's own statistics.
+SYN_WIDTH ?= 224
+SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth/orfs
+SYN_AREA   = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
+                  /Chip area for module/ { printf "| %s | %d | %.1f |\n", module, cells, $$NF }'
+
+define syn_run
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@echo "synth $(1): log $(BUILD)/synth/$(1)_w$(2).log"
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_SRCS="$(3)" \
+	  $(SYN_FLOW) synth > $(BUILD)/synth/$(1)_w$(2).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/$(1)_w$(2).log; echo "synth $(1): FAILED"; exit 1; }
+	@echo "Area per module (each module counted once):"
+	@echo "| module | cells | area (um2) |"
+	@echo "|---|---|---|"
+	@$(SYN_AREA) $(BUILD)/synth/orfs/reports/asap7/$(1)_w$(2)/base/synth_stat.txt \
+	  | tee $(BUILD)/synth/area_$(1)_w$(2).md
+	@echo "Area and worst setup path per unit, slow corner, 2080 ps, data pins only:"
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_OUT=$(CURDIR)/$(BUILD)/synth \
+	  timeout $(SYN_STA_TIMEOUT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+	  > $(BUILD)/synth/report_$(1)_w$(2).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/report_$(1)_w$(2).log; echo "synth $(1): timing FAILED"; exit 1; }
+	@grep -E '^\|' $(BUILD)/synth/report_$(1)_w$(2).log | tee $(BUILD)/synth/timing_$(1)_w$(2).md
+endef
+
+SYN_STA_TIMEOUT ?= 1800
+
+synth: FORCE
+	$(call syn_run,dm_lane,$(SYN_WIDTH),$(RTL_SRCS))
+
+synth-acs: FORCE
+	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv))
+	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
+
+# ---- Mutants -----------------------------------------------------------------
+
+mutants: FORCE
+	@test -f dv/mutants/mutants.tsv || { echo "dv/mutants/mutants.tsv is missing, draw it with dv/mutants/draw.sh"; exit 1; }
+	dv/mutants/run.sh
+
+FORCE:

@@ -1,0 +1,465 @@
+// =============================================================================
+// dm_dpi.c : DPI-C glue for the lane testbench
+// =============================================================================
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "dm_bt.h"
+#include "dm_chan.h"
+#include "dm_lane_regs.h"
+
+// -----------------------------------------------------------------------------
+// Bit vector helpers
+// -----------------------------------------------------------------------------
+static unsigned vec_get(const svBitVecVal *v, int lsb, int width) {
+  unsigned value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= ((v[bit >> 5] >> (bit & 31)) & 1u) << i;
+  }
+  return value;
+}
+
+static void vec_put(svBitVecVal *v, int lsb, int width, unsigned value) {
+  for (int i = 0; i < width; i++) {
+    int      bit  = lsb + i;
+    uint32_t mask = 1u << (bit & 31);
+    if ((value >> i) & 1u) v[bit >> 5] |= mask;
+    else v[bit >> 5] &= ~mask;
+  }
+}
+
+static int sign_extend(unsigned value, int width) {
+  unsigned sign = 1u << (width - 1);
+  return (int)((value ^ sign) - sign);
+}
+
+// -----------------------------------------------------------------------------
+// Seeded random numbers
+// -----------------------------------------------------------------------------
+static uint64_t rand_state[4];
+
+static uint64_t rand_split(uint64_t *x) {
+  uint64_t z = (*x += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  return z ^ (z >> 31);
+}
+
+static uint64_t rand_rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+
+void tb_rand_seed(unsigned seed) {
+  uint64_t x = ((uint64_t)seed << 32) ^ 0x3c6ef372fe94f82bull;
+  for (int i = 0; i < 4; i++) rand_state[i] = rand_split(&x);
+}
+
+unsigned tb_rand_u32(void) {
+  uint64_t *s      = rand_state;
+  uint64_t  result = rand_rotl(s[1] * 5, 7) * 9;
+  uint64_t  t      = s[1] << 17;
+  s[2] ^= s[0];
+  s[3] ^= s[1];
+  s[1] ^= s[2];
+  s[0] ^= s[3];
+  s[2] ^= t;
+  s[3] = rand_rotl(s[3], 45);
+  return (unsigned)(result >> 32);
+}
+
+// Uniform in lo..hi, both included
+int tb_rand_range(int lo, int hi) {
+  if (hi <= lo) return lo;
+  uint64_t span = (uint64_t)((int64_t)hi - lo) + 1;
+  return (int)(lo + (int64_t)(((uint64_t)tb_rand_u32() * span) >> 32));
+}
+
+// True with probability percent / 100
+int tb_rand_chance(int percent) { return tb_rand_range(0, 99) < percent; }
+
+// -----------------------------------------------------------------------------
+// Channel model
+// -----------------------------------------------------------------------------
+static dm_chan_t *chan;
+static int        chan_lanes;
+static int        chan_coef[DM_CHAN_TAPS];
+static int        chan_scale;
+
+int tb_chan_open(int profile, unsigned seed, int lanes) {
+  dm_chan_free(chan);
+  chan       = dm_chan_create(profile, seed, lanes);
+  chan_lanes = lanes;
+  return chan ? 0 : -1;
+}
+
+const char *tb_chan_name(int profile) { return dm_chan_profile_name(profile); }
+
+double tb_chan_snr_ber1e4(int profile) { return dm_chan_profile_snr_ber1e4(profile); }
+
+void tb_chan_set_snr(double snr_db) { dm_chan_set_snr_db(chan, snr_db); }
+void tb_chan_set_los(int on) { dm_chan_set_los(chan, on); }
+void tb_chan_set_precoder(int on) { dm_chan_set_precoder(chan, on); }
+void tb_chan_set_burst(int64_t start, int length) { dm_chan_set_burst(chan, start, length); }
+void tb_chan_set_saturate(int slice, int mode) { dm_chan_set_slice_saturate(chan, slice, mode); }
+void tb_chan_set_early(int slice, int early) { dm_chan_set_slice_latency(chan, slice, early); }
+void tb_chan_set_slice_offset(int slice, double lsb) { dm_chan_set_slice_offset(chan, slice, lsb); }
+void tb_chan_set_slice_gain(int slice, double gain) { dm_chan_set_slice_gain(chan, slice, gain); }
+
+// One lane cycle at the commanded phase and trims
+void tb_chan_step(int pi_code, const svBitVecVal *skew_trim, svBitVecVal *samples) {
+  int    trim[DM_CHAN_SLICES];
+  int8_t value[224];
+  for (int s = 0; s < DM_CHAN_SLICES; s++) trim[s] = sign_extend(vec_get(skew_trim, 6 * s, 6), 6);
+  dm_chan_step(chan, pi_code, trim, value);
+  for (int p = 0; p < chan_lanes; p++) vec_put(samples, 8 * p, 8, (uint8_t)value[p]);
+}
+
+int64_t tb_chan_vectors(void) { return dm_chan_vector_count(chan); }
+int64_t tb_chan_symbol_offset(void) { return dm_chan_symbol_offset(chan); }
+
+int tb_chan_design(int cursor) { return dm_chan_design_ffe(chan, cursor, chan_coef, &chan_scale); }
+int tb_chan_design_coef(int tap) { return chan_coef[tap & (DM_CHAN_TAPS - 1)]; }
+int tb_chan_design_scale(void) { return chan_scale; }
+
+// Bit errors of one decoded vector against the source bits, with symbol n of
+// the vector taken as transmitted symbol first + n. Returns -1 when a symbol
+// is outside the history.
+int tb_chan_bit_errors(int64_t first, const svBitVecVal *data) {
+  int errors = 0;
+  for (int p = 0; p < chan_lanes; p++) {
+    int sent = dm_chan_tx_bits(chan, first + p);
+    if (sent < 0) return -1;
+    unsigned seen = vec_get(data, 2 * p, 2);
+    errors += ((seen ^ (unsigned)sent) & 1u) + (((seen ^ (unsigned)sent) >> 1) & 1u);
+  }
+  return errors;
+}
+
+// -----------------------------------------------------------------------------
+// Bit-true lane model
+// -----------------------------------------------------------------------------
+static dm_bt_t *model;
+static int      model_lanes;
+
+int tb_bt_open(int lanes) {
+  dm_bt_free(model);
+  model       = dm_bt_create(lanes);
+  model_lanes = lanes;
+  return model ? 0 : -1;
+}
+
+void tb_bt_set_options(int options) { dm_bt_set_options(model, (uint32_t)options); }
+
+void tb_bt_begin(int rst_n, int presetn) { dm_bt_begin(model, rst_n, presetn); }
+
+int tb_bt_apb(int write, int addr, unsigned wdata, int strb, unsigned *prdata,
+              unsigned *prdata_mask, int *pslverr, int *pslverr_known) {
+  uint32_t data = 0;
+  uint32_t mask = 0;
+  int      err  = 0;
+  int      known = 0;
+  int      ready = dm_bt_apb(model, write, (uint32_t)addr & 0xfffu, wdata, (uint32_t)strb & 0xfu,
+                             &data, &mask, &err, &known);
+  *prdata        = data;
+  *prdata_mask   = mask;
+  *pslverr       = err;
+  *pslverr_known = known;
+  return ready;
+}
+
+int tb_bt_read_ok(int addr, unsigned seen) {
+  return dm_bt_read_ok(model, (uint32_t)addr & 0xfffu, seen);
+}
+
+void tb_bt_sample(const svBitVecVal *adc) {
+  int8_t value[DM_BT_LANES_MAX];
+  for (int p = 0; p < model_lanes; p++) value[p] = (int8_t)vec_get(adc, 8 * p, 8);
+  dm_bt_sample(model, value);
+}
+
+void tb_bt_end(int tready) { dm_bt_end(model, tready); }
+
+int64_t tb_bt_cycle(void) { return dm_bt_cycle(model); }
+
+// Register outputs and the stream port of the current cycle
+int tb_bt_ports(svBitVecVal *pi_code, svBitVecVal *skew_trim, int *irq, int *irq_known,
+                int64_t *vector, int *status, svBitVecVal *tdata, svBitVecVal *tuser) {
+  uint32_t data[DM_BT_TDATA_WORDS];
+  uint32_t user[DM_BT_TUSER_WORDS];
+  int      known = 0;
+
+  vec_put(pi_code, 0, 7, (unsigned)dm_bt_pi_code(model));
+  for (int s = 0; s < DM_BT_SLICES; s++)
+    vec_put(skew_trim, 6 * s, 6, (unsigned)dm_bt_skew_trim(model, s));
+  *irq       = dm_bt_irq(model, &known);
+  *irq_known = known;
+
+  memset(data, 0, sizeof(data));
+  memset(user, 0, sizeof(user));
+  *vector   = -1;
+  *status   = 0;
+  int valid = dm_bt_port(model, vector, status, data, user);
+  for (int i = 0; i < (2 * model_lanes + 31) / 32; i++) tdata[i] = data[i];
+  for (int i = 0; i < (model_lanes + 3 + 31) / 32; i++) tuser[i] = user[i];
+  return valid;
+}
+
+static void put_y(svBitVecVal *out, const int16_t *y) {
+  for (int p = 0; p < model_lanes; p++) vec_put(out, 10 * p, 10, (uint16_t)y[p]);
+}
+
+static void put_decisions(svBitVecVal *sym_out, svBitVecVal *rel_out, const uint8_t *sym,
+                          const uint8_t *rel) {
+  for (int p = 0; p < model_lanes; p++) {
+    vec_put(sym_out, 2 * p, 2, sym[p]);
+    vec_put(rel_out, p, 1, rel[p]);
+  }
+}
+
+int tb_bt_ffe(int64_t *vector, svBitVecVal *y_out) {
+  int16_t y[DM_BT_LANES_MAX];
+  *vector = -1;
+  if (!dm_bt_ffe_out(model, vector, y)) return 0;
+  put_y(y_out, y);
+  return 1;
+}
+
+int tb_bt_early(int64_t *vector, svBitVecVal *y_out, svBitVecVal *sym_out, svBitVecVal *rel_out) {
+  int16_t y[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX];
+  uint8_t rel[DM_BT_LANES_MAX];
+  *vector = -1;
+  if (!dm_bt_early_tap(model, vector, y, sym, rel)) return 0;
+  put_y(y_out, y);
+  put_decisions(sym_out, rel_out, sym, rel);
+  return 1;
+}
+
+int tb_bt_late(int64_t *vector, int *mlse, svBitVecVal *y_out, svBitVecVal *sym_out,
+               svBitVecVal *rel_out) {
+  int16_t y[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX];
+  uint8_t rel[DM_BT_LANES_MAX];
+  *vector = -1;
+  *mlse   = 0;
+  if (!dm_bt_late_tap(model, vector, y, sym, rel, mlse)) return 0;
+  put_y(y_out, y);
+  put_decisions(sym_out, rel_out, sym, rel);
+  return 1;
+}
+
+// Status for reports and directed checks
+int      tb_bt_occupancy(void) { return dm_bt_occupancy(model); }
+int      tb_bt_out_active(void) { return dm_bt_out_active(model); }
+unsigned tb_bt_out_drops(void) { return dm_bt_out_drops(model); }
+int      tb_bt_los(void) { return dm_bt_los(model); }
+int      tb_bt_prbs_locked(void) { return dm_bt_prbs_locked(model); }
+unsigned tb_bt_prbs_errors(void) { return dm_bt_prbs_errors(model); }
+unsigned tb_bt_prbs_beats(void) { return dm_bt_prbs_beats(model); }
+int      tb_bt_owner(void) { return dm_bt_owner(model); }
+int      tb_bt_pending(void) { return dm_bt_pending(model); }
+int      tb_bt_last_source(void) { return dm_bt_last_source(model); }
+int      tb_bt_commit_count(void) { return dm_bt_commit_count(model); }
+
+int tb_bt_active_cursor(void) {
+  int16_t coef[DM_BT_TAPS];
+  return dm_bt_bank(model, 0, coef);
+}
+
+int tb_bt_active_coef(int tap) {
+  int16_t coef[DM_BT_TAPS];
+  dm_bt_bank(model, 0, coef);
+  return coef[tap & (DM_BT_TAPS - 1)];
+}
+
+// -----------------------------------------------------------------------------
+// Register header
+// -----------------------------------------------------------------------------
+// The table takes every address, mask and reset value from the C header, so
+// a renamed or moved register breaks this build. The access types are not in
+// the header and follow the register map of the datasheet.
+enum { ACC_RW, ACC_RO, ACC_WO, ACC_W1C };
+
+typedef struct {
+  const char *name;
+  unsigned    addr;
+  int         entries;
+  int         access;
+  unsigned    mask;        // bits that hold state or read back
+  unsigned    reset;       // entry 0
+  unsigned    reset_rest;  // entries 1 and up
+  int         sign_bits;   // readback sign-extended from this width
+} reg_entry_t;
+
+static const reg_entry_t regs[] = {
+  {"ID",             DM_ID,               1,         ACC_RO,  0xFFFFFFFFu, DM_ID_VALUE,             0, 0},
+  {"CTRL",           DM_CTRL,             1,         ACC_RW,  DM_CTRL_MASK, DM_CTRL_RESET,          0, 0},
+  {"DP_CTRL",        DM_DP_CTRL,          1,         ACC_RW,  DM_DP_CTRL_MASK, DM_DP_CTRL_RESET,    0, 0},
+  {"UPDATE",         DM_UPDATE,           1,         ACC_WO,  DM_UPDATE_APPLY, 0,                   0, 0},
+  {"STATUS",         DM_STATUS,           1,         ACC_RO,  0x000000FFu, DM_STATUS_RESET,         0, 0},
+  {"IRQ_STATUS",     DM_IRQ_STATUS,       1,         ACC_W1C, DM_IRQ_MASK, DM_IRQ_STATUS_RESET,     0, 0},
+  {"IRQ_ENABLE",     DM_IRQ_ENABLE,       1,         ACC_RW,  DM_IRQ_MASK, DM_IRQ_ENABLE_RESET,     0, 0},
+  {"LOS_THRESH",     DM_LOS_THRESH,       1,         ACC_RW,
+   DM_LOS_THRESH_LOW_MASK | DM_LOS_THRESH_HIGH_MASK, DM_LOS_THRESH_RESET, 0, 0},
+  {"LOS_TIME",       DM_LOS_TIME,         1,         ACC_RW,
+   DM_LOS_TIME_WIN_LOG2_MASK | DM_LOS_TIME_ASSERT_MASK | DM_LOS_TIME_RELEASE_MASK,
+   DM_LOS_TIME_RESET, 0, 0},
+  {"SLICER_THR_LO",  DM_SLICER_THR_LO,    1,         ACC_RW,  DM_SLICER_THR_MASK, DM_SLICER_THR_LO_RESET, 0,
+   DM_SLICER_THR_BITS},
+  {"SLICER_THR_MID", DM_SLICER_THR_MID,   1,         ACC_RW,  DM_SLICER_THR_MASK, DM_SLICER_THR_MID_RESET, 0,
+   DM_SLICER_THR_BITS},
+  {"SLICER_THR_HI",  DM_SLICER_THR_HI,    1,         ACC_RW,  DM_SLICER_THR_MASK, DM_SLICER_THR_HI_RESET, 0,
+   DM_SLICER_THR_BITS},
+  {"SLICER_CFG",     DM_SLICER_CFG,       1,         ACC_RW,
+   DM_SLICER_CFG_SCALE_MASK | DM_SLICER_CFG_MARGIN_MASK, DM_SLICER_CFG_RESET, 0, 0},
+  {"PRBS_CFG",       DM_PRBS_CFG,         1,         ACC_RW,  DM_PRBS_CFG_BURST_MASK, DM_PRBS_CFG_RESET, 0, 0},
+  {"PRBS_ERRORS",    DM_PRBS_ERRORS,      1,         ACC_RO,  0xFFFFFFFFu, DM_PRBS_ERRORS_RESET,    0, 0},
+  {"PRBS_BEATS",     DM_PRBS_BEATS,       1,         ACC_RO,  0xFFFFFFFFu, DM_PRBS_BEATS_RESET,     0, 0},
+  {"PRBS_CTRL",      DM_PRBS_CTRL,        1,         ACC_WO,  DM_PRBS_CTRL_CLEAR, 0,                0, 0},
+  {"OUT_STATUS",     DM_OUT_STATUS,       1,         ACC_RO,  DM_OUT_STATUS_OCC_MASK, DM_OUT_STATUS_RESET, 0, 0},
+  {"OUT_DROPS",      DM_OUT_DROPS,        1,         ACC_RO,  0xFFFFFFFFu, DM_OUT_DROPS_RESET,      0, 0},
+  {"OUT_CTRL",       DM_OUT_CTRL,         1,         ACC_WO,  DM_OUT_CTRL_CLEAR, 0,                 0, 0},
+  {"PI_MANUAL",      DM_PI_MANUAL,        1,         ACC_RW,  DM_PI_MANUAL_CODE_MASK, DM_PI_MANUAL_RESET, 0, 0},
+  {"COEF_CMD",       DM_COEF_CMD,         1,         ACC_WO,  DM_COEF_CMD_COMMIT | DM_COEF_CMD_PUBLISH, 0, 0, 0},
+  {"COEF_STATUS",    DM_COEF_STATUS,      1,         ACC_RO,
+   DM_COEF_STATUS_PENDING | DM_COEF_STATUS_SOURCE_MASK | DM_COEF_STATUS_COUNT_MASK, DM_COEF_STATUS_RESET, 0, 0},
+  {"SHADOW_CURSOR",  DM_SHADOW_CURSOR,    1,         ACC_RW,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
+  {"STAGING_CURSOR", DM_STAGING_CURSOR,   1,         ACC_RW,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
+  {"ACTIVE_CURSOR",  DM_ACTIVE_CURSOR,    1,         ACC_RO,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
+  {"PRESET_CURSOR",  DM_PRESET_CURSOR,    1,         ACC_RO,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
+  {"INGRESS_SLICE",  DM_INGRESS_SLICE(0), DM_SLICES, ACC_RW,  DM_SLICE_MASK, DM_INGRESS_SLICE_RESET,
+   DM_INGRESS_SLICE_RESET, 0},
+  {"SKEW_TRIM",      DM_SKEW_TRIM(0),     DM_SLICES, ACC_RW,  DM_SKEW_TRIM_MASK, DM_SKEW_TRIM_RESET,
+   DM_SKEW_TRIM_RESET, 0},
+  {"SHADOW_COEF",    DM_SHADOW_COEF(0),   DM_TAPS,   ACC_RW,  DM_COEF_MASK, DM_COEF0_RESET, DM_COEF_RESET,
+   DM_COEF_BITS},
+  {"STAGING_COEF",   DM_STAGING_COEF(0),  DM_TAPS,   ACC_RW,  DM_COEF_MASK, DM_COEF0_RESET, DM_COEF_RESET,
+   DM_COEF_BITS},
+  {"ACTIVE_COEF",    DM_ACTIVE_COEF(0),   DM_TAPS,   ACC_RO,  DM_COEF_MASK, DM_COEF0_RESET, DM_COEF_RESET,
+   DM_COEF_BITS},
+  {"PRESET_COEF",    DM_PRESET_COEF(0),   DM_TAPS,   ACC_RO,  DM_COEF_MASK, DM_COEF0_RESET, DM_COEF_RESET,
+   DM_COEF_BITS},
+};
+
+#define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
+
+typedef struct {
+  const char *name;
+  unsigned    mask;
+} field_entry_t;
+
+static const field_entry_t fields[] = {
+  {"CTRL.LANE_EN",              DM_CTRL_LANE_EN},
+  {"CTRL.OUT_EN",               DM_CTRL_OUT_EN},
+  {"CTRL.PRBS_EN",              DM_CTRL_PRBS_EN},
+  {"CTRL.HOST_LOCK",            DM_CTRL_HOST_LOCK},
+  {"CTRL.COEF_OWNER",           DM_CTRL_COEF_OWNER},
+  {"DP_CTRL.PRECODE_EN",        DM_DP_CTRL_PRECODE_EN},
+  {"DP_CTRL.PATH_MLSE",         DM_DP_CTRL_PATH_MLSE},
+  {"DP_CTRL.THR_DERIVED",       DM_DP_CTRL_THR_DERIVED},
+  {"UPDATE.APPLY",              DM_UPDATE_APPLY},
+  {"STATUS.LOS",                DM_STATUS_LOS},
+  {"STATUS.PRBS_LOCK",          DM_STATUS_PRBS_LOCK},
+  {"STATUS.LOCKED",             DM_STATUS_LOCKED},
+  {"STATUS.PATH_MLSE",          DM_STATUS_PATH_MLSE},
+  {"STATUS.OWNER",              DM_STATUS_OWNER},
+  {"STATUS.COMMIT_PENDING",     DM_STATUS_COMMIT_PENDING},
+  {"STATUS.LANE_RESET",         DM_STATUS_LANE_RESET},
+  {"STATUS.OUT_ACTIVE",         DM_STATUS_OUT_ACTIVE},
+  {"IRQ.LOS_CHANGE",            DM_IRQ_LOS_CHANGE},
+  {"IRQ.PRBS_CHANGE",           DM_IRQ_PRBS_CHANGE},
+  {"IRQ.OUT_DROP",              DM_IRQ_OUT_DROP},
+  {"IRQ.COEF_REFUSE",           DM_IRQ_COEF_REFUSE},
+  {"IRQ.COMMIT_DONE",           DM_IRQ_COMMIT_DONE},
+  {"IRQ.LOCK_CHANGE",           DM_IRQ_LOCK_CHANGE},
+  {"LOS_THRESH.LOW",            DM_LOS_THRESH_LOW_MASK},
+  {"LOS_THRESH.HIGH",           DM_LOS_THRESH_HIGH_MASK},
+  {"LOS_TIME.WIN_LOG2",         DM_LOS_TIME_WIN_LOG2_MASK},
+  {"LOS_TIME.ASSERT_COUNT",     DM_LOS_TIME_ASSERT_MASK},
+  {"LOS_TIME.RELEASE_COUNT",    DM_LOS_TIME_RELEASE_MASK},
+  {"SLICER_THR.THR",            DM_SLICER_THR_MASK},
+  {"SLICER_CFG.SCALE",          DM_SLICER_CFG_SCALE_MASK},
+  {"SLICER_CFG.MARGIN",         DM_SLICER_CFG_MARGIN_MASK},
+  {"PRBS_CFG.BURST",            DM_PRBS_CFG_BURST_MASK},
+  {"PRBS_CTRL.CLEAR",           DM_PRBS_CTRL_CLEAR},
+  {"OUT_STATUS.OCCUPANCY",      DM_OUT_STATUS_OCC_MASK},
+  {"OUT_CTRL.CLEAR",            DM_OUT_CTRL_CLEAR},
+  {"PI_MANUAL.CODE",            DM_PI_MANUAL_CODE_MASK},
+  {"COEF_CMD.COMMIT",           DM_COEF_CMD_COMMIT},
+  {"COEF_CMD.PUBLISH",          DM_COEF_CMD_PUBLISH},
+  {"COEF_STATUS.PENDING",       DM_COEF_STATUS_PENDING},
+  {"COEF_STATUS.LAST_SOURCE",   DM_COEF_STATUS_SOURCE_MASK},
+  {"COEF_STATUS.COUNT",         DM_COEF_STATUS_COUNT_MASK},
+  {"CURSOR.CURSOR",             DM_CURSOR_MASK},
+  {"INGRESS_SLICE.OFFSET",      DM_SLICE_OFFSET_MASK},
+  {"INGRESS_SLICE.GAIN",        DM_SLICE_GAIN_MASK},
+  {"INGRESS_SLICE.ALIGN",       DM_SLICE_ALIGN},
+  {"SKEW_TRIM.TRIM",            DM_SKEW_TRIM_MASK},
+  {"COEF.COEF",                 DM_COEF_MASK},
+};
+
+#define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
+
+static const reg_entry_t *reg_find(const char *name) {
+  for (int i = 0; i < REG_COUNT; i++)
+    if (!strcmp(regs[i].name, name)) return &regs[i];
+  return NULL;
+}
+
+static const field_entry_t *field_find(const char *name) {
+  for (int i = 0; i < FIELD_COUNT; i++)
+    if (!strcmp(fields[i].name, name)) return &fields[i];
+  return NULL;
+}
+
+int         tb_reg_count(void) { return REG_COUNT; }
+const char *tb_reg_name(int index) { return (index >= 0 && index < REG_COUNT) ? regs[index].name : ""; }
+
+int tb_reg_addr(const char *name) {
+  const reg_entry_t *r = reg_find(name);
+  return r ? (int)r->addr : -1;
+}
+
+int tb_reg_entries(const char *name) {
+  const reg_entry_t *r = reg_find(name);
+  return r ? r->entries : 0;
+}
+
+unsigned tb_reg_reset(const char *name, int entry) {
+  const reg_entry_t *r = reg_find(name);
+  if (!r) return 0;
+  return entry ? r->reset_rest : r->reset;
+}
+
+int tb_reg_access(const char *name) {
+  const reg_entry_t *r = reg_find(name);
+  return r ? r->access : -1;
+}
+
+unsigned tb_reg_mask(const char *name) {
+  const reg_entry_t *r = reg_find(name);
+  return r ? r->mask : 0;
+}
+
+int tb_reg_sign_bits(const char *name) {
+  const reg_entry_t *r = reg_find(name);
+  return r ? r->sign_bits : 0;
+}
+
+int tb_reg_map_size(void) { return (int)DM_MAP_SIZE; }
+int tb_reg_kept_base(void) { return (int)DM_KEPT_CDR_BASE; }
+int tb_reg_kept_end(void) { return (int)DM_KEPT_END; }
+
+int tb_field_lsb(const char *name) {
+  const field_entry_t *f = field_find(name);
+  if (!f || !f->mask) return -1;
+  return __builtin_ctz(f->mask);
+}
+
+unsigned tb_field_mask(const char *name) {
+  const field_entry_t *f = field_find(name);
+  return f ? f->mask : 0;
+}

@@ -1,0 +1,124 @@
+#!/usr/bin/env bash
+# =============================================================================
+# draw.sh : draw one-line RTL mutants into the mutant table
+# =============================================================================
+# Usage: dv/mutants/draw.sh [count]
+# Rows are only ever appended. A line already in the table is not drawn again,
+# and each draw seeds its shuffle from the number of rows already present.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+count=${1:-30}
+table=dv/mutants/mutants.tsv
+excluded="pkg if common top checkers lint"
+
+# ---- Table header ------------------------------------------------------------
+
+if [[ ! -f $table ]]; then
+  cat > "$table" << 'EOF'
+# Mutant table. Every row is a deliberate bug, applied by dv/mutants/run.sh to
+# a copy of the tree under build/mutants/<id> and never to the tree itself.
+# The test column names the test that must catch it (unit/<name> for a unit
+# testbench). Rows are added by draw.sh only; a row leaves the table only when
+# it no longer builds or its line is gone.
+id	unit	file	line	old	new	test
+EOF
+fi
+
+rows=$(grep -c -v -P '^(#|id\t)' "$table" || true)
+seed="dm_lane mutants $rows"
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
+}
+
+# ---- Candidate lines ---------------------------------------------------------
+
+# One candidate per line: file, line number, class (control or data), text.
+# Declarations, comments, loop headers, generate conditions and lines no
+# operator can change are left out, because their mutants fail to elaborate.
+candidates=$(
+  for dir in rtl/*/; do
+    unit=$(basename "$dir")
+    [[ " $excluded " == *" $unit "* ]] && continue
+    for file in "$dir"*.sv; do
+      [[ -f $file ]] || continue
+      awk -v file="$file" '
+        { text = $0; sub(/\/\/.*/, "", text) }
+        text ~ /^[ \t]*$/ { next }
+        text ~ /begin : g_/ { next }
+        text ~ /^[ \t]*(module|endmodule|import|input|output|inout|logic|wire|localparam|parameter|typedef|genvar|function|endfunction|end|begin|else begin|for)([^a-zA-Z0-9_]|$)/ { next }
+        text !~ /(if \(| == | != | < | > | >= | \+ | - |1\047b[01]|[^a-zA-Z0-9_.]\047[01]|&&|\|\|)/ { next }
+        {
+          class = (text ~ /(if \(|case|\?|state|valid|ready|enable|_en[^a-zA-Z0-9_]|commit|lock|pending|count|strobe|rst_n|clear|start|done|full|empty)/) ? "control" : "data"
+          sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+          printf "%s\t%d\t%s\t%s\n", file, NR, class, text
+        }' "$file"
+    done
+  done | awk -F'\t' -v table="$table" '
+    BEGIN { while ((getline row < table) > 0) { split(row, f, "\t"); used[f[3] ":" f[4]] = 1 } }
+    !used[$1 ":" $2]'
+)
+
+# ---- Draw --------------------------------------------------------------------
+
+half=$(( (count + 1) / 2 ))
+drawn=$(
+  grep -P '\tcontrol\t' <<< "$candidates" | shuf -n "$half" --random-source=<(random_source) || true
+  grep -P '\tdata\t' <<< "$candidates" | shuf -n "$(( count - half ))" --random-source=<(random_source) || true
+)
+
+# ---- Operators ---------------------------------------------------------------
+
+# The fixed operator list, in order. Each line takes the applicable operator
+# picked by a checksum of its place, so a redraw gives the same fault.
+mutate() {
+  perl -e '
+    my ($text, $pick) = @ARGV;
+    my $paren = qr/(\((?:[^()]++|(?-1))*\))/;
+    my @operators = (
+      sub { $_[0] =~ s/\bif ($paren)/if (!$1)/ },                       # invert a condition
+      sub { $_[0] =~ s/ == / != / || $_[0] =~ s/ != / == / },           # == to !=
+      sub { $_[0] =~ s/ < / <= / || $_[0] =~ s/ > / >= / || $_[0] =~ s/ >= / > / },  # < to <=
+      sub { $_[0] =~ s/ \+ / - / || $_[0] =~ s/ - / + / },              # + to -
+      sub { $_[0] =~ s/1\x27b([01])/"1\x27b" . (1 - $1)/e
+            || $_[0] =~ s/(?<![\w\x27])\x27([01])\b/"\x27" . (1 - $1)/e },    # swap a constant 0/1
+      sub { $_[0] =~ s/ (?:&&|\|\|) (?:!?[\w.\[\]:]+|!?$paren)// },     # drop a term
+      sub { $_[0] =~ s/ - 1\b// || $_[0] =~ s/ \+ 1\b/ + 2/ },         # off-by-one in a bound
+    );
+    my @results;
+    for my $i (0 .. $#operators) {
+      my $copy = $text;
+      push @results, $copy if $operators[$i]->($copy) && $copy ne $text;
+    }
+    exit 1 unless @results;
+    print $results[$pick % @results], "\n";
+  ' "$1" "$2"
+}
+
+default_test() {
+  local unit=$1
+  if [[ -f dv/unit/$unit/files.f ]]; then
+    echo "unit/$unit"
+  else
+    awk '!/^[ \t]*(#|$)/ { print $1; exit }' dv/tests/tests.list 2> /dev/null || echo "-"
+  fi
+}
+
+# ---- Append ------------------------------------------------------------------
+
+next=$(( rows + 1 ))
+added=0
+while IFS=$'\t' read -r file line class text; do
+  [[ -n $file ]] || continue
+  pick=$(printf '%s:%s' "$file" "$line" | cksum | cut -d' ' -f1)
+  new=$(mutate "$text" "$pick") || continue
+  unit=$(cut -d/ -f2 <<< "$file")
+  printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
+    "$(default_test "$unit")" >> "$table"
+  echo "m$(printf '%03d' "$next") $class $file:$line"
+  next=$(( next + 1 ))
+  added=$(( added + 1 ))
+done <<< "$drawn"
+
+echo "$added rows added to $table; check the test column before the first run"

@@ -1,0 +1,7 @@
+// =============================================================================
+// tb_lane.f : lane testbench sources
+// =============================================================================
+dv/tb/tb_lane_if.sv
+dv/tb/tb_lane_pkg.sv
+dv/tb/tb_tests_pkg.sv
+dv/tb/tb_lane.sv

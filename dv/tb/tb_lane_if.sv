@@ -1,0 +1,60 @@
+// =============================================================================
+// tb_lane_if.sv : lane ports and observation points for the testbench
+// =============================================================================
+
+interface tb_lane_if #(
+    parameter int LANES = dm_pkg::LANE_WIDTH_DEFAULT
+) (
+    input logic clk
+);
+
+  import dm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Resets and ADC
+  // ---------------------------------------------------------------------------
+  logic                                rst_n;
+  logic                                presetn;
+  logic [LANES-1:0][SAMPLE_W-1:0]      adc_sample;
+  logic [PI_W-1:0]                     pi_code;
+  logic [SLICES-1:0][TRIM_W-1:0]       skew_trim;
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic [APB_ADDR_W-1:0]               paddr;
+  logic [APB_DATA_W-1:0]               pwdata;
+  logic [APB_STRB_W-1:0]               pstrb;
+  logic [2:0]                          pprot;
+  logic [APB_DATA_W-1:0]               prdata;
+  logic                                pready;
+  logic                                pslverr;
+
+  // ---------------------------------------------------------------------------
+  // Stream and interrupt
+  // ---------------------------------------------------------------------------
+  logic                                tvalid;
+  logic                                tready;
+  logic [SYM_W*LANES-1:0]              tdata;
+  logic [LANES+TUSER_STATUS_W-1:0]     tuser;
+  logic                                irq;
+
+  // ---------------------------------------------------------------------------
+  // Observation points inside the lane
+  // ---------------------------------------------------------------------------
+  logic                                ffe_valid;
+  logic [LANES-1:0][Y_W-1:0]           ffe_y;
+  logic                                early_valid;
+  logic [LANES-1:0][Y_W-1:0]           early_y;
+  logic [LANES-1:0][SYM_W-1:0]         early_sym;
+  logic [LANES-1:0]                    early_rel;
+  logic                                late_valid;
+  logic                                late_mlse;
+  logic [LANES-1:0][Y_W-1:0]           late_y;
+  logic [LANES-1:0][SYM_W-1:0]         late_sym;
+  logic [LANES-1:0]                    late_rel;
+
+endinterface

@@ -1,0 +1,3 @@
+// =============================================================================
+// slang.f : slang lint options and waivers, each with its reason
+// =============================================================================

@@ -1,0 +1,52 @@
+// =============================================================================
+// dm_mlse_acs_two.sv : two chained ACS steps between register banks
+// =============================================================================
+
+module dm_mlse_acs_two
+  import dm_pkg::*;
+(
+    input  logic                                                                    clk,
+    input  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_in,
+    input  logic [            1:0][MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm,
+    input  logic [  MLSE_BM_W-1:0]                                                  margin,
+    output logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_out,
+    output logic [            1:0][MLSE_STATES-1:0][      SYM_W-1:0]                decision,
+    output logic [            1:0][MLSE_STATES-1:0]                                 low_margin
+);
+
+  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_q;
+  logic [            1:0][MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm_q;
+  logic [  MLSE_BM_W-1:0]                                                  margin_q;
+  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_middle;
+  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_next;
+  logic [            1:0][MLSE_STATES-1:0][      SYM_W-1:0]                decision_next;
+  logic [            1:0][MLSE_STATES-1:0]                                 low_margin_next;
+
+  always_ff @(posedge clk) begin
+    pm_q       <= pm_in;
+    bm_q       <= bm;
+    margin_q   <= margin;
+    pm_out     <= pm_next;
+    decision   <= decision_next;
+    low_margin <= low_margin_next;
+  end
+
+  dm_mlse_acs u_first (
+      .pm_in     (pm_q),
+      .bm        (bm_q[0]),
+      .margin    (margin_q),
+      .pm_out    (pm_middle),
+      .decision  (decision_next[0]),
+      .low_margin(low_margin_next[0])
+  );
+
+  dm_mlse_acs u_second (
+      .pm_in     (pm_middle),
+      .bm        (bm_q[1]),
+      .margin    (margin_q),
+      .pm_out    (pm_next),
+      .decision  (decision_next[1]),
+      .low_margin(low_margin_next[1])
+  );
+
+endmodule

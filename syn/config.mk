@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for the lane on ASAP7
+# =============================================================================
+
+# The top Makefile passes SYN_TOP, SYN_WIDTH and SYN_SRCS in the environment.
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# ---- Design ------------------------------------------------------------------
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(SYN_TOP)
+export DESIGN_NICKNAME    = $(SYN_TOP)_w$(SYN_WIDTH)
+export VERILOG_FILES      = $(SYN_SRCS)
+export VERILOG_DEFINES    = -D DM_ASAP7_MACROS
+export SDC_FILE           = $(abspath $(SYN_DIR)/constraint.sdc)
+ifeq ($(SYN_TOP),dm_lane)
+export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)
+endif
+
+# ---- Synthesis ---------------------------------------------------------------
+
+# Every module keeps its own hierarchy, and slang's instance caching gives
+# instances with equal parameters one shared module. A per-position slice is
+# then mapped once however many times the lane instantiates it.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     :=
+export CORNER             = WC
+export CORNERS            = WC BC
+
+# ---- RAM macros --------------------------------------------------------------
+
+# DM_ASAP7_MACROS makes the RAM wrapper tile arrays over 4,096 bits into PDK
+# macros. Only the macros named in rtl/common are listed.
+MACROS                    = $(sort $(shell grep -ohE 'fake(ram|regfile)[0-9a-z_]+x[0-9]+' $(RTL_DIR)/common/*.sv 2>/dev/null))
+export ADDITIONAL_LEFS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+# ---- Floorplan ---------------------------------------------------------------
+
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.55

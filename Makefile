@@ -38,6 +38,7 @@ RTL_SRCS   = $(call f_srcs,$(RTL_F))
 SVA_SRCS   = $(call f_srcs,$(SVA_F))
 TB_SRCS    = $(call f_srcs,$(TB_F))
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+MODEL_TESTS := $(patsubst dv/model/test_%.c,%,$(wildcard dv/model/test_*.c))
 TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/null)
 
 # ---- Tools -------------------------------------------------------------------
@@ -67,6 +68,7 @@ ci:
 	@rc=0; \
 	$(MAKE) --no-print-directory lint || rc=1; \
 	$(MAKE) --no-print-directory elab || rc=1; \
+	$(MAKE) --no-print-directory -j1 mutants || rc=1; \
 	$(MAKE) --no-print-directory test || rc=1; \
 	exit $$rc
 
@@ -151,9 +153,19 @@ endef
 $(BUILD)/test/unit/%.res: FORCE
 	@$(call run_sim,$(BUILD)/unit/$*/sim,,$(UNIT_TIMEOUT))
 
+# C self-tests of the reference model
+$(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
+	@rm -f $@
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+$(BUILD)/test/model/%.res: FORCE
+	@$(call run_sim,$(BUILD)/model/test_$*,,$(UNIT_TIMEOUT))
+
 $(BUILD)/test/%.res: FORCE
 	@$(call run_sim,$(BUILD)/lane/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(TESTS_LIST)),$(TEST_TIMEOUT))
 
+MODEL_SIMS    := $(foreach m,$(MODEL_TESTS),$(BUILD)/model/test_$(m))
+MODEL_RESULTS := $(foreach m,$(MODEL_TESTS),$(BUILD)/test/model/$(m).res)
 UNIT_SIMS    := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
 UNIT_RESULTS := $(foreach u,$(UNITS),$(BUILD)/test/unit/$(u).res)
 TEST_RESULTS := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
@@ -166,7 +178,7 @@ test: FORCE
 	@$(MAKE) --no-print-directory test-runs
 	@known=$$(sed -e 's/[[:space:]]*#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
 	pass=0; fail=0; kfail=0; kpass=0; bad=0; \
-	for name in $(addprefix unit/,$(UNITS)) $(TESTS); do \
+		for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS); do \
 	  result=$$(cat $(BUILD)/test/$$name.res 2>/dev/null || echo "FAIL no result"); \
 	  listed=0; grep -q -x -F "$$name" <<< "$$known" && listed=1; \
 	  if [ "$$result" = PASS ]; then \
@@ -186,9 +198,9 @@ test: FORCE
 	echo "$$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-test-builds: $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim)
+test-builds: $(MODEL_SIMS) $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim)
 
-test-runs: $(UNIT_RESULTS) $(TEST_RESULTS)
+test-runs: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 
 # ---- Elaboration -------------------------------------------------------------
 

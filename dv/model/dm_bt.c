@@ -135,6 +135,8 @@ dm_bt_t *dm_bt_create(int lanes) {
   prbs_reset(m);
   m->last_commit_req = -1000;
   m->los = 1;
+  m->los_decided = 1;
+  for (int i = 0; i < LINE_RING; i++) m->los_line[i] = 1;
   m->gap_pending = 1;
   for (int i = 0; i < 4; i++) {
     bt_regs_snapshot(m, &m->cfg_ring[i]);
@@ -178,6 +180,7 @@ static void image_capture(dm_bt_t *m) {
                (m->writing ? DM_STATUS_OUT_ACTIVE : 0);
   im->irq_status = m->irq_status;
   im->irq_enable = m->irq_enable;
+  im->presetn = m->presetn;
   im->prbs_errors = m->prbs_errors;
   im->prbs_beats = m->prbs_beats;
   im->occupancy = (uint32_t)m->fifo_count;
@@ -196,23 +199,33 @@ static const bt_img_t *image_now(const dm_bt_t *m) {
 // -----------------------------------------------------------------------------
 // Loss of signal, one vector at the ingress output
 // -----------------------------------------------------------------------------
+static int los_run(int run, int hit) {
+  if (!hit) return 0;
+  return run < LOS_RUN_MAX ? run + 1 : LOS_RUN_MAX;
+}
+
+// LOS reads its registers as they stand when a vector leaves the ingress.
+// The first vector of a window fixes its length, and the last one brings the
+// levels and counts that judge the window.
 static void los_vector(dm_bt_t *m, const bt_vec_t *e) {
-  const bt_cfg_t *cfg = &e->cfg;
+  bt_cfg_t now;
+  bt_regs_snapshot(m, &now);
+  if (m->los_count == 0) m->los_win_log2 = now.los_win_log2;
   for (int p = 0; p < 32; p++) m->los_sum += abs(e->c[p]);
   m->los_count++;
-  if (m->los_count < (1 << cfg->los_win_log2)) return;
+  if (m->los_count < (1 << m->los_win_log2)) return;
 
-  int64_t measure = m->los_sum >> (5 + cfg->los_win_log2);
-  int low = measure < cfg->los_low;
-  int high = measure >= cfg->los_high;
+  int64_t measure = m->los_sum >> (5 + m->los_win_log2);
+  int low = measure < now.los_low;
+  int high = measure >= now.los_high;
   m->los_sum = 0;
   m->los_count = 0;
-  m->los_low_run = low ? m->los_low_run + 1 : 0;
-  m->los_high_run = high ? m->los_high_run + 1 : 0;
-  int need_assert = cfg->los_assert ? cfg->los_assert : 1;
-  int need_release = cfg->los_release ? cfg->los_release : 1;
-  if (!m->los && m->los_low_run >= need_assert) m->los = 1;
-  else if (m->los && m->los_high_run >= need_release) m->los = 0;
+  m->los_low_run = los_run(m->los_low_run, low);
+  m->los_high_run = los_run(m->los_high_run, high);
+  int need_assert = now.los_assert ? now.los_assert : 1;
+  int need_release = now.los_release ? now.los_release : 1;
+  if (!m->los_decided && m->los_low_run >= need_assert) m->los_decided = 1;
+  else if (m->los_decided && m->los_high_run >= need_release) m->los_decided = 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -442,19 +455,24 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
   // loss of signal for the vector leaving the ingress now
   int64_t v = m->cycle - DM_BT_AT_INGRESS;
   if (!m->rst_n) {
-    m->los = 1;
+    m->los_decided = 1;
     m->los_sum = 0;
     m->los_count = 0;
     m->los_low_run = 0;
     m->los_high_run = 0;
+    for (int i = 0; i < LINE_RING; i++) m->los_line[i] = 1;
   } else if (bt_valid_at(m, v, DM_BT_AT_INGRESS)) {
     bt_vec_t *e = vec_at(m, v);
     if (e) los_vector(m, e);
   }
 
+  // a window decided by vector v shows in cycle v + 9
+  m->los_line[(m->cycle + LOS_LAG) & LINE_MASK] = m->los_decided;
+  m->los = m->rst_n ? m->los_line[m->cycle & LINE_MASK] : 1;
+
   // the lane's view of the enables and writing state
   uint32_t ctrl = (m->options & DM_BT_OPT_STREAM_LATE) ? m->ctrl_seen_prev : m->ctrl_seen;
-  m->writing = (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_OUT_EN) &&
+  m->writing = m->rst_n && (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_OUT_EN) &&
                (m->writing_prev || m->fifo_count == 0);
 
   image_capture(m);
@@ -523,12 +541,16 @@ static void stream_edge(dm_bt_t *m, int tready) {
   m->writing_prev = m->writing;
 }
 
+// The checker judges vector v at the edge ending cycle v + 62. Its lock shows
+// from cycle v + 66 and its counts from cycle v + 67.
 static void prbs_edge(dm_bt_t *m) {
   if (!m->rst_n) {
     prbs_reset(m);
     m->prbs_errors = 0;
     m->prbs_beats = 0;
     m->prbs_lock_reg = 0;
+    memset(m->lock_line_valid, 0, sizeof(m->lock_line_valid));
+    memset(m->count_line_valid, 0, sizeof(m->count_line_valid));
     return;
   }
   int64_t v = m->cycle - DM_BT_AT_DECODER;
@@ -536,14 +558,26 @@ static void prbs_edge(dm_bt_t *m) {
     bt_vec_t *e = vec_at(m, v);
     if (e && e->computed) {
       prbs_vector(m, e);
-      if (e->prbs_counted) {
-        uint64_t sum = (uint64_t)m->prbs_errors + e->prbs_errors;
-        m->prbs_errors = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
-        if (m->prbs_beats != 0xFFFFFFFFu) m->prbs_beats++;
-      }
-      m->prbs_lock_reg = e->prbs_lock_after;
+      int lock_slot = (int)((m->cycle + PRBS_LOCK_LAG) & LINE_MASK);
+      int count_slot = (int)((m->cycle + PRBS_COUNT_LAG) & LINE_MASK);
+      m->lock_line_valid[lock_slot] = 1;
+      m->lock_line[lock_slot] = e->prbs_lock_after;
+      m->count_line_valid[count_slot] = e->prbs_counted;
+      m->count_line_errors[count_slot] = e->prbs_errors;
     }
   }
+
+  // results due in the next cycle
+  int slot = (int)((m->cycle + 1) & LINE_MASK);
+  if (m->lock_line_valid[slot]) m->prbs_lock_reg = m->lock_line[slot];
+  if (m->count_line_valid[slot]) {
+    uint64_t sum = (uint64_t)m->prbs_errors + m->count_line_errors[slot];
+    m->prbs_errors = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
+    if (m->prbs_beats != 0xFFFFFFFFu) m->prbs_beats++;
+  }
+  m->lock_line_valid[slot] = 0;
+  m->count_line_valid[slot] = 0;
+
   if (m->prbs_clear_now) {
     m->prbs_errors = 0;
     m->prbs_beats = 0;
@@ -585,6 +619,11 @@ void dm_bt_end(dm_bt_t *m, int tready) {
     m->irq_status = 0;
     m->prbs_clear_req = 0;
     m->drop_clear_req = 0;
+
+    // pi_code and skew_trim are reset at this edge, ahead of the registers
+    // that feed them
+    m->pi_hist[(m->cycle + 1) & CYC_MASK] = 0;
+    memset(m->trim_hist[(m->cycle + 1) & 3], 0, sizeof(m->trim_hist[0]));
   } else {
     m->irq_status = (m->irq_status & ~m->irq_clear) | m->irq_events;
   }
@@ -690,7 +729,8 @@ int dm_bt_vector_ingress(const dm_bt_t *m, int64_t v, int8_t *c) {
 // -----------------------------------------------------------------------------
 int dm_bt_port(const dm_bt_t *m, int64_t *vector, int *status, uint32_t *tdata,
                uint32_t *tuser) {
-  if (m->fifo_count == 0) return 0;
+  // tvalid is low from the first cycle of rst_n, and no beat is accepted
+  if (!m->rst_n || m->fifo_count == 0) return 0;
   const bt_beat_t *b = &m->fifo[m->fifo_head];
   if (vector) *vector = b->vector;
   if (status) *status = b->status;
@@ -719,15 +759,17 @@ int dm_bt_skew_trim(const dm_bt_t *m, int slice) {
   return m->trim_hist[m->cycle & 3][slice & 31];
 }
 
+// irq after the edge ending the cycle of im, cleared by presetn at that edge
+static int irq_after(const bt_img_t *im) {
+  return im->presetn && (im->irq_status & im->irq_enable) != 0;
+}
+
 int dm_bt_irq(const dm_bt_t *m, int *known) {
-  const bt_img_t *before = &m->img[(m->cycle - 1) & IMG_MASK];
-  int value = (before->irq_status & before->irq_enable) != 0;
+  int value = irq_after(&m->img[(m->cycle - 1) & IMG_MASK]);
   if (known) {
     *known = 1;
-    for (int i = 2; i <= DM_BT_READ_LAG + 1; i++) {
-      const bt_img_t *im = &m->img[(m->cycle - i) & IMG_MASK];
-      if (((im->irq_status & im->irq_enable) != 0) != value) *known = 0;
-    }
+    for (int i = 2; i <= DM_BT_READ_LAG + 1; i++)
+      if (irq_after(&m->img[(m->cycle - i) & IMG_MASK]) != value) *known = 0;
   }
   return value;
 }

@@ -91,8 +91,9 @@ int      dm_bt_valid_at(const dm_bt_t *m, int64_t v, int d);
 // presented again). prdata_mask has a 1 for every bit whose value the model
 // predicts exactly in this cycle. Bits outside it depend on a latency the
 // specification leaves open (status, counters, bank state after a commit);
-// check them with dm_bt_read_ok. pslverr_known is 0 where the specification
-// allows either response.
+// check them with dm_bt_read_ok. STATUS.LOS, STATUS.PRBS_LOCK and the PRBS
+// counters have stated lags and are always exact. pslverr_known is 0 where
+// the specification allows either response.
 int      dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
                    uint32_t strb, uint32_t *prdata, uint32_t *prdata_mask,
                    int *pslverr, int *pslverr_known);

@@ -10,14 +10,20 @@
 // -----------------------------------------------------------------------------
 // Sizes
 // -----------------------------------------------------------------------------
-#define VEC_RING      256
-#define VEC_MASK      (VEC_RING - 1)
-#define CYC_RING      1024
-#define CYC_MASK      (CYC_RING - 1)
-#define IMG_RING      16
-#define IMG_MASK      (IMG_RING - 1)
-#define FIFO_BEATS    5
-#define PRBS_WORDS    (2 * DM_BT_LANES_MAX / 32)
+#define VEC_RING       256
+#define VEC_MASK       (VEC_RING - 1)
+#define CYC_RING       1024
+#define CYC_MASK       (CYC_RING - 1)
+#define IMG_RING       16
+#define IMG_MASK       (IMG_RING - 1)
+#define FIFO_BEATS     5
+#define PRBS_WORDS     (2 * DM_BT_LANES_MAX / 32)
+#define LINE_RING      8
+#define LINE_MASK      (LINE_RING - 1)
+#define LOS_LAG        5                     // ingress output to STATUS.LOS
+#define LOS_RUN_MAX    255
+#define PRBS_LOCK_LAG  4                     // decoder edge to STATUS.PRBS_LOCK
+#define PRBS_COUNT_LAG 5                     // decoder edge to the counters
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -77,6 +83,7 @@ typedef struct {
   uint32_t status;
   uint32_t irq_status;
   uint32_t irq_enable;
+  int      presetn;
   uint32_t prbs_errors;
   uint32_t prbs_beats;
   uint32_t occupancy;
@@ -178,9 +185,12 @@ struct dm_bt {
   int      prbs_clean;
 
   // loss of signal
-  int      los;
+  int      los;                     // as STATUS shows it this cycle
+  int      los_decided;             // after the last window ended
+  int      los_line[LINE_RING];     // STATUS.LOS per cycle, index cycle
   int64_t  los_sum;
   int      los_count;
+  int      los_win_log2;            // length of the open window
   int      los_low_run;
   int      los_high_run;
 
@@ -189,6 +199,12 @@ struct dm_bt {
   uint32_t prbs_beats;
   int      prbs_lock_reg;
   uint32_t out_drops;
+
+  // checker results on their way to STATUS and the counters, index cycle
+  int      lock_line_valid[LINE_RING];
+  int      lock_line[LINE_RING];
+  int      count_line_valid[LINE_RING];
+  uint32_t count_line_errors[LINE_RING];
 
   // output stream
   bt_beat_t fifo[FIFO_BEATS];

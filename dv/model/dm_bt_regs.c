@@ -159,6 +159,16 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
   return 0;
 }
 
+// Bits whose lag the specification states exactly
+static uint32_t exact_bits(uint32_t addr) {
+  switch (addr) {
+    case DM_STATUS:      return DM_STATUS_LOS | DM_STATUS_PRBS_LOCK;
+    case DM_PRBS_ERRORS: return 0xFFFFFFFFu;
+    case DM_PRBS_BEATS:  return 0xFFFFFFFFu;
+    default:             return 0;
+  }
+}
+
 static int pending_now(const dm_bt_t *m) {
   return (m->img[m->cycle & IMG_MASK].status & DM_STATUS_COMMIT_PENDING) != 0;
 }
@@ -318,11 +328,11 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
         if (im->cycle != m->cycle - i) break;
         mask &= ~(bt_img_read(im, addr, &vol) ^ value);
       }
+      mask |= exact_bits(addr);
     }
   } else if (strb == 0) {
-    // a write with no strobe changes nothing, and an RO target may still err
+    // a write with no strobe changes nothing, even at a read-only address
     err = 0;
-    known = kind != KIND_RO;
   } else if (kind == KIND_RO) {
     err = 1;
   } else {

@@ -343,12 +343,15 @@ static void test_ingress(void) {
 // -----------------------------------------------------------------------------
 // Loss of signal
 // -----------------------------------------------------------------------------
+// LOS changes in cycle v + 9 for a window ending with vector v
+#define LOS_SHOWS 9
+
 static void los_step(rig_t *r, int amplitude, int *los_seen, int64_t *vector) {
   int8_t s[DM_BT_LANES_MAX];
   for (int p = 0; p < r->lanes; p++) s[p] = (int8_t)((p & 1) ? amplitude : -amplitude);
-  dm_bt_begin(r->m, r->rst_n, 1);
+  dm_bt_begin(r->m, r->rst_n, r->presetn);
   *los_seen = dm_bt_los(r->m);
-  *vector = dm_bt_cycle(r->m) - DM_BT_AT_INGRESS;
+  *vector = dm_bt_cycle(r->m) - LOS_SHOWS;
   dm_bt_sample(r->m, s);
   dm_bt_end(r->m, 1);
 }
@@ -380,7 +383,7 @@ static void test_los(void) {
   CHECK(!los, "no change between the levels");
   int64_t start = dm_bt_cycle(r.m) + 1;
   int64_t assert_at = -1;
-  for (int i = 0; i < 12; i++) {
+  for (int i = 0; i < 12 + LOS_SHOWS; i++) {
     los_step(&r, 3, &los, &last);
     if (los && assert_at < 0) assert_at = last;
   }
@@ -391,7 +394,7 @@ static void test_los(void) {
 
   // a count of 0 acts as 1
   rig_write(&r, NULL, DM_LOS_TIME, 1u);
-  for (int i = 0; i < 8; i++) los_step(&r, 9, &los, &last);
+  for (int i = 0; i < 8 + LOS_SHOWS; i++) los_step(&r, 9, &los, &last);
   CHECK(!los, "released after one high window");
 
   // rst_n asserts LOS again
@@ -399,6 +402,52 @@ static void test_los(void) {
   los_step(&r, 9, &los, &last);
   los_step(&r, 9, &los, &last);
   CHECK(los, "asserted from rst_n");
+  dm_bt_free(r.m);
+
+  // LOW above HIGH: a window is both, and the runs count apart
+  rig_open(&r, 32);
+  rig_write(&r, NULL, DM_LOS_THRESH, (8u << 8) | 20u);
+  rig_write(&r, NULL, DM_LOS_TIME, (2u << 16) | (3u << 8) | 0u);
+  r.rst_n = 0;
+  rig_idle(&r, NULL, 1);
+  r.rst_n = 1;
+  first = dm_bt_cycle(r.m) + 1;
+  release = -1;
+  int64_t reassert = -1;
+  for (int i = 0; i < 30; i++) {
+    los_step(&r, 10, &los, &last);
+    if (!los && release < 0) release = last;
+    if (los && release >= 0 && reassert < 0) reassert = last;
+  }
+  CHECK(release == first + 1, "released after two windows of one, %lld", (long long)(release - first));
+  CHECK(reassert == first + 2, "low run of three reasserts, %lld", (long long)(reassert - first));
+  dm_bt_free(r.m);
+
+  // a window keeps the length it opened with, the levels come at its end,
+  // both as the registers stand when the vector leaves the ingress
+  rig_open(&r, 32);
+  rig_write(&r, NULL, DM_LOS_THRESH, (56u << 8) | 77u);
+  rig_write(&r, NULL, DM_LOS_TIME, (252u << 16) | (182u << 8) | 2u);
+  r.rst_n = 0;
+  rig_idle(&r, NULL, 1);
+  r.rst_n = 1;
+  first = dm_bt_cycle(r.m) + 1;
+  for (int i = 0; i < 41; i++) los_step(&r, 60, &los, &last);
+  CHECK(los, "still asserted under the old counts");
+
+  // presetn in the cycle in which vector first + 44, the first of its window,
+  // leaves the ingress
+  for (int i = 0; i < 7; i++) los_step(&r, 60, &los, &last);
+  r.presetn = 0;
+  los_step(&r, 60, &los, &last);
+  r.presetn = 1;
+  release = -1;
+  for (int i = 0; i < 30; i++) {
+    los_step(&r, 60, &los, &last);
+    if (!los && release < 0) release = last;
+  }
+  CHECK(release == first + 47, "window of four ends with the defaults, %lld",
+        (long long)(release - first));
   dm_bt_free(r.m);
 }
 
@@ -502,7 +551,7 @@ static void test_prbs(void) {
   // vectors first and first+1: the first is predicted from a zero history, so
   // it is not clean; the two after it are, and lock comes after the third
   int64_t now = dm_bt_cycle(r.m);
-  int64_t decoded = now - 62;
+  int64_t decoded = now - 66;
   int64_t locked_vectors = decoded - (first + 3) + 1;
   CHECK(dm_bt_prbs_locked(r.m), "locked");
   CHECK(dm_bt_prbs_errors(r.m) == 0, "no errors, got %u", dm_bt_prbs_errors(r.m));
@@ -534,6 +583,14 @@ static void test_prbs(void) {
     rig_cycle(&r, s, 0, -1, 0, 0, NULL);
   }
   CHECK(dm_bt_cycle(r.m) - 62 == burst, "burst vector at the checker");
+  CHECK(dm_bt_prbs_locked(r.m), "lock shown until cycle v + 66");
+  for (int i = 0; i < 2; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    rig_cycle(&r, s, 0, -1, 0, 0, NULL);
+  }
+  CHECK(dm_bt_prbs_locked(r.m), "lock shown until cycle v + 66");
+  prbs_vector_samples(&g, s, lanes);
+  rig_cycle(&r, s, 0, -1, 0, 0, NULL);
   CHECK(dm_bt_prbs_locked(r.m) == 0, "unlocked by burst");
   rig_idle(&r, NULL, 0);
   for (int i = 0; i < 4; i++) {
@@ -658,13 +715,27 @@ static void test_stream(void) {
   dm_bt_sample(r.m, NULL);
   dm_bt_end(r.m, 1);
 
-  // rst_n with the sink stalled empties the FIFO at once
+  // rst_n with the sink stalled: tvalid and OUT_ACTIVE low from its first cycle
   r.tready = 0;
   rig_idle(&r, NULL, 3);
+  dm_bt_begin(r.m, 1, 1);
+  CHECK(dm_bt_port(r.m, NULL, NULL, NULL, NULL) && dm_bt_out_active(r.m), "beat waits");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 0);
   r.rst_n = 0;
-  rig_idle(&r, NULL, 1);
+  uint32_t word = 0;
+  int err = 0;
   dm_bt_begin(r.m, 0, 1);
-  CHECK(dm_bt_port(r.m, NULL, NULL, NULL, NULL) == 0, "tvalid falls after rst_n");
+  CHECK(dm_bt_port(r.m, NULL, NULL, NULL, NULL) == 0, "tvalid low in the first rst_n cycle");
+  CHECK(!dm_bt_out_active(r.m), "not writing in the first rst_n cycle");
+  dm_bt_apb(r.m, 0, DM_STATUS, 0, 0, &word, NULL, &err, NULL);
+  CHECK((word & (DM_STATUS_OUT_ACTIVE | DM_STATUS_LANE_RESET)) == DM_STATUS_LANE_RESET,
+        "STATUS 0x%02x in the first rst_n cycle", word);
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+  dm_bt_begin(r.m, 0, 1);
+  CHECK(dm_bt_port(r.m, NULL, NULL, NULL, NULL) == 0, "tvalid low while rst_n");
+  CHECK(dm_bt_occupancy(r.m) == 0, "FIFO emptied");
   dm_bt_sample(r.m, NULL);
   dm_bt_end(r.m, 0);
   dm_bt_free(r.m);
@@ -817,6 +888,63 @@ static void test_priority(void) {
   dm_bt_free(r.m);
 }
 
+// -----------------------------------------------------------------------------
+// presetn on the register outputs
+// -----------------------------------------------------------------------------
+static void test_presetn(void) {
+  rig_t r;
+  int known = 0;
+  uint32_t word = 0, mask = 0;
+  int err = 0;
+  rig_open(&r, 32);
+
+  // PI_MANUAL 42, a trim, and COEF_REFUSE enabled and set by a refused publish
+  rig_write(&r, NULL, DM_PI_MANUAL, 42);
+  rig_write(&r, NULL, DM_SKEW_TRIM(3), 0x25);
+  rig_write(&r, NULL, DM_IRQ_ENABLE, DM_IRQ_COEF_REFUSE);
+  r.rst_n = 0;
+  CHECK(rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_PUBLISH), "publish refused in rst_n");
+  r.rst_n = 1;
+  rig_idle(&r, NULL, 3);
+  dm_bt_begin(r.m, 1, 1);
+  CHECK(dm_bt_pi_code(r.m) == 42 && dm_bt_skew_trim(r.m, 3) == -27, "outputs follow");
+  CHECK(dm_bt_irq(r.m, &known) == 1, "irq high");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+
+  // first cycle of presetn: outputs still hold, every one is 0 from the next
+  dm_bt_begin(r.m, 1, 0);
+  CHECK(dm_bt_pi_code(r.m) == 42 && dm_bt_irq(r.m, NULL) == 1, "held in the first cycle");
+  CHECK(dm_bt_apb(r.m, 0, DM_ID, 0, 0xF, &word, &mask, &err, &known) == 0, "pready low");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+  dm_bt_begin(r.m, 1, 0);
+  CHECK(dm_bt_pi_code(r.m) == 0, "pi_code reset, got %d", dm_bt_pi_code(r.m));
+  CHECK(dm_bt_skew_trim(r.m, 3) == 0, "skew_trim reset");
+  CHECK(dm_bt_irq(r.m, &known) == 0, "irq reset");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+  r.presetn = 1;
+  rig_idle(&r, NULL, 2);
+  CHECK(dm_bt_pi_code(r.m) == 0 && dm_bt_irq(r.m, NULL) == 0, "stays reset");
+
+  // a write landing after presetn still drives pi_code two cycles later
+  rig_write(&r, NULL, DM_PI_MANUAL, 9);
+  dm_bt_begin(r.m, 1, 1);
+  CHECK(dm_bt_pi_code(r.m) == 0, "not yet");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+  dm_bt_begin(r.m, 1, 1);
+  CHECK(dm_bt_pi_code(r.m) == 9, "t + 2");
+
+  // a write with no strobe to a read-only register completes without error
+  dm_bt_apb(r.m, 1, DM_STATUS, 0xFF, 0, &word, &mask, &err, &known);
+  CHECK(!err && known, "no strobe, no error");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+  dm_bt_free(r.m);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -829,6 +957,7 @@ int main(void) {
   test_stream();
   test_regs();
   test_priority();
+  test_presetn();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

@@ -92,5 +92,14 @@ for id in "${ids[@]}"; do
     *)        undecided=$(( undecided + 1 )) ;;
   esac
 done
-echo "$killed killed, $survived survived, $undecided undecided"
-(( survived == 0 && undecided == 0 ))
+# A survivor shown equivalent, or waived with its reason in waivers.tsv,
+# does not fail the run.
+waived=0
+for id in "${ids[@]}"; do
+  status=$(cat "$root/$id.status" 2> /dev/null || echo "no result")
+  if [[ $status == survived ]] && grep -q -P "^$id\t" dv/mutants/waivers.tsv 2> /dev/null; then
+    waived=$(( waived + 1 ))
+  fi
+done
+echo "$killed killed, $survived survived ($waived waived), $undecided undecided"
+(( survived == waived && undecided == 0 ))

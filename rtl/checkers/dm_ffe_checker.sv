@@ -119,9 +119,12 @@ module dm_ffe_checker
   assert property (@(posedge clk) disable iff (!presetn)
       commit_done |-> (commit_src != COMMIT_NONE) && (last_src == commit_src));
 
-  a_reload_after_commit :
+    a_reload_after_commit :
   assert property (@(posedge clk) disable iff (!presetn)
       commit_done && (commit_src != COMMIT_ADAPT) |-> reload);
+
+  a_no_reload_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !reload);
 
   // ---------------------------------------------------------------------------
   // Refused and cancelled requests change nothing

@@ -7,6 +7,8 @@ rtl/if/dm_ffe_if.sv
 rtl/if/dm_coef_host_if.sv
 rtl/if/dm_coef_if.sv
 rtl/ffe/dm_ffe.sv
+rtl/checkers/dm_ffe_checker.sv
+rtl/checkers/dm_ffe_checker_bind.sv
 dv/unit/ffe/tb_ffe.sv
 dv/unit/ffe/ffe_dpi.c
 dv/model/dm_bt.c

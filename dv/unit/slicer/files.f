@@ -1,0 +1,13 @@
+// =============================================================================
+// files.f : slicer unit testbench sources
+// =============================================================================
+rtl/pkg/dm_pkg.sv
+rtl/if/dm_ffe_if.sv
+rtl/if/dm_csr_if.sv
+rtl/if/dm_decision_if.sv
+rtl/common/dm_ram_1r1w.sv
+rtl/slicer/dm_slicer_core.sv
+rtl/slicer/dm_slicer_delay.sv
+rtl/slicer/dm_path_select.sv
+rtl/slicer/dm_slicer.sv
+dv/unit/slicer/tb_slicer.sv

@@ -248,7 +248,6 @@ elab-%: FORCE
 # Both targets run the stock flow's synthesis step and then syn/report.tcl,
 # which prints area and the worst setup path of every unit. The per-module
 # table comes from the flow's own statistics.
-SYN_WIDTH ?= 224
 SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth/orfs
 SYN_AREA   = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
@@ -266,6 +265,10 @@ define syn_run
 	@echo "|---|---|---|"
 	@$(SYN_AREA) $(BUILD)/synth/orfs/reports/asap7/$(1)_w$(2)/base/synth_stat.txt \
 	  | tee $(BUILD)/synth/area_$(1)_w$(2).md
+	$(if $(4),$(call syn_time,$(1),$(2)))
+endef
+
+define syn_time
 	@echo "Area and worst setup path per unit, slow corner, 2080 ps, data pins only:"
 	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_OUT=$(CURDIR)/$(BUILD)/synth \
 	  timeout $(SYN_STA_TIMEOUT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
@@ -276,11 +279,16 @@ endef
 
 SYN_STA_TIMEOUT ?= 1800
 
+# The full-width netlist (about 5.4 million cells) is too large for one timing
+# run on this machine, so the lane is timed at the layout width, where every
+# per-position path is the same; only the fanout of the shared coefficient
+# multiples grows with the width.
 synth: FORCE
-	$(call syn_run,dm_lane,$(SYN_WIDTH),$(RTL_SRCS))
+	$(call syn_run,dm_lane,224,$(RTL_SRCS))
+	$(call syn_run,dm_lane,32,$(RTL_SRCS),time)
 
 synth-acs: FORCE
-	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv))
+		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
 
 # ---- Mutants -----------------------------------------------------------------

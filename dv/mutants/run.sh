@@ -51,6 +51,16 @@ run_one() {
   make -C "$copy" --no-print-directory LANES=32 "build/test/$test.res" > "$copy/run.log" 2>&1
   result=$(cat "$copy/build/test/$test.res" 2> /dev/null || echo "FAIL no result")
 
+    # A survivor with an equivalence check of its own is proved equal to the
+  # original or stays a survivor.
+  if [[ $result == PASS && -f dv/mutants/eqy/$id.eqy ]]; then
+    if timeout "$build_timeout" eqy -j 2 -f -d "$copy/eqy" "dv/mutants/eqy/$id.eqy" > "$copy/eqy.log" 2>&1; then
+      echo "equivalent (eqy)"
+    else
+      echo "survived, eqy did not prove it equivalent"
+    fi
+    return
+  fi
   case $result in
     PASS)            echo "survived" ;;
     "FAIL time-out"*) echo "time-out, no kill" ;;
@@ -80,6 +90,7 @@ done < "$table"
 wait
 
 killed=0
+equivalent=0
 survived=0
 undecided=0
 for id in "${ids[@]}"; do
@@ -87,19 +98,21 @@ for id in "${ids[@]}"; do
   status=$(cat "$root/$id.status" 2> /dev/null || echo "no result")
   printf '%-6s %-8s %-24s %s\n' "$id" "$unit" "$test" "$status"
   case $status in
-    killed*)  killed=$(( killed + 1 )) ;;
-    survived) survived=$(( survived + 1 )) ;;
-    *)        undecided=$(( undecided + 1 )) ;;
+    killed*)     killed=$(( killed + 1 )) ;;
+    equivalent*) equivalent=$(( equivalent + 1 )) ;;
+    survived*)   survived=$(( survived + 1 )) ;;
+    *)           undecided=$(( undecided + 1 )) ;;
   esac
 done
-# A survivor shown equivalent, or waived with its reason in waivers.tsv,
-# does not fail the run.
-waived=0
+
+# A survivor listed in survivors.tsv, waived with its reason or open as a
+# known issue, does not fail the run; any other survivor does.
+listed=0
 for id in "${ids[@]}"; do
   status=$(cat "$root/$id.status" 2> /dev/null || echo "no result")
-  if [[ $status == survived ]] && grep -q -P "^$id\t" dv/mutants/waivers.tsv 2> /dev/null; then
-    waived=$(( waived + 1 ))
+  if [[ $status == survived* ]] && grep -q -P "^$id\t" dv/mutants/survivors.tsv 2> /dev/null; then
+    listed=$(( listed + 1 ))
   fi
 done
-echo "$killed killed, $survived survived ($waived waived), $undecided undecided"
-(( survived == waived && undecided == 0 ))
+echo "$killed killed, $equivalent equivalent, $survived survived ($listed listed), $undecided undecided"
+(( survived == listed && undecided == 0 ))

@@ -492,15 +492,22 @@ package tb_lane_pkg;
     // -------------------------------------------------------------------------
     // One cycle, in the model's order
     // -------------------------------------------------------------------------
+        // The lane holds its random initial state until the first clock edge, so
+    // the cycle before that edge is not compared.
+    bit first_cycle = 1;
+
     function void evaluate(bit rst_n, bit presetn, bit [ADC_W-1:0] adc_vector,
                            tb_axis_sink sink);
       tb_bt_begin(rst_n, presetn);
-      compare_apb();
+      if (!first_cycle) compare_apb();
       tb_bt_sample(adc_vector);
-      compare_ports(sink);
-      compare_points();
-      check_beat(sink);
+      if (!first_cycle) begin
+        compare_ports(sink);
+        compare_points();
+        check_beat(sink);
+      end
       tb_bt_end(sink.ready);
+      first_cycle = 0;
     endfunction
 
     // -------------------------------------------------------------------------

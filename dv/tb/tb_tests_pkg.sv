@@ -987,8 +987,9 @@ package tb_tests_pkg;
       else tb_log::info({what, " seen"});
     endtask
 
-    task t_los_return();
+        task t_los_return();
       int unsigned irq_status;
+      int unsigned status;
       open_channel(0);
       env.reset_both();
       env.write(tb_regs::LOS_TIME, tb_regs::field("LOS_TIME.WIN_LOG2", 3) |
@@ -1022,8 +1023,22 @@ package tb_tests_pkg;
       env.sb.check_data = 1;
       env.run(length(500));
       report_data("after signal return");
-      if (env.sb.data_errors > 0 || env.sb.data_beats < length(500) - 100)
+            if (env.sb.data_errors > 0 || env.sb.data_beats < length(500) - 100)
         tb_log::error("data did not recover after the signal returned");
+
+      // Lane reset with the signal gone: the first window after rst_n judges
+      // only its own vectors, so one high window would release LOS here
+      env.sb.check_data = 0;
+      tb_chan_set_los(1);
+      env.write(tb_regs::LOS_TIME, tb_regs::field("LOS_TIME.WIN_LOG2", 2) |
+                tb_regs::field("LOS_TIME.ASSERT_COUNT", 200) |
+                tb_regs::field("LOS_TIME.RELEASE_COUNT", 1));
+      env.rst_n = 0;
+      env.run(4);
+      env.rst_n = 1;
+      env.run(60);
+      env.read(tb_regs::STATUS, status);
+      if (!(status & ST_LOS)) tb_log::error("LOS released after rst_n without a signal");
     endtask
 
     // -------------------------------------------------------------------------

@@ -16,8 +16,12 @@ module dm_lane_checker #(
 
   logic started;
 
+    // Checks start after the first cycle with rst_n low, because the state
+  // before it is the random initial state
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    if (!rst_n) begin
+      started <= 1'b1;
+    end
   end
 
   default clocking cb @(posedge clk);
@@ -28,11 +32,11 @@ module dm_lane_checker #(
   // ---------------------------------------------------------------------------
   // A beat may only leave the port through a handshake or rst_n.
   a_tvalid_held :
-  assert property (disable iff (!started)
+  assert property (disable iff (!started || !rst_n)
       m_axis_tvalid && !m_axis_tready && rst_n |=> m_axis_tvalid || !rst_n);
 
   a_payload_stable :
-  assert property (disable iff (!started)
+  assert property (disable iff (!started || !rst_n)
       m_axis_tvalid && !m_axis_tready && rst_n |=>
       !rst_n || ($stable(
       m_axis_tdata
@@ -44,13 +48,13 @@ module dm_lane_checker #(
   // Reset and known values
   // ---------------------------------------------------------------------------
   a_tvalid_low_in_reset :
-  assert property (disable iff (!started) !$past(rst_n) |-> !m_axis_tvalid);
+  assert property (disable iff (!started) !rst_n || !$past(rst_n) |-> !m_axis_tvalid);
 
   a_tvalid_known :
-  assert property (disable iff (!started) !$isunknown(m_axis_tvalid));
+  assert property (disable iff (!started || !rst_n) !$isunknown(m_axis_tvalid));
 
   a_payload_known :
-  assert property (disable iff (!started) m_axis_tvalid |-> !$isunknown(
+  assert property (disable iff (!started || !rst_n) m_axis_tvalid |-> !$isunknown(
       {m_axis_tdata, m_axis_tuser}
   ));
 

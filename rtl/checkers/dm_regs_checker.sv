@@ -41,8 +41,12 @@ module dm_regs_checker
   logic access;
   logic done;
 
+    // Checks start after the first cycle with presetn low, because the state
+  // before it is the random initial state
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    if (!presetn) begin
+      started <= 1'b1;
+    end
   end
 
   assign setup  = psel & ~penable;
@@ -58,16 +62,16 @@ module dm_regs_checker
   // The slave registers its address decode in the setup phase, so these rules
   // are what make that decode valid in the access phase.
   a_setup_to_access :
-  assert property (disable iff (!started) setup |=> access);
+  assert property (disable iff (!started || !presetn) setup |=> access);
 
   a_penable_with_psel :
-  assert property (disable iff (!started) penable |-> psel);
+  assert property (disable iff (!started || !presetn) penable |-> psel);
 
   a_access_after_setup :
-  assert property (disable iff (!started) access |-> $past(psel));
+  assert property (disable iff (!started || !presetn) access |-> $past(psel));
 
   a_stable_request :
-  assert property (disable iff (!started) access |-> $stable(
+  assert property (disable iff (!started || !presetn) access |-> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -78,7 +82,7 @@ module dm_regs_checker
   ));
 
   a_wait_holds_access :
-  assert property (disable iff (!started) access && !pready |=> access);
+  assert property (disable iff (!started || !presetn) access && !pready |=> access);
 
   // ---------------------------------------------------------------------------
   // Slave response
@@ -96,10 +100,10 @@ module dm_regs_checker
   assert property (done && !pwrite |-> !$isunknown(prdata));
 
   a_response_known :
-  assert property (disable iff (!started) !$isunknown({pready, pslverr, irq}));
+  assert property (disable iff (!started || !presetn) !$isunknown({pready, pslverr, irq}));
 
   a_select_one_hot :
-  assert property (disable iff (!started) access |-> $onehot0(select));
+  assert property (disable iff (!started || !presetn) access |-> $onehot0(select));
 
   a_write_in_access :
   assert property (|write |-> done && pwrite && (write == select));
@@ -111,10 +115,10 @@ module dm_regs_checker
   // Interrupt output
   // ---------------------------------------------------------------------------
   a_irq_reset :
-  assert property (disable iff (!started) !$past(presetn) |-> !irq && irq_status == '0);
+  assert property (disable iff (!started || !presetn) !$past(presetn) |-> !irq && irq_status == '0);
 
   a_irq_follows_status :
-  assert property (disable iff (!started) $past(
+  assert property (disable iff (!started || !presetn) $past(
       presetn
   ) |-> irq == $past(
       |(irq_status & irq_enable)
@@ -124,14 +128,14 @@ module dm_regs_checker
   // Port registers
   // ---------------------------------------------------------------------------
   a_pi_code_register :
-  assert property (disable iff (!started) pi_code == ($past(
+  assert property (disable iff (!started || !presetn) pi_code == ($past(
       presetn
   ) ? $past(
       phase_enable ? phase_code : pi_manual
   ) : '0));
 
   a_skew_trim_register :
-  assert property (disable iff (!started) skew_trim == ($past(
+  assert property (disable iff (!started || !presetn) skew_trim == ($past(
       presetn
   ) ? $past(
       cal_enable ? cal_trim : trim

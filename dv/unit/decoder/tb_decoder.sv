@@ -28,6 +28,8 @@ module tb_decoder #(
   localparam int NOISE_START = 7000;
   localparam int NOISE_STOP = 7300;
   localparam logic [PRBS_ORDER-1:0] TX_SEED = 31'h2A5F_0C3D;
+  localparam int ZERO_RESET = 2;
+  localparam int ZERO_VECTORS = 4;
   localparam longint COUNT_MAX = (64'd1 << COUNT_W) - 1;
 
   // Reset windows, first cycle and length
@@ -109,6 +111,7 @@ module tb_decoder #(
   int   clears;
   int   reset_locks;
   int   firsts;
+  int   zero_vectors;
   int   counted_errors;
   logic after_reset;
 
@@ -298,14 +301,17 @@ module tb_decoder #(
       end
     end
 
-    // precoding on across the later resets, so the reset carry is seen
+    // precoding and checking on across the later resets, so the reset state is seen
     near_reset = 1'b0;
     for (int i = 1; i < RESET_COUNT; i++) begin
       if (at >= RESET_START[i] - CFG_LAG && at < RESET_START[i] + RESET_LEN[i] + LATE_AT) begin
         near_reset = 1'b1;
       end
     end
-    if (near_reset) cfg_now.precode_en = 1'b1;
+    if (near_reset) begin
+      cfg_now.precode_en = 1'b1;
+      cfg_now.prbs_en    = 1'b1;
+    end
   endtask
 
   task automatic drive(input int at);
@@ -334,6 +340,13 @@ module tb_decoder #(
       for (int k = 0; k < BITS; k++) begin
         bits[k]  = prbs_next(tx_state);
         tx_state = {tx_state[PRBS_ORDER-2:0], bits[k]};
+      end
+
+      // all-zero start after one reset, clean only on a cleared history
+      if (at >= RESET_START[ZERO_RESET] + RESET_LEN[ZERO_RESET] + LATE_AT &&
+          at < RESET_START[ZERO_RESET] + RESET_LEN[ZERO_RESET] + LATE_AT + ZERO_VECTORS) begin
+        bits = '0;
+        zero_vectors++;
       end
 
       // injected errors, some at the burst threshold
@@ -412,6 +425,7 @@ module tb_decoder #(
     clears         = 0;
     reset_locks    = 0;
     firsts         = 0;
+    zero_vectors   = 0;
     counted_errors = 0;
     after_reset    = 1'b1;
     exp_lock       = 1'b0;
@@ -443,7 +457,7 @@ module tb_decoder #(
              clears, reset_locks, firsts, counted_errors);
     if (locks < MIN_LOCKS || burst_unlocks < MIN_BURST || below_burst < MIN_BELOW ||
         en_unlocks < MIN_EN_UNLOCKS || clears < MIN_CLEARS || reset_locks < MIN_RESET_LOCK ||
-        firsts < MIN_FIRSTS || counted_errors < MIN_ERRORS) begin
+        firsts < MIN_FIRSTS || zero_vectors != ZERO_VECTORS || counted_errors < MIN_ERRORS) begin
       $fatal(1, "coverage below its floor");
     end
     $display("TEST PASSED");

@@ -128,6 +128,10 @@ module tb_slicer #(
     end
   endfunction
 
+  function automatic int y_value(input logic [Y_W-1:0] code);
+    return int'($signed(code));
+  endfunction
+
   function automatic int distance(input int a, input int b);
     return (a > b) ? a - b : b - a;
   endfunction
@@ -139,7 +143,7 @@ module tb_slicer #(
     int mid;
     int hi;
     int nearest;
-    y = int'($signed(y_code));
+    y = y_value(y_code);
     thresholds(cfg, lo, mid, hi);
 
     // symbol, ties go up
@@ -324,13 +328,12 @@ module tb_slicer #(
       decide(cfg, y_hist[source][p], sym, rel);
       if (early_tap.y[p] !== y_hist[source][p] || early_tap.sym[p] !== sym ||
           early_tap.rel[p] !== rel) begin
-        $display("settings: derived %0b thr %0d/%0d/%0d scale %0d margin %0d", cfg.derived,
-                 $signed(cfg.thr_lo), $signed(cfg.thr_mid), $signed(cfg.thr_hi), cfg.scale,
-                 cfg.margin);
+        $display("settings: derived %0b thr %0d/%0d/%0d scale %0d margin %0d", cfg.derived, y_value(
+                 cfg.thr_lo), y_value(cfg.thr_mid), y_value(cfg.thr_hi), cfg.scale, cfg.margin);
         $fatal(
             1,
             "early tap cycle %0d pos %0d y %0d: expected sym %0d rel %0b, seen y %0d sym %0d rel %0b",
-            at, p, $signed(y_hist[source][p]), sym, rel, $signed(early_tap.y[p]), early_tap.sym[p],
+            at, p, y_value(y_hist[source][p]), sym, rel, y_value(early_tap.y[p]), early_tap.sym[p],
             early_tap.rel[p]);
       end
     end
@@ -372,8 +375,8 @@ module tb_slicer #(
         $fatal(
             1,
             "late tap cycle %0d pos %0d y %0d %s path: expected sym %0d rel %0b, seen y %0d sym %0d rel %0b",
-            at, p, $signed(y_hist[source][p]), path ? "mlse" : "slicer", sym, rel,
-            $signed(late_tap.y[p]), late_tap.sym[p], late_tap.rel[p]);
+            at, p, y_value(y_hist[source][p]), path ? "mlse" : "slicer", sym, rel, y_value(
+            late_tap.y[p]), late_tap.sym[p], late_tap.rel[p]);
       end
     end
   endtask

@@ -50,7 +50,7 @@ R10   The FIFO never drains while the output is enabled, so       High      Sink
       on the wrong beat                                                     drop, drops counted, occupancy readable
 R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disable holds ``tvalid`` until the FIFO drains, ``rst_n``   ``stream`` unit test, ``disable_drain``, ``reset_lane``,
       waits withdraws ``tvalid`` and leaves stale beats                     empties the FIFO and gap-marks the next beat                ``reset_regs``
-R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  ``ffe`` unit test checks the reload pulse; the adaptation
+R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse in the ``ffe`` unit test; the adaptation
       after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       engine is not built
                                                                             commit is pending
 R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           Not covered, sequencer not built

@@ -148,8 +148,9 @@ Stage                    Cycles  Content
 =======================  ======  ========================================
 Ingress                  4       Register, alignment and offset, gain,
                                  rounding and saturation
-FFE                      5       Window wait, recode and multiples, tree,
-                                 tree, final add and rounding
+FFE                      5       Cursor shift and recode, partial products
+                                 and four compressor levels, two levels,
+                                 final add and rounding, output register
 Slicer and delay line    50      Slicer, RAM delay, output register
 Path select              1
 Decoder                  2       Precoding inverse, Gray decode

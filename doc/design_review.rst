@@ -29,7 +29,7 @@ R1    A Mueller-Muller detector on ``y`` with plain decisions     High      Dete
 R2    With only the delay-matched late tap the CDR loop delay     High      Early tap during acquisition and training, late tap after   Not covered, clock recovery and sequencer not built
       is about 53 cycles, pull-in ends near 21 ppm and a                    MLSE enable, stepped frequency search by integrator preset
       +130 ppm start settles on a false lock
-R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap`` covers the manual code across the wrap; the
+R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap`` covers the manual code across the wrap, the
       slips one UI per update at 150 ppm                                    needed step stays well below it                             loop's step assertion is not built
 R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs`` and ``make synth-acs``;
       the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   latency ``latency`` measures 63 cycles on the slicer path,
@@ -50,7 +50,7 @@ R10   The FIFO never drains while the output is enabled, so       High      Sink
       on the wrong beat                                                     drop, drops counted, occupancy readable
 R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disable holds ``tvalid`` until the FIFO drains, ``rst_n``   ``stream`` unit test, ``disable_drain``, ``reset_lane``,
       waits withdraws ``tvalid`` and leaves stale beats                     empties the FIFO and gap-marks the next beat                ``reset_regs``
-R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse in the ``ffe`` unit test; the adaptation
+R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse in the ``ffe`` unit test, and the adaptation
       after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       engine is not built
                                                                             commit is pending
 R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           Not covered, sequencer not built
@@ -68,16 +68,16 @@ Its cases are listed below with the outcome of checking each one.
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
-S1    With only the main tap held, the free taps interpolate a    High      The first precursor tap is held too, so a phase shift       Not covered, adaptation not built; the rule is in the
-      0.1 UI phase shift back, the error and the detector read              leaves an error that the taps cannot absorb                 interface datasheet
+S1    With only the main tap held, the free taps interpolate a    High      The first precursor tap is held too, so a phase shift       Not covered, adaptation not built. Rule in the
+      0.1 UI phase shift back, the error and the detector read              leaves an error that the taps cannot absorb                 interface datasheet, case in the test plan
       zero, and phase and taps drift together
-S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A relock loads the slicer-mode preset under either          Not covered, sequencer not built; the rule is in the
-      MLSE coefficients in slicer mode, fails training and                  ownership, and the sequencer re-commits the host's shadow   interface datasheet
+S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A relock loads the slicer-mode preset under either          Not covered, sequencer not built. Rule in the
+      MLSE coefficients in slicer mode, fails training and                  ownership, and the sequencer re-commits the host's shadow   interface datasheet, case in the test plan
       loops forever                                                         bank at MLSE enable
 S3    With precoding on, the symbol after a wrong one is also     Medium    With precoding on, flag ``n`` is the AND of detected flags  ``precode_burst``
       wrong but is flagged reliable                                         ``n`` and ``n-1``, carried across vectors
-S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   Not covered, calibration not built; the rule is in the
-      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    interface datasheet
+S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   Not covered, calibration not built. Rule in the
+      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    interface datasheet, case in the test plan
                                                                             slices only
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit

@@ -1,0 +1,101 @@
+==================================
+Domaso-DSP Receive Lane: Test Plan
+==================================
+
+.. sectnum::
+
+Approach
+========
+
+Every test checks the lane against the C reference model or against an
+independent calculation in the testbench, never against the design. The
+lane tests run the full-width lane from random initial state with the bound
+checkers on, driven by the channel model at the phase the lane commands.
+``make test`` runs all of them on fixed seeds.
+
+Unit tests
+==========
+
+The units with a testbench of their own are listed below.
+
+==============  ===============================================================
+Test            Content
+==============  ===============================================================
+``acs``         Add-compare-select step against an integer enumeration of the
+                four candidates, ties, metric wrap, margins
+``ingress``     Alignment, correction arithmetic, settings timing, LOS windows
+                and thresholds, resets
+``ram_1r1w``    Delay line on flops and on a macro tiling, same-address reads
+``ffe``         Every output against the bit-true model, all cursors, full
+                scale, commits from every source at offsets -2 to +2,
+                publishes, ownership changes, preset-load cancels
+``slicer``      Thresholds, ties, margins, the 50-cycle delay, the path select
+                with a driven MLSE input, settings timing, resets
+``decoder``     Precoding inverse with carries, Gray decode, PRBS31 lock,
+                counting, burst unlock, enable, clear, lags, resets
+``stream``      Sink contract, drops and gaps, start on empty, drain, resets,
+                lock gating, occupancy, against a queue model
+``model/bt``    Self-test of the bit-true model on hand-worked cases
+``model/chan``  Self-test of the channel model, BER with a designed FFE
+==============  ===============================================================
+
+Lane tests
+==========
+
+The lane tests and what each one covers are listed below.
+
+====================  =========================================================
+Test                  Content
+====================  =========================================================
+``bitexact_p0..p2``   Each channel profile, host-loaded coefficients, every FFE
+                      output, decision and beat against the model, decoded bits
+                      against the transmitter
+``throughput``        Long run with commits, cursor changes, publishes and
+                      writes of every shadowed field, no bubble, no loss
+``latency``           ADC port to beat, after ``rst_n``, after stalls
+``regs_reset``        Reset value and access type of every register
+``regs_access``       Byte strobes, read-only writes, unmapped ranges, W1C,
+                      interrupt masking, shadowed fields at vector ``t + 2``
+``backpressure_in``   Random stalls within the sink contract
+``backpressure_out``  Stalls past the contract, drops and gap bits
+``disable_drain``     ``OUT_EN``, ``presetn`` and ``rst_n`` with the FIFO at one
+                      and at full
+``reenable``          Output enable set again before the FIFO drains
+``reset_lane``        ``rst_n`` alone in mid-traffic, refused requests, first
+                      access and beat after it
+``reset_regs``        ``presetn`` alone in mid-traffic, first access after it
+``sat_slice``         Full-scale saturated input on one ADC slice
+``los_return``        Loss of signal and return, a lane reset without signal
+``pi_wrap``           Phase code stepped across the UI boundary
+``precode_burst``     Precoder on and off with an error burst across a vector
+                      boundary, flags of the symbol after an error
+``ownership``         Refused host requests under adaptation ownership,
+                      commit and publish in one write
+====================  =========================================================
+
+Planned tests
+=============
+
+The cases below wait for units that are not built. Each one comes from the
+design review.
+
+==========  ===================================================================
+Review ID   Planned test
+==========  ===================================================================
+R1          Long run across MLSE enable with adaptation and clock recovery on,
+            phase mean and coefficient centre of mass within bounds
+R2          Acquisition at 0, +-21, +-63, +-100, +-147 and +-150 ppm from a
+            random phase, each within 60,000 cycles
+R3          Phase-step assertion of the clock recovery under frequency offset
+R5, R6      MLSE blocks against a full-length Viterbi run with level-table
+            updates in traffic, overlap-deficit events counted
+R7          Long calibration run with fixed trim and gain means
+R9          Relock forced at every write index of a preset update
+R13         Formal progress of the sequencer, long locked run without relock
+S1          Lane locked with adaptation on, sampling phase moved by 0.1 UI,
+            the phase must return while the main and first precursor taps stay
+S2          Host-owned lane trained at alpha 0.5, signal lost and returned,
+            relock from the preset and the host set restored at MLSE enable
+S4          One slice stuck at full scale, neighbour skew trims held, held
+            gain unchanged, trims correct after the saturation ends
+==========  ===================================================================

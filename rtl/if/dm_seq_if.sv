@@ -4,15 +4,17 @@
 
 interface dm_seq_if;
 
-  logic  locked;         // link locked
-  logic  relock;         // pulse, a relock starts
-  logic  late_tap;       // CDR reads the late tap (after MLSE enable)
-  logic  track_gains;    // tracking gains instead of acquisition gains
-  logic  adapt_run;      // FFE training or locked
-  logic  mlse_en;        // MLSE clock enabled
-  logic  path_mlse;      // path select request
-  logic  freq_preset;    // pulse, load the frequency integrator
-  logic [15:0] freq_bin; // signed frequency integrator preset
+  import dm_pkg::*;
+
+  logic              locked;      // link locked
+  logic              relock;      // pulse, a relock starts
+  logic              late_tap;    // CDR reads the late tap (after MLSE enable)
+  logic              track_gains; // tracking gains instead of acquisition gains
+  logic              adapt_run;   // FFE training or locked
+  logic              mlse_en;     // MLSE clock enabled
+  logic              path_mlse;   // path select request
+  logic              freq_preset; // pulse, load the frequency integrator
+  logic [FREQ_W-1:0] freq_bin;    // signed frequency integrator preset
 
   modport seq(
       output locked,

@@ -22,6 +22,7 @@ package dm_pkg;
   localparam int GAIN_UNITY = 512;
   localparam int TRIM_W     = 6;   // signed, 1/1024 UI per step
   localparam int PI_W       = 7;   // 128 codes per UI
+  localparam int FREQ_W     = 16;  // frequency integrator preset, signed
 
   // Loss-of-signal measure (mean absolute sample over one window)
   localparam int LOS_LEVEL_W = 8;

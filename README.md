@@ -63,7 +63,7 @@ Each figure below names the target that measured it.
 | Backpressure past the contract | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (backpressure_out) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants, 30 deliberate one-line faults on copies of the RTL | 23 killed, 3 proved equivalent by eqy, 2 waived, 2 open | `make mutants` |
+| Mutants, 30 deliberate one-line faults on copies of the RTL | 23 killed, 2 proved equivalent by eqy, 2 waived, 3 open | `make mutants` |
 | Area, `LANE_WIDTH` 224 | 5,374,775 cells, 637,002 um2, of which the FFE 587,000 um2 | `make synth` |
 | Worst setup slack, slow corner, 2.08 ns, `LANE_WIDTH` 32 | +675 ps (FFE tree), every unit positive | `make synth` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
@@ -98,7 +98,9 @@ only.
   commit wait. The FFE unit test covers the rule at the unit.
 - `dm_ram_sp` and `dm_clock_gate` are not used yet and have no unit test.
 - The double-precision model has no MLSE yet.
-- Two mutants survive with no test yet (`dv/mutants/survivors.tsv`). One
-  changes a reset value in the decoder so that `PRBS_BEATS` can count one
-  vector more around `rst_n`. The other makes the first LOS window after
-  `rst_n` sum one less, which shows only at an exact threshold.
+- Three mutants survive and are listed open in `dv/mutants/survivors.tsv`.
+  One changes a reset value in the decoder so that `PRBS_BEATS` can count
+  one vector more around `rst_n`. Another makes the first LOS window after
+  `rst_n` sum one less, which shows only at an exact threshold. The third
+  changes the reset value of a PRBS31 count stage. It is argued equivalent,
+  but its eqy proof does not finish in the CI time.

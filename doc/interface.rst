@@ -21,10 +21,10 @@ calibration run beside it and act on it only at vector boundaries. An APB4
 register file controls the lane.
 
 This release contains the ingress, the FFE with its coefficient banks, the
-slicer with the delay line and the path select, the decoder with the PRBS31
-checker, the output stream and the register file. Section 9 gives the rules
-for the units that are not built yet, at the level that fixes their
-interfaces and registers.
+slicer with the delay line, the level estimator, the MLSE, the path select,
+the decoder with the PRBS31 checker, the output stream and the register
+file. Section 9 gives the rules for the units that are not built yet, at the
+level that fixes their interfaces and registers.
 
 Symbols, samples and vectors
 ----------------------------
@@ -198,6 +198,112 @@ A value equal to a threshold takes the upper symbol. The thresholds are the
 to the nearest threshold is at least ``SLICER_CFG.MARGIN``, so a margin of 0
 marks every symbol reliable.
 
+Level estimator
+---------------
+
+The level estimator holds a table of 16 expected FFE outputs, one for each
+pair of a current symbol ``a`` and the previous symbol ``a'``, at index
+``4a + a'``. It captures optical level compression and asymmetry and any
+first post-cursor left by the FFE. Each entry is a signed 16-bit accumulator
+``E`` in units of 1/64 of a ``y`` LSB. The MLSE uses the rounded value::
+
+    T[i] = sat10( (E[i] + 32) >> 6 )
+
+The host reads and writes the accumulators through ``LEVEL_TABLE``. A write
+in cycle ``t`` sets the strobed bytes of the entry at the edge ending cycle
+``t``. ``LEVEL_CMD.INIT`` in cycle ``t`` loads every entry at the edge ending
+cycle ``t + 1`` from ``L = LEVEL_INIT.SCALE`` and ``alpha = LEVEL_INIT.ALPHA``
+(256 is 1.0) as they are in cycle ``t``, with the level value ``lev`` of
+symbols 0 to 3 being -3, -1, +1 and +3::
+
+    E[4a + a'] = sat16( (L * (256 * lev(a) + alpha * lev(a')) + 2) >> 2 )
+
+The entries are reset by ``presetn`` to this table with ``L = 64`` and
+``alpha = 0`` and are kept through ``rst_n``.
+
+While ``LEVEL_CTRL.FREEZE`` is 0, the estimator learns from the late tap.
+In every cycle ``c`` in which the late tap carries a valid vector it takes
+one position ``p``, the symbol ``a = sym[p]``, the previous symbol
+``a' = sym[p-1]`` and ``y[p]``. The position starts at 1 after ``rst_n`` and
+steps through 1 to ``LANE_WIDTH - 1`` and back to 1, one step for every
+valid late-tap vector, frozen or not. When ``FREEZE`` was 0 in cycle ``c``,
+entry ``i = 4a + a'`` is updated at the edge ending cycle ``c + 1``::
+
+    E[i] = sat16( E[i] + s * 2**STEP )
+
+where ``STEP`` is ``LEVEL_CTRL.STEP`` in cycle ``c``, ``E[i]`` is its value in
+cycle ``c + 1``, and ``s`` is +1 when ``64 * y[p] > E[i]``, -1 when it is
+less and 0 when they are equal. At one edge a host write to an entry wins
+over an ``INIT`` load of that entry, and both win over a learning update.
+
+MLSE
+----
+
+The MLSE is a four-state Viterbi detector on the level table. The state is
+the last symbol, and the branch from state ``a'`` to state ``a`` at a symbol
+with FFE output ``y`` has the metric::
+
+    bm = min( min(|y - T[4a + a']|, 127)**2 >> SHIFT, 2047 )
+
+with ``SHIFT = MLSE_CFG.SHIFT``. Each vector is cut into blocks of 32 decided
+symbols. Block ``b`` of vector ``v`` decides positions ``32b`` to ``32b + 31``
+and runs a chain of 64 steps over positions ``q = 32b - 16 + j``,
+``j = 0..63``. A position below 0 is position ``q + LANE_WIDTH`` of vector
+``v - 1``, and a position at or above ``LANE_WIDTH`` is position
+``q - LANE_WIDTH`` of vector ``v + 1``. Steps 0 to 15 are the warm-up, 16 to
+47 the decided region and 48 to 63 the traceback. Every step of every block
+of vector ``v`` uses the table ``T`` as the estimator outputs it in cycle
+``v + 9``, when vector ``v`` is at the FFE output, and the ``MLSE_CFG`` that
+applies to vector ``v``. A table write in cycle ``t`` therefore applies from
+vector ``t - 8`` on.
+
+The path metrics ``pm[s]`` are 13 bits wide, kept modulo 8192, and are 0
+before step 0. At each step, for every new state ``a``, the candidates are
+``c[a'] = (pm[a'] + bm(a, a')) mod 8192``. The comparison ``x <= y`` holds
+when ``(x - y) mod 8192``, read as a signed 13-bit number, is at most 0. The
+winner is chosen by a fixed tree: ``w01`` is 0 if ``c[0] <= c[1]`` and
+otherwise 1, ``w23`` is 2 if ``c[2] <= c[3]`` and otherwise 3, and the
+winner is ``w01`` if ``c[w01] <= c[w23]`` and otherwise ``w23``. The new
+metric is ``c[winner]``, the decision of state ``a`` at this step is the
+winner, and the low-margin bit of state ``a`` is set when any other candidate
+``x`` has ``(c[x] - c[winner] - MARGIN) mod 8192`` negative as a signed
+13-bit number, with ``MARGIN = MLSE_CFG.MARGIN``. The spread of the metrics
+stays below 2048, so the modulo comparison is exact.
+
+After step 63 the best state is chosen from ``pm`` by the same tree. The
+traceback starts in the best state at step 63 and follows the decisions, so
+the state at step ``j - 1`` is the decision of the state at step ``j``. The
+symbol at position ``32b + i`` is the state at step ``16 + i``, and its
+reliability flag is the inverse of that state's low-margin bit at that step.
+A margin of 0 marks every symbol reliable.
+
+The merge check traces back from each of the four end states to step 47. A
+block whose four tracebacks do not all reach one state there is a merge
+event. ``MLSE_MERGES`` adds the number of merge events of every vector that
+the MLSE decides, and ``MLSE_VECTORS`` counts those vectors. Both include
+vector ``v`` from cycle ``v + 60``, saturate at ``2**32 - 1``, and are cleared
+by ``rst_n`` and by ``MLSE_CMD.CLEAR``. A clear in cycle ``t`` acts at the
+edge ending cycle ``t``, and an increment at that edge is lost.
+
+A block that merges is not always the block a full-length Viterbi run would
+decide, because its warm-up starts from equal metrics. The reference model
+counts an overlap-deficit event for a block that fails the merge check or
+whose warm-up does not fix the metrics at the decided start. The second test
+runs the four chains that start at step 0 in one state each (the others at
+infinity) through step 15, with exact metrics. When the four resulting
+metric vectors differ only by a constant each, the relative metrics at step
+15 do not depend on the metrics before the block. With the table constant,
+every block that is not an overlap-deficit event decides exactly as the
+full-length run does.
+
+The MLSE runs while ``MLSE_CTRL.ENABLE`` is 1. Its input registers hold their
+contents while it is 0, so its logic stops toggling. The MLSE decides vector
+``v`` when it was enabled in cycles ``v + 8``, ``v + 9`` and ``v + 10``, when
+vectors ``v - 1``, ``v`` and ``v + 1`` were valid at the FFE output, and when
+``rst_n`` was high in every cycle from ``v - 1`` to ``v + 58``. The result of
+vector ``v`` reaches the path select in cycle ``v + 59``, 50 cycles after the
+FFE output, like the slicer path.
+
 Delay line and path select
 --------------------------
 
@@ -205,13 +311,15 @@ The slicer decisions, their flags and ``y`` travel through a delay line
 matched to the MLSE latency, so the slicer path and the MLSE path reach the
 path select with the same alignment. From the FFE output to the path select
 input is 50 cycles on either path. The path select chooses per vector
-between the two by ``DP_CTRL.PATH_MLSE`` and adds one cycle. Its output,
-called the late tap, carries the aligned ``y`` and the final decisions to the
-decoder and the loops. A path change never drops or repeats a symbol, since
-both paths have the same latency.
-
-In this release the MLSE is not built, and ``PATH_MLSE`` reads 0 and ignores
-writes.
+between the two by ``DP_CTRL.PATH_MLSE`` and adds one cycle. A vector with
+``PATH_MLSE`` set takes the MLSE decisions and flags when the MLSE decided
+it, and the slicer's otherwise, so the stream never has a hole. Its output,
+called the late tap, carries the aligned ``y``, the final decisions and the
+path actually taken to the decoder and the loops. The path bit of a beat and
+``late_tap.mlse`` are 1 exactly when the MLSE decisions were taken. A path
+change never drops or repeats a symbol, since both paths have the same
+latency. The host enables the MLSE at least 60 cycles before it sets
+``PATH_MLSE``.
 
 Decoder
 -------
@@ -417,7 +525,15 @@ Offset       Name                 Type    Description
 0x400-0x4FC  (clock recovery)     --      Kept, not built
 0x500-0x5FC  (adaptation)         --      Kept, not built
 0x600-0x6FC  (sequencer)          --      Kept, not built
-0x700-0x7FC  (level table, MLSE)  --      Kept, not built
+0x700        MLSE_CTRL            RW      MLSE enable
+0x704        MLSE_CFG             RW      Margin and metric shift, shadowed
+0x708        MLSE_MERGES          RO      Merge-check events
+0x70C        MLSE_VECTORS         RO      Vectors decided by the MLSE
+0x710        MLSE_CMD             WO      MLSE counter clear
+0x740        LEVEL_CTRL           RW      Level estimator control
+0x744        LEVEL_INIT           RW      Scale and alpha for the initial table
+0x748        LEVEL_CMD            WO      Level table initialisation
+0x780-0x7BC  LEVEL_TABLE[16]      RW      Level table entries
 0x800-0x9FC  (calibration)        --      Kept, not built
 0xA00-0xBFC  (monitor)            --      Kept, not built
 ===========  ===================  ======  =====================================
@@ -438,7 +554,7 @@ CTRL               2        PRBS_EN          RW      0           PRBS checker en
 CTRL               3        HOST_LOCK        RW      0           Lock status set by the host (no sequencer yet)
 CTRL               8        COEF_OWNER       RW      0           Shadow bank owner, 0 host, 1 adaptation
 DP_CTRL            0        PRECODE_EN       RW      0           Precoding inverse on, shadowed
-DP_CTRL            1        PATH_MLSE        RW      0           MLSE path, shadowed, reads 0 until built
+DP_CTRL            1        PATH_MLSE        RW      0           MLSE path, shadowed
 DP_CTRL            2        THR_DERIVED      RW      0           Thresholds from SCALE, shadowed
 UPDATE             0        APPLY            WO      0           Apply every shadowed field
 STATUS             0        LOS              RO      1           Loss of signal
@@ -491,6 +607,18 @@ SHADOW_COEF        9:0      COEF             RW      0x100/0     Tap ``i``, refu
 STAGING_COEF       9:0      COEF             RW      0x100/0     Tap ``i``
 ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
 PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
+MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
+MLSE_CFG           18:16    SHIFT            RW      2           Branch metric right shift, shadowed
+MLSE_MERGES        31:0     COUNT            RO      0           Saturating
+MLSE_VECTORS       31:0     COUNT            RO      0           Saturating
+MLSE_CMD           0        CLEAR            WO      0           Clear both MLSE counters
+LEVEL_CTRL         0        FREEZE           RW      1           Learning stopped
+LEVEL_CTRL         6:4      STEP             RW      2           Update step ``2**STEP`` in 1/64 LSB
+LEVEL_INIT         8:0      SCALE            RW      64          Level scale ``L`` for ``INIT``
+LEVEL_INIT         23:16    ALPHA            RW      0           Target ``alpha`` for ``INIT``, 256 is 1.0
+LEVEL_CMD          0        INIT             WO      0           Load the table from ``LEVEL_INIT``
+LEVEL_TABLE        15:0     ENTRY            RW      see below   Signed accumulator ``E[i]``, 1/64 LSB
 =================  =======  ===============  ======  ==========  ==================================================
 
 Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
@@ -510,6 +638,12 @@ Value  Source
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.
+
+``LEVEL_TABLE`` entry ``i`` resets to ``4096 * lev(i >> 2)``, that is
+-12288, -4096, 4096 and 12288 for current symbols 0 to 3. It reads back
+sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
+strobes allow. The addresses of the range 0x700 to 0x7FC that name no
+register complete with ``PSLVERR`` like the kept ranges.
 
 Interrupts
 ----------
@@ -540,6 +674,11 @@ Preset load with a pending or same-cycle commit    The preset loads, every other
 Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
 Shadow write after a commit request                The commit copies the shadow as it was at its boundary
 ``APPLY`` while ``rst_n`` is low                   Accepted, the values apply once the lane runs
+``LEVEL_TABLE`` write or ``INIT`` in ``rst_n``        Accepted, the table is kept through ``rst_n``
+Host table write and learning update, same entry   The host write wins, the update is lost
+``INIT`` load and a host table write, one edge     The host write wins for its entry
+``PATH_MLSE`` set while the MLSE is disabled        The slicer decides every vector, path bit 0
+MLSE counter clear in the cycle of an increment    The clear wins, the increment is lost
 ``APPLY`` with a shadowed field written twice      The last written value applies
 Counter clear in the cycle of an increment         The clear wins, the increment is lost
 W1C clear in the cycle of an event                 The bit stays set
@@ -553,7 +692,7 @@ Access in the first cycle after ``rst_n``          Completes normally, lane requ
 Observation points
 ==================
 
-The testbench may observe three interface instances inside ``dm_lane``. They
+The testbench may observe four interface instances inside ``dm_lane``. They
 are part of this specification and keep their names.
 
 =============  ==================  =========================================================  ==========
@@ -561,6 +700,7 @@ Instance       Type                Contents                                     
 =============  ==================  =========================================================  ==========
 ``ffe_out``    ``dm_ffe_if``       ``valid``, ``y``                                           ``v + 9``
 ``early_tap``  ``dm_decision_if``  ``valid``, ``y``, ``sym``, ``rel`` from the slicer         ``v + 10``
+``mlse_out``   ``dm_decision_if``  ``valid``, ``sym``, ``rel`` from the MLSE                  ``v + 59``
 ``late_tap``   ``dm_decision_if``  ``valid``, ``mlse``, ``y``, ``sym``, ``rel`` after select  ``v + 60``
 =============  ==================  =========================================================  ==========
 
@@ -600,5 +740,7 @@ update over the slices that are updating. While a slice saturates, its own
 estimates and the skew estimates of its two neighbours are held, and it is
 left out of the all-slice mean.
 
-The MLSE, level estimator and monitor follow the architecture and change no
-port or register of this release.
+The monitor follows the architecture and changes no port or register of
+this release. When the sequencer is built, it enables the MLSE, initialises
+the level table and moves the path select by itself, and ``MLSE_CTRL``,
+``LEVEL_CMD`` and ``PATH_MLSE`` stay as a manual mode.

@@ -38,6 +38,14 @@
 #define DM_STAGING_CURSOR           0x07Cu
 #define DM_ACTIVE_CURSOR            0x080u
 #define DM_PRESET_CURSOR            0x084u
+#define DM_MLSE_CTRL                0x700u
+#define DM_MLSE_CFG                 0x704u
+#define DM_MLSE_MERGES              0x708u
+#define DM_MLSE_VECTORS             0x70Cu
+#define DM_MLSE_CMD                 0x710u
+#define DM_LEVEL_CTRL               0x740u
+#define DM_LEVEL_INIT               0x744u
+#define DM_LEVEL_CMD                0x748u
 
 /* Arrays, entry i at base + i * DM_ARRAY_STRIDE */
 #define DM_ARRAY_STRIDE             4u
@@ -47,14 +55,20 @@
 #define DM_STAGING_COEF(i)          (0x280u + DM_ARRAY_STRIDE * (unsigned)(i))
 #define DM_ACTIVE_COEF(i)           (0x300u + DM_ARRAY_STRIDE * (unsigned)(i))
 #define DM_PRESET_COEF(i)           (0x380u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_LEVEL_TABLE(i)           (0x780u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_LEVEL_ENTRIES            16u
 #define DM_SLICES                   32u
 #define DM_TAPS                     32u
 
-/* Ranges kept for later units, accesses complete with PSLVERR */
+/* Ranges kept for later units, accesses complete with PSLVERR. Addresses
+ * of the MLSE and level range (0x700 to 0x7FC) that name no register do the
+ * same. */
 #define DM_KEPT_CDR_BASE            0x400u
 #define DM_KEPT_ADAPT_BASE          0x500u
 #define DM_KEPT_SEQ_BASE            0x600u
-#define DM_KEPT_LEVEL_BASE          0x700u
+#define DM_KEPT_SEQ_END             0x700u
+#define DM_MLSE_RANGE_BASE          0x700u
+#define DM_MLSE_RANGE_END           0x800u
 #define DM_KEPT_CAL_BASE            0x800u
 #define DM_KEPT_MONITOR_BASE        0xA00u
 #define DM_KEPT_END                 0xC00u
@@ -74,8 +88,7 @@
 #define DM_DP_CTRL_PRECODE_EN       (1u << 0)
 #define DM_DP_CTRL_PATH_MLSE        (1u << 1)
 #define DM_DP_CTRL_THR_DERIVED      (1u << 2)
-/* PATH_MLSE reads 0 and ignores writes until the MLSE is built */
-#define DM_DP_CTRL_MASK             0x00000005u
+#define DM_DP_CTRL_MASK             0x00000007u
 
 #define DM_UPDATE_APPLY             (1u << 0)
 
@@ -167,6 +180,36 @@
 #define DM_COEF_BITS                10
 #define DM_COEF_UNITY               0x100u
 
+#define DM_MLSE_CTRL_ENABLE         (1u << 0)
+#define DM_MLSE_CTRL_MASK           0x00000001u
+
+#define DM_MLSE_CFG_MARGIN_LSB      0
+#define DM_MLSE_CFG_MARGIN_MASK     0x000007FFu
+#define DM_MLSE_CFG_SHIFT_LSB       16
+#define DM_MLSE_CFG_SHIFT_MASK      0x00070000u
+#define DM_MLSE_CFG_MASK            0x000707FFu
+
+#define DM_MLSE_CMD_CLEAR           (1u << 0)
+
+#define DM_LEVEL_CTRL_FREEZE        (1u << 0)
+#define DM_LEVEL_CTRL_STEP_LSB      4
+#define DM_LEVEL_CTRL_STEP_MASK     0x00000070u
+#define DM_LEVEL_CTRL_MASK          0x00000071u
+
+#define DM_LEVEL_INIT_SCALE_LSB     0
+#define DM_LEVEL_INIT_SCALE_MASK    0x000001FFu
+#define DM_LEVEL_INIT_ALPHA_LSB     16
+#define DM_LEVEL_INIT_ALPHA_MASK    0x00FF0000u
+#define DM_LEVEL_INIT_MASK          0x00FF01FFu
+
+#define DM_LEVEL_CMD_INIT           (1u << 0)
+
+/* Entries are signed 16-bit in 1/64 of a y LSB and read back sign-extended */
+#define DM_LEVEL_TABLE_LSB          0
+#define DM_LEVEL_TABLE_MASK         0x0000FFFFu
+#define DM_LEVEL_TABLE_BITS         16
+#define DM_LEVEL_FRAC               6
+
 /* -----------------------------------------------------------------------------
  * Reset values (after presetn)
  * ---------------------------------------------------------------------------*/
@@ -194,5 +237,14 @@
 #define DM_SKEW_TRIM_RESET          0x00000000u
 #define DM_COEF0_RESET              0x00000100u
 #define DM_COEF_RESET               0x00000000u
+#define DM_MLSE_CTRL_RESET          0x00000000u
+#define DM_MLSE_CFG_RESET           0x00020040u
+#define DM_MLSE_MERGES_RESET        0x00000000u
+#define DM_MLSE_VECTORS_RESET       0x00000000u
+#define DM_LEVEL_CTRL_RESET         0x00000021u
+#define DM_LEVEL_INIT_RESET         0x00000040u
+/* LEVEL_TABLE entry i resets to 4096 times the level -3, -1, +1, +3 of its
+ * current symbol i / 4 (SCALE 64, ALPHA 0) */
+#define DM_LEVEL_TABLE_RESET(i)     ((unsigned)(4096 * (2 * ((int)(i) >> 2) - 3)))
 
 #endif

@@ -19,6 +19,13 @@ interface dm_csr_if;
   slicer_cfg_t           slicer_cfg;
   decoder_cfg_t          decoder_cfg;
   logic                  path_mlse;
+  mlse_cfg_t             mlse_cfg;
+
+  // MLSE control (unshadowed) and counters
+  logic                  mlse_en;
+  logic                  mlse_clear;    // pulse
+  logic [COUNT_W-1:0]    mlse_merges;
+  logic [COUNT_W-1:0]    mlse_vectors;
 
   // Status
   logic                  los;
@@ -41,6 +48,11 @@ interface dm_csr_if;
       output slicer_cfg,
       output decoder_cfg,
       output path_mlse,
+      output mlse_cfg,
+      output mlse_en,
+      output mlse_clear,
+      input mlse_merges,
+      input mlse_vectors,
       input los,
       input prbs_locked,
       input prbs_errors,
@@ -54,6 +66,14 @@ interface dm_csr_if;
   modport ingress(input ingress_cfg, input los_cfg, output los);
 
   modport slicer(input slicer_cfg, input path_mlse);
+
+  modport mlse(
+      input mlse_cfg,
+      input mlse_en,
+      input mlse_clear,
+      output mlse_merges,
+      output mlse_vectors
+  );
 
   modport decoder(
       input decoder_cfg,

@@ -62,10 +62,28 @@ package dm_pkg;
   localparam int MLSE_STATES    = 4;
   localparam int MLSE_WARMUP    = 16;
   localparam int MLSE_TRACEBACK = 16;
+  localparam int MLSE_STEPS     = MLSE_WARMUP + MLSE_BLOCK + MLSE_TRACEBACK;
   localparam int MLSE_PM_W      = 13;  // modulo path metric
   localparam int MLSE_BM_W      = 11;  // branch metric, below 2**(PM_W-2)
+  localparam int MLSE_BM_MAX    = (1 << MLSE_BM_W) - 1;
+  localparam int MLSE_DIFF_W    = 7;   // |y - level| saturates at 127
+  localparam int MLSE_SHIFT_W   = 3;   // branch metric right shift
   localparam int MLSE_MARGIN_W  = MLSE_BM_W;
-  localparam int LEVEL_ENTRIES  = 16;  // (current, previous) symbol pairs
+
+  typedef struct packed {
+    logic [MLSE_MARGIN_W-1:0]  margin;
+    logic [MLSE_SHIFT_W-1:0]   bm_shift;
+  } mlse_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Level estimator
+  // ---------------------------------------------------------------------------
+  localparam int LEVEL_ENTRIES = 16;  // index 4*current + previous
+  localparam int LEVEL_INDEX_W = $clog2(LEVEL_ENTRIES);
+  localparam int LEVEL_FRAC    = 6;
+  localparam int LEVEL_ACC_W   = Y_W + LEVEL_FRAC;
+  localparam int LEVEL_STEP_W  = 3;
+  localparam int ALPHA_W       = 8;   // target alpha, 256 = 1.0
 
   // ---------------------------------------------------------------------------
   // Latency budget in lane cycles (ADC port to output beat)
@@ -183,7 +201,14 @@ package dm_pkg;
   // Slicer: y equal to a threshold decides the upper symbol.
   // Slicer reliability: set when the distance to the nearest threshold is at
   // least the margin.
-  // MLSE compare: a <= b when (a - b) mod 2**PM_W, read as signed, is <= 0;
-  // among equal metrics the lower state index wins.
+  // MLSE compare: a <= b when (a - b) mod 2**PM_W, read as signed, is <= 0.
+  // MLSE select and best state: the tree (0 against 1), (2 against 3), then
+  // the two winners, keeping the left operand on a tie, so among equal
+  // metrics the lower state index wins.
+  // MLSE reliability: low margin when some losing candidate is less than the
+  // margin above the winner, (c - c_win - margin) mod 2**PM_W negative.
+  // MLSE merge check: an event when the four end-state tracebacks do not all
+  // reach one state at the last decided step.
+  // Level update: the sign of 2**LEVEL_FRAC * y - entry, zero when equal.
 
 endpackage

@@ -354,6 +354,9 @@ module dm_regs
 
   // The MLSE is not built, so the slicer path is always selected
   assign csr.path_mlse              = 1'b0;
+  assign csr.mlse_cfg               = '0;
+  assign csr.mlse_en                = 1'b0;
+  assign csr.mlse_clear             = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Coefficient bank requests

@@ -81,6 +81,8 @@ module dm_lane
   assign mlse_out.y = '0;
   assign mlse_out.sym = '0;
   assign mlse_out.rel = '0;
+  assign csr.mlse_merges = '0;
+  assign csr.mlse_vectors = '0;
 
   // Clock recovery
   assign phase.enable = 1'b0;

@@ -1,0 +1,51 @@
+// =============================================================================
+// dm_level_host_if.sv : register file access to the level table
+// =============================================================================
+
+interface dm_level_host_if;
+
+  import dm_pkg::*;
+
+  // Host requests, one-cycle strobes in the APB access phase
+  logic                                         wr;
+  logic [LEVEL_INDEX_W-1:0]                     wr_index;
+  logic [LEVEL_ACC_W-1:0]                       wr_data;
+  logic [1:0]                                   wr_bytes;  // byte strobes 1:0
+  logic                                         init;
+
+  // Settings (unshadowed)
+  logic                                         freeze;
+  logic [LEVEL_STEP_W-1:0]                      step;
+  logic [SCALE_W-1:0]                           init_scale;
+  logic [ALPHA_W-1:0]                           init_alpha;
+
+  // Table readback
+  logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0]    entry;
+
+  modport regs(
+      output wr,
+      output wr_index,
+      output wr_data,
+      output wr_bytes,
+      output init,
+      output freeze,
+      output step,
+      output init_scale,
+      output init_alpha,
+      input entry
+  );
+
+  modport est(
+      input wr,
+      input wr_index,
+      input wr_data,
+      input wr_bytes,
+      input init,
+      input freeze,
+      input step,
+      input init_scale,
+      input init_alpha,
+      output entry
+  );
+
+endinterface

@@ -26,6 +26,12 @@ rtl/ffe/dm_ffe_slice.sv
 rtl/ffe/dm_ffe_window.sv
 rtl/ffe/dm_ffe_coef.sv
 rtl/ffe/dm_ffe.sv
+rtl/level/dm_level_est.sv
+rtl/mlse/dm_mlse_bm.sv
+rtl/mlse/dm_mlse_acs.sv
+rtl/mlse/dm_mlse_traceback.sv
+rtl/mlse/dm_mlse_block.sv
+rtl/mlse/dm_mlse.sv
 rtl/slicer/dm_slicer_core.sv
 rtl/slicer/dm_slicer_delay.sv
 rtl/slicer/dm_path_select.sv

@@ -7,6 +7,10 @@ rtl/checkers/dm_ffe_checker.sv
 rtl/checkers/dm_ffe_checker_bind.sv
 rtl/checkers/dm_decoder_checker.sv
 rtl/checkers/dm_stream_checker.sv
+rtl/checkers/dm_mlse_checker.sv
+rtl/checkers/dm_mlse_bind.sv
+rtl/checkers/dm_level_checker.sv
+rtl/checkers/dm_level_bind.sv
 rtl/checkers/dm_regs_checker.sv
 rtl/checkers/dm_regs_bind.sv
 rtl/checkers/dm_lane_checker.sv

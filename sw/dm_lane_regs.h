@@ -238,7 +238,7 @@
 #define DM_COEF0_RESET              0x00000100u
 #define DM_COEF_RESET               0x00000000u
 #define DM_MLSE_CTRL_RESET          0x00000000u
-#define DM_MLSE_CFG_RESET           0x00020040u
+#define DM_MLSE_CFG_RESET           0x00030040u
 #define DM_MLSE_MERGES_RESET        0x00000000u
 #define DM_MLSE_VECTORS_RESET       0x00000000u
 #define DM_LEVEL_CTRL_RESET         0x00000021u

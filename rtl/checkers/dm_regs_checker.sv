@@ -41,7 +41,7 @@ module dm_regs_checker
   logic access;
   logic done;
 
-    // Checks start after the first cycle with presetn low, because the state
+  // Checks start after the first cycle with presetn low, because the state
   // before it is the random initial state
   always_ff @(posedge clk) begin
     if (!presetn) begin
@@ -110,6 +110,32 @@ module dm_regs_checker
 
   a_refused_is_error :
   assert property (refused |-> pslverr && write == '0);
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  // Every register covers a word range from its base, and an access outside
+  // all of them completes with an error and reads 0.
+  int word_address;
+  assign word_address = int'(paddr) >> WORD_LSB;
+
+  for (genvar r = 0; r < REG_COUNT; r++) begin : g_decode
+    localparam int FIRST_WORD = int'(reg_address(reg_e'(r))) >> WORD_LSB;
+    localparam int WORDS = 1 << reg_index_w(reg_e'(r));
+
+    logic in_range;
+    assign in_range = word_address >= FIRST_WORD && word_address < FIRST_WORD + WORDS;
+
+    a_select_range :
+    assert property (disable iff (!started || !presetn) access |-> select[r] == in_range);
+  end
+
+  a_unmapped_error :
+  assert property (disable iff (!started || !presetn) done && select == '0 |-> pslverr && prdata == '0);
+
+  a_read_only_error :
+  assert property (disable iff (!started || !presetn)
+      done && pwrite && (|pstrb) && (|(select & READ_ONLY)) |-> pslverr);
 
   // ---------------------------------------------------------------------------
   // Interrupt output

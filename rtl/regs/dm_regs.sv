@@ -6,26 +6,27 @@ module dm_regs
   import dm_pkg::*;
   import dm_regs_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             presetn,
-    input  logic                                             rst_n,
-    input  logic                                             psel,
-    input  logic                                             penable,
-    input  logic                                             pwrite,
-    input  logic                [APB_ADDR_W-1:0]             paddr,
-    input  logic                [APB_DATA_W-1:0]             pwdata,
-    input  logic                [APB_STRB_W-1:0]             pstrb,
-    input  logic                [           2:0]             pprot,
-    output logic                [APB_DATA_W-1:0]             prdata,
-    output logic                                             pready,
-    output logic                                             pslverr,
-           dm_csr_if.regs                                    csr,
-           dm_coef_host_if.regs                              coef_host,
-           dm_phase_if.unit                                  phase,
-           dm_cal_if.unit                                    cal,
-    output logic                [      PI_W-1:0]             pi_code,
-    output logic                [    SLICES-1:0][TRIM_W-1:0] skew_trim,
-    output logic                                             irq
+    input  logic                                              clk,
+    input  logic                                              presetn,
+    input  logic                                              rst_n,
+    input  logic                                              psel,
+    input  logic                                              penable,
+    input  logic                                              pwrite,
+    input  logic                 [APB_ADDR_W-1:0]             paddr,
+    input  logic                 [APB_DATA_W-1:0]             pwdata,
+    input  logic                 [APB_STRB_W-1:0]             pstrb,
+    input  logic                 [           2:0]             pprot,
+    output logic                 [APB_DATA_W-1:0]             prdata,
+    output logic                                              pready,
+    output logic                                              pslverr,
+           dm_csr_if.regs                                     csr,
+           dm_coef_host_if.regs                               coef_host,
+           dm_phase_if.unit                                   phase,
+           dm_cal_if.unit                                     cal,
+           dm_level_host_if.regs                              level_host,
+    output logic                 [      PI_W-1:0]             pi_code,
+    output logic                 [    SLICES-1:0][TRIM_W-1:0] skew_trim,
+    output logic                                              irq
 );
 
   // ---------------------------------------------------------------------------
@@ -41,6 +42,7 @@ module dm_regs
 
   typedef struct packed {
     logic precode_en;
+    logic path_mlse;
     logic thr_derived;
   } dp_ctrl_t;
 
@@ -58,6 +60,8 @@ module dm_regs
       scale: SCALE_RESET,
       margin: MARGIN_RESET
   };
+
+  localparam mlse_cfg_t MLSE_RESET = '{margin: MLSE_MARGIN_RESET, bm_shift: MLSE_SHIFT_RESET};
 
   localparam los_cfg_t LOS_RESET = '{
       low: LOS_LOW_RESET,
@@ -121,11 +125,19 @@ module dm_regs
   logic         [PRBS_BURST_W-1:0]             burst_q;
   logic         [        PI_W-1:0]             pi_manual_q;
   logic         [      SLICES-1:0][TRIM_W-1:0] trim_q;
+  logic                                        mlse_en_q;
+  mlse_cfg_t                                   mlse_cfg_q;
+  logic                                        level_freeze_q;
+  logic         [LEVEL_STEP_W-1:0]             level_step_q;
+  logic         [     SCALE_W-1:0]             level_scale_q;
+  logic         [     ALPHA_W-1:0]             level_alpha_q;
 
   // Active copies of the shadowed fields
   logic                                        precode_active_q;
+  logic                                        path_active_q;
   slicer_cfg_t                                 slicer_active_q;
   ingress_cfg_t                                ingress_active_q;
+  mlse_cfg_t                                   mlse_active_q;
 
   logic         [       IRQ_W-1:0]             irq_status;
   logic         [       IRQ_W-1:0]             irq_enable;
@@ -152,6 +164,7 @@ module dm_regs
     word[REG_CTRL][CTRL_HOST_LOCK] = ctrl_q.host_lock;
     word[REG_CTRL][CTRL_COEF_OWNER] = ctrl_q.coef_owner;
     word[REG_DP_CTRL][DP_PRECODE_EN] = dp_ctrl_q.precode_en;
+    word[REG_DP_CTRL][DP_PATH_MLSE] = dp_ctrl_q.path_mlse;
     word[REG_DP_CTRL][DP_THR_DERIVED] = dp_ctrl_q.thr_derived;
     word[REG_STATUS][STATUS_LOS] = csr.los;
     word[REG_STATUS][STATUS_PRBS_LOCK] = csr.prbs_locked;
@@ -204,6 +217,20 @@ module dm_regs
     word[REG_INGRESS_SLICE][SLICE_GAIN_LSB+:GAIN_W] = ingress_q.gain[index];
     word[REG_INGRESS_SLICE][SLICE_ALIGN] = ingress_q.align[index];
     word[REG_SKEW_TRIM][TRIM_W-1:0] = trim_q[index];
+
+    // MLSE
+    word[REG_MLSE_CTRL][MLSE_ENABLE] = mlse_en_q;
+    word[REG_MLSE_CFG][MLSE_MARGIN_LSB+:MLSE_MARGIN_W] = mlse_cfg_q.margin;
+    word[REG_MLSE_CFG][MLSE_SHIFT_LSB+:MLSE_SHIFT_W] = mlse_cfg_q.bm_shift;
+    word[REG_MLSE_MERGES] = csr.mlse_merges;
+    word[REG_MLSE_VECTORS] = csr.mlse_vectors;
+
+    // Level estimator
+    word[REG_LEVEL_CTRL][LEVEL_FREEZE] = level_freeze_q;
+    word[REG_LEVEL_CTRL][LEVEL_STEP_LSB+:LEVEL_STEP_W] = level_step_q;
+    word[REG_LEVEL_INIT][LEVEL_SCALE_LSB+:SCALE_W] = level_scale_q;
+    word[REG_LEVEL_INIT][LEVEL_ALPHA_LSB+:ALPHA_W] = level_alpha_q;
+    word[REG_LEVEL_TABLE] = APB_DATA_W'(signed'(level_host.entry[index[LEVEL_INDEX_W-1:0]]));
   end
 
   // Byte merge of the write data into the current word
@@ -231,30 +258,40 @@ module dm_regs
   logic drop_clear;
   logic commit;
   logic publish;
+  logic mlse_clear;
+  logic level_init;
 
   assign apply      = write[REG_UPDATE] & pwdata[CMD_APPLY] & write_mask[CMD_APPLY];
   assign prbs_clear = write[REG_PRBS_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
   assign drop_clear = write[REG_OUT_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
   assign commit     = write[REG_COEF_CMD] & pwdata[CMD_COMMIT] & write_mask[CMD_COMMIT];
   assign publish    = write[REG_COEF_CMD] & pwdata[CMD_PUBLISH] & write_mask[CMD_PUBLISH];
+  assign mlse_clear = write[REG_MLSE_CMD] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
+  assign level_init = write[REG_LEVEL_CMD] & pwdata[CMD_INIT] & write_mask[CMD_INIT];
 
   // ---------------------------------------------------------------------------
   // Register writes
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!presetn) begin
-      ctrl_q      <= '0;
-      dp_ctrl_q   <= '0;
-      thr_lo_q    <= THR_LO_RESET;
-      thr_mid_q   <= THR_MID_RESET;
-      thr_hi_q    <= THR_HI_RESET;
-      scale_q     <= SCALE_RESET;
-      margin_q    <= MARGIN_RESET;
-      ingress_q   <= INGRESS_RESET;
-      los_cfg_q   <= LOS_RESET;
-      burst_q     <= BURST_RESET;
-      pi_manual_q <= '0;
-      trim_q      <= '0;
+      ctrl_q         <= '0;
+      dp_ctrl_q      <= '0;
+      mlse_en_q      <= 1'b0;
+      mlse_cfg_q     <= MLSE_RESET;
+      thr_lo_q       <= THR_LO_RESET;
+      thr_mid_q      <= THR_MID_RESET;
+      thr_hi_q       <= THR_HI_RESET;
+      scale_q        <= SCALE_RESET;
+      margin_q       <= MARGIN_RESET;
+      ingress_q      <= INGRESS_RESET;
+      los_cfg_q      <= LOS_RESET;
+      burst_q        <= BURST_RESET;
+      pi_manual_q    <= '0;
+      trim_q         <= '0;
+      level_freeze_q <= LEVEL_FREEZE_RESET;
+      level_step_q   <= LEVEL_STEP_RESET;
+      level_scale_q  <= LEVEL_SCALE_RESET;
+      level_alpha_q  <= LEVEL_ALPHA_RESET;
     end else begin
       if (write[REG_CTRL]) begin
         ctrl_q.lane_en    <= word_next[REG_CTRL][CTRL_LANE_EN];
@@ -266,6 +303,7 @@ module dm_regs
 
       if (write[REG_DP_CTRL]) begin
         dp_ctrl_q.precode_en  <= word_next[REG_DP_CTRL][DP_PRECODE_EN];
+        dp_ctrl_q.path_mlse   <= word_next[REG_DP_CTRL][DP_PATH_MLSE];
         dp_ctrl_q.thr_derived <= word_next[REG_DP_CTRL][DP_THR_DERIVED];
       end
 
@@ -314,6 +352,25 @@ module dm_regs
       if (write[REG_SKEW_TRIM]) begin
         trim_q[index] <= word_next[REG_SKEW_TRIM][TRIM_W-1:0];
       end
+
+      if (write[REG_MLSE_CTRL]) begin
+        mlse_en_q <= word_next[REG_MLSE_CTRL][MLSE_ENABLE];
+      end
+
+      if (write[REG_MLSE_CFG]) begin
+        mlse_cfg_q.margin   <= word_next[REG_MLSE_CFG][MLSE_MARGIN_LSB+:MLSE_MARGIN_W];
+        mlse_cfg_q.bm_shift <= word_next[REG_MLSE_CFG][MLSE_SHIFT_LSB+:MLSE_SHIFT_W];
+      end
+
+      if (write[REG_LEVEL_CTRL]) begin
+        level_freeze_q <= word_next[REG_LEVEL_CTRL][LEVEL_FREEZE];
+        level_step_q   <= word_next[REG_LEVEL_CTRL][LEVEL_STEP_LSB+:LEVEL_STEP_W];
+      end
+
+      if (write[REG_LEVEL_INIT]) begin
+        level_scale_q <= word_next[REG_LEVEL_INIT][LEVEL_SCALE_LSB+:SCALE_W];
+        level_alpha_q <= word_next[REG_LEVEL_INIT][LEVEL_ALPHA_LSB+:ALPHA_W];
+      end
     end
   end
 
@@ -323,10 +380,13 @@ module dm_regs
   always_ff @(posedge clk) begin
     if (!presetn) begin
       precode_active_q <= 1'b0;
+      path_active_q    <= 1'b0;
       slicer_active_q  <= SLICER_RESET;
       ingress_active_q <= INGRESS_RESET;
+      mlse_active_q    <= MLSE_RESET;
     end else if (apply) begin
       precode_active_q        <= dp_ctrl_q.precode_en;
+      path_active_q           <= dp_ctrl_q.path_mlse;
       slicer_active_q.derived <= dp_ctrl_q.thr_derived;
       slicer_active_q.thr_lo  <= thr_lo_q;
       slicer_active_q.thr_mid <= thr_mid_q;
@@ -334,6 +394,7 @@ module dm_regs
       slicer_active_q.scale   <= scale_q;
       slicer_active_q.margin  <= margin_q;
       ingress_active_q        <= ingress_q;
+      mlse_active_q           <= mlse_cfg_q;
     end
   end
 
@@ -351,12 +412,23 @@ module dm_regs
   assign csr.decoder_cfg.precode_en = precode_active_q;
   assign csr.decoder_cfg.prbs_en    = ctrl_q.prbs_en;
   assign csr.decoder_cfg.burst      = burst_q;
+  assign csr.path_mlse              = path_active_q;
+  assign csr.mlse_cfg               = mlse_active_q;
+  assign csr.mlse_en                = mlse_en_q;
+  assign csr.mlse_clear             = mlse_clear;
 
-  // The MLSE is not built, so the slicer path is always selected
-  assign csr.path_mlse              = 1'b0;
-  assign csr.mlse_cfg               = '0;
-  assign csr.mlse_en                = 1'b0;
-  assign csr.mlse_clear             = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Level table requests
+  // ---------------------------------------------------------------------------
+  assign level_host.wr              = write[REG_LEVEL_TABLE];
+  assign level_host.wr_index        = index[LEVEL_INDEX_W-1:0];
+  assign level_host.wr_data         = pwdata[LEVEL_ACC_W-1:0];
+  assign level_host.wr_bytes        = write[REG_LEVEL_TABLE] ? pstrb[1:0] : '0;
+  assign level_host.init            = level_init;
+  assign level_host.freeze          = level_freeze_q;
+  assign level_host.step            = level_step_q;
+  assign level_host.init_scale      = level_scale_q;
+  assign level_host.init_alpha      = level_alpha_q;
 
   // ---------------------------------------------------------------------------
   // Coefficient bank requests

@@ -41,11 +41,8 @@ module dm_regs_apb
 
   for (genvar r = 0; r < REG_COUNT; r++) begin : g_decode
     localparam logic [APB_ADDR_W-1:0] BASE = reg_address(reg_e'(r));
-    if (reg_is_array(reg_e'(r))) begin : g_array
-      assign select_d[r] = paddr[APB_ADDR_W-1:BLOCK_LSB] == BASE[APB_ADDR_W-1:BLOCK_LSB];
-    end else begin : g_single
-      assign select_d[r] = paddr[APB_ADDR_W-1:WORD_LSB] == BASE[APB_ADDR_W-1:WORD_LSB];
-    end
+    localparam int MATCH_LSB = WORD_LSB + reg_index_w(reg_e'(r));
+    assign select_d[r] = paddr[APB_ADDR_W-1:MATCH_LSB] == BASE[APB_ADDR_W-1:MATCH_LSB];
   end
 
   always_ff @(posedge clk) begin

@@ -43,6 +43,15 @@ package dm_regs_pkg;
     REG_STAGING_COEF,
     REG_ACTIVE_COEF,
     REG_PRESET_COEF,
+    REG_MLSE_CTRL,
+    REG_MLSE_CFG,
+    REG_MLSE_MERGES,
+    REG_MLSE_VECTORS,
+    REG_MLSE_CMD,
+    REG_LEVEL_CTRL,
+    REG_LEVEL_INIT,
+    REG_LEVEL_CMD,
+    REG_LEVEL_TABLE,
     REG_COUNT
   } reg_e;
 
@@ -84,11 +93,20 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAGING_COEF = 12'h280;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_COEF = 12'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_COEF = 12'h380;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CTRL = 12'h700;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CFG = 12'h704;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_MERGES = 12'h708;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_VECTORS = 12'h70C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CMD = 12'h710;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_CTRL = 12'h740;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_INIT = 12'h744;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_CMD = 12'h748;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_TABLE = 12'h780;
 
-  // Arrays are 32 words of 4 bytes, one 128-byte block each
+  // Per-slice arrays are 32 words of 4 bytes, one 128-byte block each. The
+  // level table fills the first half of its block.
   localparam int WORD_LSB = 2;
   localparam int BLOCK_LSB = WORD_LSB + SLICE_W;
-
 
   // ---------------------------------------------------------------------------
   // Register addresses
@@ -128,13 +146,29 @@ package dm_regs_pkg;
       REG_STAGING_COEF:   return ADDR_STAGING_COEF;
       REG_ACTIVE_COEF:    return ADDR_ACTIVE_COEF;
       REG_PRESET_COEF:    return ADDR_PRESET_COEF;
+      REG_MLSE_CTRL:      return ADDR_MLSE_CTRL;
+      REG_MLSE_CFG:       return ADDR_MLSE_CFG;
+      REG_MLSE_MERGES:    return ADDR_MLSE_MERGES;
+      REG_MLSE_VECTORS:   return ADDR_MLSE_VECTORS;
+      REG_MLSE_CMD:       return ADDR_MLSE_CMD;
+      REG_LEVEL_CTRL:     return ADDR_LEVEL_CTRL;
+      REG_LEVEL_INIT:     return ADDR_LEVEL_INIT;
+      REG_LEVEL_CMD:      return ADDR_LEVEL_CMD;
+      REG_LEVEL_TABLE:    return ADDR_LEVEL_TABLE;
       default:            return '0;
     endcase
   endfunction
 
-  function automatic logic reg_is_array(reg_e r);
-    return r inside {REG_INGRESS_SLICE, REG_SKEW_TRIM, REG_SHADOW_COEF, REG_STAGING_COEF,
-                     REG_ACTIVE_COEF, REG_PRESET_COEF};
+  // Address bits that select the entry of an array, 0 for a single register
+  function automatic int reg_index_w(reg_e r);
+    if (r inside {REG_INGRESS_SLICE, REG_SKEW_TRIM, REG_SHADOW_COEF, REG_STAGING_COEF,
+                  REG_ACTIVE_COEF, REG_PRESET_COEF}) begin
+      return SLICE_W;
+    end
+    if (r == REG_LEVEL_TABLE) begin
+      return LEVEL_INDEX_W;
+    end
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -166,6 +200,10 @@ package dm_regs_pkg;
       REG_ACTIVE_COEF
   ) | one_hot(
       REG_PRESET_COEF
+  ) | one_hot(
+      REG_MLSE_MERGES
+  ) | one_hot(
+      REG_MLSE_VECTORS
   );
 
   // ---------------------------------------------------------------------------
@@ -180,12 +218,14 @@ package dm_regs_pkg;
   localparam int CTRL_COEF_OWNER = 8;
 
   localparam int DP_PRECODE_EN = 0;
+  localparam int DP_PATH_MLSE = 1;
   localparam int DP_THR_DERIVED = 2;
 
   localparam int CMD_APPLY = 0;
   localparam int CMD_CLEAR = 0;
   localparam int CMD_COMMIT = 0;
   localparam int CMD_PUBLISH = 1;
+  localparam int CMD_INIT = 0;
 
   localparam int STATUS_LOS = 0;
   localparam int STATUS_PRBS_LOCK = 1;
@@ -212,6 +252,15 @@ package dm_regs_pkg;
   localparam int SLICE_GAIN_LSB = 16;
   localparam int SLICE_ALIGN = 31;
 
+  localparam int MLSE_ENABLE = 0;
+  localparam int MLSE_MARGIN_LSB = 0;
+  localparam int MLSE_SHIFT_LSB = 16;
+
+  localparam int LEVEL_FREEZE = 0;
+  localparam int LEVEL_STEP_LSB = 4;
+  localparam int LEVEL_SCALE_LSB = 0;
+  localparam int LEVEL_ALPHA_LSB = 16;
+
   localparam int COEF_INDEX_W = CURSOR_W + 1;
   localparam logic [COEF_INDEX_W-1:0] COEF_INDEX_CURSOR = COEF_INDEX_W'(TAPS);
 
@@ -234,5 +283,13 @@ package dm_regs_pkg;
 
   localparam logic [OFFSET_W-1:0] OFFSET_RESET = '0;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(GAIN_UNITY);
+
+  localparam logic [MLSE_MARGIN_W-1:0] MLSE_MARGIN_RESET = 11'd64;
+  localparam logic [MLSE_SHIFT_W-1:0] MLSE_SHIFT_RESET = 3'd3;
+
+  localparam logic LEVEL_FREEZE_RESET = 1'b1;
+  localparam logic [LEVEL_STEP_W-1:0] LEVEL_STEP_RESET = 3'd2;
+  localparam logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 9'd64;
+  localparam logic [ALPHA_W-1:0] LEVEL_ALPHA_RESET = 8'd0;
 
 endpackage

@@ -47,14 +47,14 @@ module dm_path_select
   // ---------------------------------------------------------------------------
   // Select
   // ---------------------------------------------------------------------------
-  // The aligned y comes from the delay line on both paths. Payload is zeroed
-  // when the chosen vector is not valid, because the delay line RAM still
-  // holds words from before rst_n.
+  // y comes from the delay line on both paths, and a vector the MLSE did not
+  // decide takes the slicer's decisions. Invalid vectors carry zero payload,
+  // because the delay line RAM still holds words from before rst_n.
   logic take_slicer;
   logic take_mlse;
 
-  assign take_slicer = !use_mlse && slicer_valid;
   assign take_mlse   = use_mlse && mlse_valid;
+  assign take_slicer = slicer_valid && !take_mlse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,7 +65,7 @@ module dm_path_select
       late_rel   <= '0;
     end else begin
       late_valid <= take_slicer || take_mlse;
-      late_mlse  <= use_mlse;
+      late_mlse  <= take_mlse;
       late_y     <= (take_slicer || take_mlse) ? slicer_y : '0;
       late_sym   <= take_slicer ? slicer_sym : take_mlse ? mlse_sym : '0;
       late_rel   <= take_slicer ? slicer_rel : take_mlse ? mlse_rel : '0;

@@ -45,6 +45,8 @@ module dm_lane
   dm_coef_if coef_loops ();
   dm_phase_if phase ();
   dm_cal_if cal ();
+  dm_level_host_if level_host ();
+  dm_level_if level ();
 
   // ---------------------------------------------------------------------------
   // ADC port
@@ -74,15 +76,6 @@ module dm_lane
       coef_loops.reload,
       coef_loops.active
   };
-
-  // MLSE
-  assign mlse_out.valid = 1'b0;
-  assign mlse_out.mlse = 1'b0;
-  assign mlse_out.y = '0;
-  assign mlse_out.sym = '0;
-  assign mlse_out.rel = '0;
-  assign csr.mlse_merges = '0;
-  assign csr.mlse_vectors = '0;
 
   // Clock recovery
   assign phase.enable = 1'b0;
@@ -118,6 +111,17 @@ module dm_lane
       .ffe_out(ffe_out),
       .host   (coef_host),
       .loops  (coef_loops)
+  );
+
+  dm_mlse #(
+      .LANES(LANE_WIDTH)
+  ) u_mlse (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ffe_in  (ffe_out),
+      .level   (level),
+      .csr     (csr),
+      .mlse_out(mlse_out)
   );
 
   dm_slicer #(
@@ -156,29 +160,44 @@ module dm_lane
   );
 
   // ---------------------------------------------------------------------------
+  // Level estimator
+  // ---------------------------------------------------------------------------
+  dm_level_est #(
+      .LANES(LANE_WIDTH)
+  ) u_level_est (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .presetn (presetn),
+      .late_tap(late_tap),
+      .host    (level_host),
+      .level   (level)
+  );
+
+  // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
   dm_regs u_regs (
-      .clk      (clk),
-      .presetn  (presetn),
-      .rst_n    (rst_n),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .csr      (csr),
-      .coef_host(coef_host),
-      .phase    (phase),
-      .cal      (cal),
-      .pi_code  (pi_code),
-      .skew_trim(skew_trim),
-      .irq      (irq)
+      .clk       (clk),
+      .presetn   (presetn),
+      .rst_n     (rst_n),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .csr       (csr),
+      .coef_host (coef_host),
+      .phase     (phase),
+      .cal       (cal),
+      .level_host(level_host),
+      .pi_code   (pi_code),
+      .skew_trim (skew_trim),
+      .irq       (irq)
   );
 
 endmodule

@@ -1,0 +1,26 @@
+// =============================================================================
+// dm_level_bind.sv : binds the level estimator checker
+// =============================================================================
+
+bind dm_level_est dm_level_checker #(
+    .LANES(LANES)
+) u_level_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .presetn   (presetn),
+    .late_valid(late_tap.valid),
+    .late_y    (late_tap.y),
+    .late_sym  (late_tap.sym),
+    .wr        (host.wr),
+    .wr_index  (host.wr_index),
+    .wr_data   (host.wr_data),
+    .wr_bytes  (host.wr_bytes),
+    .init      (host.init),
+    .freeze    (host.freeze),
+    .step      (host.step),
+    .init_scale(host.init_scale),
+    .init_alpha(host.init_alpha),
+    .entry     (entry_q),
+    .table_y   (level.table_y),
+    .position  (position_q)
+);

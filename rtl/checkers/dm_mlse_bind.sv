@@ -1,0 +1,25 @@
+// =============================================================================
+// dm_mlse_bind.sv : binds the MLSE checker
+// =============================================================================
+
+bind dm_mlse dm_mlse_checker #(
+    .LANES(LANES)
+) u_mlse_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (ffe_in.valid),
+    .enable    (csr.mlse_en),
+    .clear     (csr.mlse_clear),
+    .in_y      (ffe_in.y),
+    .in_y_q    (in_y_q),
+    .in_tail_q (in_tail_q),
+    .in_table_q(in_table_q),
+    .in_cfg_q  (in_cfg_q),
+    .out_valid (mlse_out.valid),
+    .out_mlse  (mlse_out.mlse),
+    .out_y     (mlse_out.y),
+    .out_sym   (mlse_out.sym),
+    .out_rel   (mlse_out.rel),
+    .merges    (csr.mlse_merges),
+    .vectors   (csr.mlse_vectors)
+);

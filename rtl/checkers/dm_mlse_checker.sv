@@ -1,0 +1,141 @@
+// =============================================================================
+// dm_mlse_checker.sv : MLSE validity, output and counter assertions
+// =============================================================================
+
+module dm_mlse_checker
+  import dm_pkg::*;
+#(
+    parameter int LANES = LANE_WIDTH_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Input side
+    input logic                                   in_valid,
+    input logic                                   enable,
+    input logic                                   clear,
+    input logic      [        LANES-1:0][Y_W-1:0] in_y,
+    input logic      [        LANES-1:0][Y_W-1:0] in_y_q,
+    input logic      [  MLSE_WARMUP-1:0][Y_W-1:0] in_tail_q,
+    input logic      [LEVEL_ENTRIES-1:0][Y_W-1:0] in_table_q,
+    input mlse_cfg_t                              in_cfg_q,
+
+    // Output side
+    input logic                          out_valid,
+    input logic                          out_mlse,
+    input logic [  LANES-1:0][  Y_W-1:0] out_y,
+    input logic [  LANES-1:0][SYM_W-1:0] out_sym,
+    input logic [  LANES-1:0]            out_rel,
+    input logic [COUNT_W-1:0]            merges,
+    input logic [COUNT_W-1:0]            vectors
+);
+
+  localparam int BLOCKS = LANES / MLSE_BLOCK;
+
+  // A vector leaves MLSE_LATENCY cycles after the FFE output and needs rst_n
+  // high from one cycle before its ADC vector, INGRESS_LATENCY + FFE_LATENCY
+  // + 1 cycles before the FFE output.
+  localparam int HISTORY = MLSE_LATENCY + INGRESS_LATENCY + FFE_LATENCY + 1;
+  localparam int RUN_W = $clog2(HISTORY + 1);
+  localparam int NEXT_AGE = MLSE_LATENCY - 1;
+  localparam int OK_DEPTH = NEXT_AGE + 2;
+  localparam logic [COUNT_W-1:0] MERGE_STEP = BLOCKS;
+
+  logic                in_ok;
+  logic [   RUN_W-1:0] run_q;
+  logic                settled;
+  logic [OK_DEPTH-1:0] ok_history;
+  logic                expect_valid;
+
+  assign in_ok   = in_valid && enable;
+  assign settled = run_q == RUN_W'(HISTORY);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else if (!settled) begin
+      run_q <= run_q + 1'b1;
+    end
+  end
+
+  // Bit k holds in_ok of k + 1 cycles ago, kept through rst_n on purpose.
+  always_ff @(posedge clk) begin
+    ok_history <= {ok_history[OK_DEPTH-2:0], in_ok};
+  end
+
+  // Vectors v + 1, v and v - 1 were at the FFE output 49, 50 and 51 cycles ago
+  assign expect_valid = settled && &ok_history[OK_DEPTH-1:NEXT_AGE-1];
+
+  // ---------------------------------------------------------------------------
+  // Validity
+  // ---------------------------------------------------------------------------
+  a_valid_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == expect_valid)
+  else $error("mlse_out.valid breaks the validity rule");
+
+  // ---------------------------------------------------------------------------
+  // Output contents
+  // ---------------------------------------------------------------------------
+  a_mlse_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) out_mlse && out_y == '0)
+  else $error("mlse_out.mlse low or y driven");
+
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_sym == '0 && out_rel == '0)
+  else $error("decisions on an invalid vector");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out_sym, out_rel}
+  ))
+  else $error("unknown decisions on a valid vector");
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  a_counters_clear :
+  assert property (@(posedge clk) !rst_n || clear |=> merges == '0 && vectors == '0)
+  else $error("MLSE counters not cleared");
+
+  a_vectors_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> vectors == ($past(
+      vectors
+  ) == '1 ? '1 : $past(
+      vectors
+  ) + COUNT_W'($past(
+      out_valid
+  ))))
+  else $error("MLSE_VECTORS did not follow the decided vectors");
+
+  a_merges_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> merges >= $past(
+      merges
+  ) && merges - $past(
+      merges
+  ) <= MERGE_STEP && (merges == $past(
+      merges
+  ) || $past(
+      out_valid
+  )))
+  else $error("MLSE_MERGES moved backwards, too far or without a vector");
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  a_input_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> $stable(
+      in_y_q
+  ) && $stable(
+      in_tail_q
+  ) && $stable(
+      in_table_q
+  ) && $stable(
+      in_cfg_q
+  ))
+  else $error("MLSE input registers moved while disabled");
+
+  a_input_load :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |=> in_y_q == $past(in_y))
+  else $error("MLSE input register missed a vector");
+
+endmodule

@@ -1,0 +1,246 @@
+// =============================================================================
+// dm_level_est.sv : level table learned from the late tap
+// =============================================================================
+
+module dm_level_est
+  import dm_pkg::*;
+#(
+    parameter int LANES = LANE_WIDTH_DEFAULT
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                presetn,
+          dm_decision_if.snk   late_tap,
+          dm_level_host_if.est host,
+          dm_level_if.est      level
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int POSITION_W = $clog2(LANES);
+  localparam int ENTRY_BYTES = LEVEL_ACC_W / 8;
+  localparam int SUM_W = LEVEL_ACC_W + 1;
+  localparam int ROUND_W = SUM_W - LEVEL_FRAC;
+
+  // alpha has 8 fraction bits and an entry 6, so INIT drops 2 when rounding
+  localparam int ALPHA_FRAC = 8;
+  localparam int INIT_SHIFT = ALPHA_FRAC - LEVEL_FRAC;
+  localparam int PRODUCT_W = SCALE_W + ALPHA_W;
+  localparam int TERM_W = PRODUCT_W + 2;
+  localparam int INIT_W = TERM_W + 2;
+  localparam int INIT_OUT_W = INIT_W - INIT_SHIFT;
+  localparam int RESET_SCALE = 64;
+
+  localparam int ENTRY_MAX = (1 << (LEVEL_ACC_W - 1)) - 1;
+  localparam int ENTRY_MIN = -(1 << (LEVEL_ACC_W - 1));
+  localparam int Y_MAX = (1 << (Y_W - 1)) - 1;
+  localparam int Y_MIN = -(1 << (Y_W - 1));
+
+  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(1);
+  localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(LANES - 1);
+
+  typedef logic signed [LEVEL_ACC_W-1:0] entry_t;
+  typedef logic signed [INIT_OUT_W-1:0] wide_t;
+  typedef logic signed [Y_W-1:0] y_t;
+  typedef logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0] table_t;
+
+  if (LANES < 2) begin : g_lanes_check
+    $error("dm_level_est needs at least two positions per vector");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers
+  // ---------------------------------------------------------------------------
+  function automatic entry_t saturate_entry(input wide_t value);
+    if (value > wide_t'(ENTRY_MAX)) begin
+      return entry_t'(ENTRY_MAX);
+    end
+    if (value < wide_t'(ENTRY_MIN)) begin
+      return entry_t'(ENTRY_MIN);
+    end
+    return entry_t'(value);
+  endfunction
+
+  function automatic y_t saturate_y(input logic signed [ROUND_W-1:0] value);
+    if (value > ROUND_W'(Y_MAX)) begin
+      return y_t'(Y_MAX);
+    end
+    if (value < ROUND_W'(Y_MIN)) begin
+      return y_t'(Y_MIN);
+    end
+    return y_t'(value);
+  endfunction
+
+  function automatic int symbol_level(input int symbol);
+    return 2 * symbol - 3;
+  endfunction
+
+  function automatic table_t reset_table();
+    table_t result;
+    int     product;
+    for (int i = 0; i < LEVEL_ENTRIES; i++) begin
+      product   = RESET_SCALE * (symbol_level(i / MLSE_STATES) << ALPHA_FRAC);
+      result[i] = LEVEL_ACC_W'((product + (1 << (INIT_SHIFT - 1))) >>> INIT_SHIFT);
+    end
+    return result;
+  endfunction
+
+  localparam table_t RESET_TABLE = reset_table();
+
+  // ---------------------------------------------------------------------------
+  // Position pointer and sample stage
+  // ---------------------------------------------------------------------------
+  logic [   POSITION_W-1:0] position_q;
+  logic                     sample_valid_q;
+  logic [LEVEL_INDEX_W-1:0] sample_index_q;
+  y_t                       sample_y_q;
+  logic [ LEVEL_STEP_W-1:0] sample_step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      position_q     <= FIRST_POSITION;
+      sample_valid_q <= 1'b0;
+    end else begin
+      if (late_tap.valid) begin
+        position_q <= (position_q == LAST_POSITION) ? FIRST_POSITION : position_q + 1'b1;
+      end
+      sample_valid_q <= late_tap.valid && !host.freeze;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_tap.valid) begin
+      sample_index_q <= {late_tap.sym[position_q], late_tap.sym[position_q-1'b1]};
+      sample_y_q     <= late_tap.y[position_q];
+      sample_step_q  <= host.step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INIT products
+  // ---------------------------------------------------------------------------
+  logic                 init_load_q;
+  logic [  SCALE_W-1:0] init_scale_q;
+  logic [  SCALE_W+1:0] init_scale3_q;
+  logic [PRODUCT_W-1:0] alpha_product_q;
+  logic [   TERM_W-1:0] alpha_product3_q;
+  logic [  ALPHA_W+1:0] alpha3;
+
+  assign alpha3 = (ALPHA_W + 2)'(host.init_alpha) + (ALPHA_W + 2)'({host.init_alpha, 1'b0});
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      init_load_q <= 1'b0;
+    end else begin
+      init_load_q <= host.init;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host.init) begin
+      init_scale_q     <= host.init_scale;
+      init_scale3_q    <= (SCALE_W + 2)'(host.init_scale) + (SCALE_W + 2)'({host.init_scale, 1'b0});
+      alpha_product_q  <= PRODUCT_W'(host.init_scale) * PRODUCT_W'(host.init_alpha);
+      alpha_product3_q <= TERM_W'(host.init_scale) * TERM_W'(alpha3);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  table_t             entry_q;
+  entry_t             target;
+  logic   [SUM_W-1:0] delta;
+
+  assign target = {sample_y_q, {LEVEL_FRAC{1'b0}}};
+  assign delta  = SUM_W'(1) << sample_step_q;
+
+  for (genvar i = 0; i < LEVEL_ENTRIES; i++) begin : g_entry
+    localparam int CURRENT = symbol_level(i / MLSE_STATES);
+    localparam int PREVIOUS = symbol_level(i % MLSE_STATES);
+    localparam logic [INIT_W-1:0] INIT_ROUND =
+        INIT_W'((1 << (INIT_SHIFT - 1)) + int'(CURRENT < 0) + int'(PREVIOUS < 0));
+
+    entry_t entry;
+    assign entry = entry_t'(entry_q[i]);
+
+    // Host write
+    // A write that strobes neither byte of the entry is no write to it, so it
+    // leaves INIT and learning alone.
+    logic   host_hit;
+    entry_t written;
+
+    assign host_hit = host.wr && (|host.wr_bytes) && (host.wr_index == LEVEL_INDEX_W'(i));
+
+    for (genvar b = 0; b < ENTRY_BYTES; b++) begin : g_byte
+      assign written[8*b+:8] = host.wr_bytes[b] ? host.wr_data[8*b+:8] : entry[8*b+:8];
+    end
+
+    // INIT value
+    // A negative term enters as its ones' complement, and the missing ones
+    // are added to the rounding constant, so each entry costs one carry chain.
+    logic   [INIT_W-1:0] scale_term;
+    logic   [INIT_W-1:0] alpha_term;
+    logic   [INIT_W-1:0] init_sum;
+    entry_t              init_value;
+
+    if (CURRENT == 3 || CURRENT == -3) begin : g_scale_outer
+      assign scale_term = INIT_W'({init_scale3_q, {ALPHA_FRAC{1'b0}}});
+    end else begin : g_scale_inner
+      assign scale_term = INIT_W'({init_scale_q, {ALPHA_FRAC{1'b0}}});
+    end
+
+    if (PREVIOUS == 3 || PREVIOUS == -3) begin : g_alpha_outer
+      assign alpha_term = INIT_W'(alpha_product3_q);
+    end else begin : g_alpha_inner
+      assign alpha_term = INIT_W'(alpha_product_q);
+    end
+
+    assign init_sum = (CURRENT < 0 ? ~scale_term : scale_term) +
+                      (PREVIOUS < 0 ? ~alpha_term : alpha_term) + INIT_ROUND;
+    assign init_value = saturate_entry(wide_t'(signed'(init_sum) >>> INIT_SHIFT));
+
+    // Learning update
+    logic                    learn_hit;
+    logic signed [SUM_W-1:0] raised;
+    logic signed [SUM_W-1:0] lowered;
+    entry_t                  learned;
+
+    assign learn_hit = sample_valid_q && (sample_index_q == LEVEL_INDEX_W'(i));
+    assign raised    = SUM_W'(entry) + delta;
+    assign lowered   = SUM_W'(entry) - delta;
+
+    always_comb begin
+      if (target > entry) begin
+        learned = saturate_entry(wide_t'(raised));
+      end else if (target < entry) begin
+        learned = saturate_entry(wide_t'(lowered));
+      end else begin
+        learned = entry;
+      end
+    end
+
+    // Host write over INIT over learning
+    always_ff @(posedge clk) begin
+      if (!presetn) begin
+        entry_q[i] <= RESET_TABLE[i];
+      end else if (host_hit) begin
+        entry_q[i] <= written;
+      end else if (init_load_q) begin
+        entry_q[i] <= init_value;
+      end else if (learn_hit) begin
+        entry_q[i] <= learned;
+      end
+    end
+
+    // Rounded level toward the MLSE
+    logic signed [ROUND_W-1:0] rounded;
+
+    assign rounded = ROUND_W'((SUM_W'(entry) + SUM_W'(1 << (LEVEL_FRAC - 1))) >>> LEVEL_FRAC);
+    assign level.table_y[i] = saturate_y(rounded);
+  end
+
+  assign host.entry = entry_q;
+
+endmodule

@@ -90,11 +90,6 @@ static bt_vec_t *vec_at(const dm_bt_t *m, int64_t v) {
 // -----------------------------------------------------------------------------
 // Life cycle
 // -----------------------------------------------------------------------------
-static void decoder_reset(dm_bt_t *m) {
-  m->carry_sym = 0;
-  m->carry_rel = 1;
-}
-
 static void prbs_reset(dm_bt_t *m) {
   m->prbs_hist = 0;
   m->prbs_ref = 0;
@@ -131,8 +126,10 @@ dm_bt_t *dm_bt_create(int lanes) {
   m->presetn = 1;
   bt_regs_reset(m);
   coef_reset(m);
-  decoder_reset(m);
   prbs_reset(m);
+  bt_level_reset(m);
+  m->level_position = 1;
+  for (int i = 0; i < HIST_RING; i++) bt_level_table(m, m->table_hist[i]);
   m->last_commit_req = -1000;
   m->los = 1;
   m->los_decided = 1;
@@ -174,6 +171,7 @@ static void image_capture(dm_bt_t *m) {
   im->status = (m->los ? DM_STATUS_LOS : 0) |
                (m->prbs_lock_reg ? DM_STATUS_PRBS_LOCK : 0) |
                (locked ? DM_STATUS_LOCKED : 0) |
+               ((m->act_dp_ctrl & DM_DP_CTRL_PATH_MLSE) ? DM_STATUS_PATH_MLSE : 0) |
                (m->owner_eff ? DM_STATUS_OWNER : 0) |
                (pending ? DM_STATUS_COMMIT_PENDING : 0) |
                (m->rst_n ? 0 : DM_STATUS_LANE_RESET) |
@@ -327,26 +325,84 @@ static void back_end_vector(dm_bt_t *m, bt_vec_t *e) {
   if (cfg->thr_derived) dm_bt_derived_thresholds(cfg->scale, &lo, &mid, &hi);
   for (int p = 0; p < lanes; p++) {
     int rel;
-    e->sym[p] = (uint8_t)dm_bt_slice(e->y[p], lo, mid, hi, cfg->margin, &rel);
-    e->rel[p] = (uint8_t)rel;
+    e->slicer_sym[p] = (uint8_t)dm_bt_slice(e->y[p], lo, mid, hi, cfg->margin, &rel);
+    e->slicer_rel[p] = (uint8_t)rel;
   }
-  e->mlse = 0;
 
-  // decoder
+  e->computed = 1;
+}
+
+// -----------------------------------------------------------------------------
+// MLSE, path select and decoder of one vector
+// -----------------------------------------------------------------------------
+static void mlse_vector(dm_bt_t *m, bt_vec_t *e, const bt_vec_t *prev, const bt_vec_t *next) {
+  const int16_t *table = m->table_hist[(e->number + DM_BT_AT_FFE_OUT) & HIST_MASK];
+  int lanes = m->lanes;
+  e->mlse_merges = 0;
+  for (int b = 0; b < lanes / MLSE_BLOCK; b++) {
+    int16_t y[MLSE_STEPS];
+    for (int j = 0; j < MLSE_STEPS; j++) {
+      int q = MLSE_BLOCK * b - MLSE_WARMUP + j;
+      y[j] = q < 0 ? prev->y[q + lanes] : q >= lanes ? next->y[q - lanes] : e->y[q];
+    }
+    int merge;
+    dm_bt_mlse_block(y, table, e->cfg.mlse_shift, e->cfg.mlse_margin,
+                     &e->mlse_sym[MLSE_BLOCK * b], &e->mlse_rel[MLSE_BLOCK * b], &merge);
+    e->mlse_merges += merge;
+  }
+  e->mlse_ran = 1;
+}
+
+// Runs in cycle v + 10. The rst_n condition is checked here up to this cycle
+// only, because a later rst_n keeps vector v from the late tap anyway.
+static void decide_vector(dm_bt_t *m, int64_t v) {
+  bt_vec_t *e = vec_at(m, v);
+  if (!e || !e->computed || e->decoded) return;
+  const bt_vec_t *prev = vec_at(m, v - 1);
+  const bt_vec_t *next = vec_at(m, v + 1);
+  const bt_cfg_t *cfg = &e->cfg;
+  int lanes = m->lanes;
+
+  int enabled = 1;
+  for (int c = 8; c <= AT_MLSE_DECIDE; c++) enabled &= m->enable_hist[(v + c) & HIST_MASK];
+  int inputs = prev && next && bt_valid_at(m, v - 1, DM_BT_AT_FFE_OUT) &&
+               bt_valid_at(m, v, DM_BT_AT_FFE_OUT) && bt_valid_at(m, v + 1, DM_BT_AT_FFE_OUT) &&
+               last_low_at(m, v + AT_MLSE_DECIDE) < v - 1;
+  if (enabled && inputs) mlse_vector(m, e, prev, next);
+
+  // path select
+  e->mlse = cfg->path_mlse && e->mlse_ran;
+  memcpy(e->sym, e->mlse ? e->mlse_sym : e->slicer_sym, (size_t)lanes);
+  memcpy(e->rel, e->mlse ? e->mlse_rel : e->slicer_rel, (size_t)lanes);
+
+  // decoder, carrying from vector v - 1 unless rst_n was low in its cycle
+  int carry_sym = 0, carry_rel = 1;
+  if (prev && prev->decoded && m->last_low[(v - 1) & CYC_MASK] != v - 1) {
+    carry_sym = prev->carry_sym;
+    carry_rel = prev->carry_rel;
+  }
   memset(e->tdata, 0, sizeof(e->tdata));
   memset(e->rel_words, 0, sizeof(e->rel_words));
   for (int p = 0; p < lanes; p++) {
     int s = e->sym[p];
     int r = e->rel[p];
-    int g = cfg->precode ? (s + m->carry_sym) & 3 : s;
-    int rr = cfg->precode ? (r && m->carry_rel) : r;
-    m->carry_sym = s;
-    m->carry_rel = r;
+    int g = cfg->precode ? (s + carry_sym) & 3 : s;
+    int rr = cfg->precode ? (r && carry_rel) : r;
+    carry_sym = s;
+    carry_rel = r;
     e->tdata[(2 * p) >> 5] |= (uint32_t)dm_bt_gray(g) << ((2 * p) & 31);
     e->rel_words[p >> 5] |= (uint32_t)rr << (p & 31);
   }
+  e->carry_sym = carry_sym;
+  e->carry_rel = carry_rel;
+  e->decoded = 1;
+}
 
-  e->computed = 1;
+// MLSE of vector v decided, from the rst_n history known so far
+static int mlse_decided(const dm_bt_t *m, const bt_vec_t *e) {
+  if (!e || !e->mlse_ran) return 0;
+  int64_t last = e->number + DM_BT_AT_MLSE_OUT - 1;
+  return last_low_at(m, last < m->cycle ? last : m->cycle) < e->number - 1;
 }
 
 // -----------------------------------------------------------------------------
@@ -475,6 +531,11 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
   m->writing = m->rst_n && (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_OUT_EN) &&
                (m->writing_prev || m->fifo_count == 0);
 
+  // MLSE enable and level table of this cycle, then the vector they complete
+  m->enable_hist[m->cycle & HIST_MASK] = (m->mlse_ctrl_seen & DM_MLSE_CTRL_ENABLE) != 0;
+  bt_level_table(m, m->table_hist[m->cycle & HIST_MASK]);
+  decide_vector(m, m->cycle - AT_MLSE_DECIDE);
+
   image_capture(m);
   m->irq_events = 0;
   m->irq_clear = 0;
@@ -494,9 +555,6 @@ void dm_bt_sample(dm_bt_t *m, const int8_t *sample) {
   bt_vec_t *prev = vec_at(m, v - 1);
   if (prev && m->last_low[(v - 1) & CYC_MASK] != v - 1 && !prev->computed)
     back_end_vector(m, prev);
-
-  // samples presented in reset count as zero, and the decoder restarts
-  if (!m->rst_n) decoder_reset(m);
 }
 
 // Stream, counters and interrupts at the edge ending the current cycle
@@ -556,7 +614,7 @@ static void prbs_edge(dm_bt_t *m) {
   int64_t v = m->cycle - DM_BT_AT_DECODER;
   if (bt_valid_at(m, v, DM_BT_AT_DECODER)) {
     bt_vec_t *e = vec_at(m, v);
-    if (e && e->computed) {
+    if (e && e->decoded) {
       prbs_vector(m, e);
       int lock_slot = (int)((m->cycle + PRBS_LOCK_LAG) & LINE_MASK);
       int count_slot = (int)((m->cycle + PRBS_COUNT_LAG) & LINE_MASK);
@@ -584,6 +642,23 @@ static void prbs_edge(dm_bt_t *m) {
   }
 }
 
+// Vector v counts at the edge ending cycle v + 59
+static void mlse_count_edge(dm_bt_t *m) {
+  if (!m->rst_n || m->mlse_clear_req) {
+    m->mlse_merges = 0;
+    m->mlse_vectors = 0;
+    m->mlse_clear_req = 0;
+    return;
+  }
+  const bt_vec_t *e = vec_at(m, m->cycle - DM_BT_AT_MLSE_OUT);
+  if (!mlse_decided(m, e)) return;
+  uint64_t sum = (uint64_t)m->mlse_merges + (uint32_t)e->mlse_merges;
+  m->mlse_merges = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
+  if (m->mlse_vectors != 0xFFFFFFFFu) m->mlse_vectors++;
+}
+
+static const bt_vec_t *point(const dm_bt_t *m, int d, int64_t *vector);
+
 void dm_bt_end(dm_bt_t *m, int tready) {
   if (!m->sampled) dm_bt_sample(m, NULL);
 
@@ -600,6 +675,8 @@ void dm_bt_end(dm_bt_t *m, int tready) {
   prbs_edge(m);
   coef_edge(m);
   if (m->took_last) m->irq_events |= DM_IRQ_COMMIT_DONE;
+  mlse_count_edge(m);
+  bt_level_edge(m, point(m, DM_BT_AT_LATE_TAP, NULL));
 
   // status changes seen in this cycle set their interrupt bits next cycle
   const bt_img_t *now = image_now(m);
@@ -615,6 +692,7 @@ void dm_bt_end(dm_bt_t *m, int tready) {
   if (!m->presetn) {
     bt_regs_reset(m);
     coef_reset(m);
+    bt_level_reset(m);
     bt_regs_snapshot(m, cfg);
     m->irq_status = 0;
     m->prbs_clear_req = 0;
@@ -629,6 +707,8 @@ void dm_bt_end(dm_bt_t *m, int tready) {
   }
   m->ctrl_seen_prev = m->ctrl_seen;
   m->ctrl_seen = m->ctrl;
+  m->mlse_ctrl_seen = m->mlse_ctrl;
+  m->level_ctrl_seen = m->level_ctrl;
   m->prbs_cfg_seen = m->prbs_cfg;
   m->set_ring[(m->cycle + 2) & 3] = m->active;
 
@@ -646,6 +726,7 @@ static const bt_vec_t *point(const dm_bt_t *m, int d, int64_t *vector) {
   if (!bt_valid_at(m, v, d)) return NULL;
   const bt_vec_t *e = vec_at(m, v);
   if (!e || !e->computed) return NULL;
+  if (d >= DM_BT_AT_LATE_TAP && !e->decoded) return NULL;
   if (vector) *vector = v;
   return e;
 }
@@ -662,8 +743,18 @@ int dm_bt_early_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
   const bt_vec_t *e = point(m, DM_BT_AT_EARLY_TAP, vector);
   if (!e) return 0;
   if (y) memcpy(y, e->y, sizeof(int16_t) * (size_t)m->lanes);
-  if (sym) memcpy(sym, e->sym, (size_t)m->lanes);
-  if (rel) memcpy(rel, e->rel, (size_t)m->lanes);
+  if (sym) memcpy(sym, e->slicer_sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->slicer_rel, (size_t)m->lanes);
+  return 1;
+}
+
+int dm_bt_mlse_out(const dm_bt_t *m, int64_t *vector, uint8_t *sym, uint8_t *rel) {
+  int64_t v = m->cycle - DM_BT_AT_MLSE_OUT;
+  const bt_vec_t *e = vec_at(m, v);
+  if (!mlse_decided(m, e)) return 0;
+  if (vector) *vector = v;
+  if (sym) memcpy(sym, e->mlse_sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->mlse_rel, (size_t)m->lanes);
   return 1;
 }
 
@@ -698,7 +789,7 @@ int dm_bt_vector_y(const dm_bt_t *m, int64_t v, int16_t *y) {
 int dm_bt_vector_decision(const dm_bt_t *m, int64_t v, uint8_t *sym,
                           uint8_t *rel) {
   const bt_vec_t *e = result(m, v);
-  if (!e) return 0;
+  if (!e || !e->decoded) return 0;
   if (sym) memcpy(sym, e->sym, (size_t)m->lanes);
   if (rel) memcpy(rel, e->rel, (size_t)m->lanes);
   return 1;
@@ -707,10 +798,20 @@ int dm_bt_vector_decision(const dm_bt_t *m, int64_t v, uint8_t *sym,
 int dm_bt_vector_beat(const dm_bt_t *m, int64_t v, uint32_t *tdata,
                       uint32_t *rel, int *mlse) {
   const bt_vec_t *e = result(m, v);
-  if (!e) return 0;
+  if (!e || !e->decoded) return 0;
   if (tdata) memcpy(tdata, e->tdata, sizeof(e->tdata));
   if (rel) memcpy(rel, e->rel_words, sizeof(e->rel_words));
   if (mlse) *mlse = e->mlse;
+  return 1;
+}
+
+int dm_bt_vector_mlse(const dm_bt_t *m, int64_t v, uint8_t *sym, uint8_t *rel,
+                      int *merge_events) {
+  const bt_vec_t *e = vec_at(m, v);
+  if (!mlse_decided(m, e)) return 0;
+  if (sym) memcpy(sym, e->mlse_sym, (size_t)m->lanes);
+  if (rel) memcpy(rel, e->mlse_rel, (size_t)m->lanes);
+  if (merge_events) *merge_events = e->mlse_merges;
   return 1;
 }
 
@@ -752,6 +853,10 @@ int dm_bt_prbs_locked(const dm_bt_t *m) { return m->prbs_lock_reg; }
 uint32_t dm_bt_prbs_errors(const dm_bt_t *m) { return m->prbs_errors; }
 
 uint32_t dm_bt_prbs_beats(const dm_bt_t *m) { return m->prbs_beats; }
+
+uint32_t dm_bt_mlse_merges(const dm_bt_t *m) { return m->mlse_merges; }
+
+uint32_t dm_bt_mlse_vectors(const dm_bt_t *m) { return m->mlse_vectors; }
 
 int dm_bt_pi_code(const dm_bt_t *m) { return m->pi_hist[m->cycle & CYC_MASK]; }
 

@@ -23,6 +23,7 @@ extern "C" {
 #define DM_BT_AT_INGRESS      4
 #define DM_BT_AT_FFE_OUT      9
 #define DM_BT_AT_EARLY_TAP    10
+#define DM_BT_AT_MLSE_OUT     59
 #define DM_BT_AT_LATE_TAP     60
 #define DM_BT_AT_DECODER      62
 #define DM_BT_AT_STREAM       63
@@ -147,16 +148,26 @@ int      dm_bt_early_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
                          uint8_t *sym, uint8_t *rel);
 int      dm_bt_late_tap(const dm_bt_t *m, int64_t *vector, int16_t *y,
                        uint8_t *sym, uint8_t *rel, int *mlse);
+int      dm_bt_mlse_out(const dm_bt_t *m, int64_t *vector, uint8_t *sym,
+                        uint8_t *rel);
 
 // -----------------------------------------------------------------------------
 // Per-vector results
 // -----------------------------------------------------------------------------
 // Results of vector v, kept for the last 256 vectors. Each returns 1 when v
 // was accepted by the lane (valid at the ingress output) and is computed,
-// 0 otherwise. A vector is computed once vector v + 1 has been sampled.
+// 0 otherwise. y and the slicer decisions exist once vector v + 1 has been
+// sampled. The MLSE, the path select and the decoder of vector v run at the
+// start of cycle v + 10, once the table of cycle v + 9 and the enable of
+// cycle v + 10 are known.
 int      dm_bt_vector_y(const dm_bt_t *m, int64_t v, int16_t *y);
 int      dm_bt_vector_decision(const dm_bt_t *m, int64_t v, uint8_t *sym,
                                uint8_t *rel);
+// MLSE result of vector v and its number of merge events. Returns 1 when the
+// MLSE decided v, judged on the rst_n history up to cycle v + 58 or up to the
+// current cycle, whichever is earlier.
+int      dm_bt_vector_mlse(const dm_bt_t *m, int64_t v, uint8_t *sym,
+                           uint8_t *rel, int *merge_events);
 // Decoded beat before lock gating: tdata and rel as packed 32-bit words
 // (DM_BT_TDATA_WORDS and DM_BT_TUSER_WORDS), mlse bit.
 int      dm_bt_vector_beat(const dm_bt_t *m, int64_t v, uint32_t *tdata,
@@ -183,6 +194,9 @@ int      dm_bt_los(const dm_bt_t *m);
 int      dm_bt_prbs_locked(const dm_bt_t *m);
 uint32_t dm_bt_prbs_errors(const dm_bt_t *m);
 uint32_t dm_bt_prbs_beats(const dm_bt_t *m);
+uint32_t dm_bt_mlse_merges(const dm_bt_t *m);
+uint32_t dm_bt_mlse_vectors(const dm_bt_t *m);
+int      dm_bt_level_entry(const dm_bt_t *m, int index);   // accumulator E[i]
 
 // -----------------------------------------------------------------------------
 // Arithmetic kernels (also used by the self-test)
@@ -193,6 +207,27 @@ int      dm_bt_slice(int y, int thr_lo, int thr_mid, int thr_hi, int margin,
                      int *rel);
 void     dm_bt_derived_thresholds(int scale, int *lo, int *mid, int *hi);
 int      dm_bt_gray(int level);   // (MSB << 1) | LSB
+
+// Level estimator
+int      dm_bt_level_init_entry(int scale, int alpha, int index);
+int      dm_bt_level_round(int entry);                  // T from E
+int      dm_bt_level_learn(int entry, int y, int step);
+
+// MLSE. y holds the 64 steps of one block (warm-up, decided, traceback) and
+// table the rounded levels T. A deficit block is a merge failure or a block
+// whose warm-up does not fix the relative metrics at its decided start. The
+// second test starts one exact chain from each state ahead of step 0 (the
+// others infinite) and runs it through step 15.
+int      dm_bt_mlse_bm(int y, int level, int shift);
+void     dm_bt_mlse_block(const int16_t y[64], const int16_t table[16], int shift,
+                          int margin, uint8_t sym[32], uint8_t rel[32],
+                          int *merge_event);
+int      dm_bt_mlse_deficit(const int16_t y[64], const int16_t table[16], int shift);
+
+// Full-length run over n symbols on exact metrics, all 0 at the start, with
+// the traceback from the best end state
+void     dm_bt_viterbi(const int16_t *y, int64_t n, const int16_t table[16],
+                       int shift, uint8_t *sym);
 
 #ifdef __cplusplus
 }

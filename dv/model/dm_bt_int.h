@@ -24,6 +24,12 @@
 #define LOS_RUN_MAX    255
 #define PRBS_LOCK_LAG  4                     // decoder edge to STATUS.PRBS_LOCK
 #define PRBS_COUNT_LAG 5                     // decoder edge to the counters
+#define HIST_RING      16                    // per-cycle MLSE enable and table
+#define HIST_MASK      (HIST_RING - 1)
+#define MLSE_BLOCK     32
+#define MLSE_STEPS     64
+#define MLSE_WARMUP    16
+#define AT_MLSE_DECIDE 10                    // the model runs the MLSE of v here
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -52,6 +58,9 @@ typedef struct {
   int      los_win_log2;
   int      los_assert;
   int      los_release;
+  int      path_mlse;
+  int      mlse_margin;
+  int      mlse_shift;
 } bt_cfg_t;
 
 // -----------------------------------------------------------------------------
@@ -63,11 +72,20 @@ typedef struct {
   int8_t   raw[DM_BT_LANES_MAX];
   int8_t   c[DM_BT_LANES_MAX];
   int16_t  y[DM_BT_LANES_MAX];
-  uint8_t  sym[DM_BT_LANES_MAX];
+  uint8_t  slicer_sym[DM_BT_LANES_MAX];
+  uint8_t  slicer_rel[DM_BT_LANES_MAX];
+  uint8_t  mlse_sym[DM_BT_LANES_MAX];
+  uint8_t  mlse_rel[DM_BT_LANES_MAX];
+  int      mlse_ran;                // enabled, neighbours valid, no rst_n to v + 10
+  int      mlse_merges;
+  int      decoded;
+  uint8_t  sym[DM_BT_LANES_MAX];    // after the path select
   uint8_t  rel[DM_BT_LANES_MAX];
   uint32_t tdata[DM_BT_TDATA_WORDS];
   uint32_t rel_words[DM_BT_TUSER_WORDS];
   int      mlse;
+  int      carry_sym;               // decoder state after this vector
+  int      carry_rel;
   int      prbs_counted;            // checked while locked
   uint32_t prbs_errors;
   int      prbs_lock_after;
@@ -130,12 +148,17 @@ struct dm_bt {
   uint32_t pi_manual;
   uint32_t slice[DM_BT_SLICES];
   uint32_t skew[DM_BT_SLICES];
+  uint32_t mlse_ctrl;
+  uint32_t mlse_cfg;
+  uint32_t level_ctrl;
+  uint32_t level_init;
 
   // active copies of shadowed fields
   uint32_t act_dp_ctrl;
   int      act_thr[3];
   uint32_t act_slicer_cfg;
   uint32_t act_slice[DM_BT_SLICES];
+  uint32_t act_mlse_cfg;
 
   // register outputs, per cycle
   uint8_t  pi_hist[CYC_RING];
@@ -152,6 +175,9 @@ struct dm_bt {
   uint32_t ctrl_seen_prev;
   uint32_t prbs_cfg_seen;
   uint32_t irq_unknown;
+  int      mlse_clear_req;
+  uint32_t mlse_ctrl_seen;
+  uint32_t level_ctrl_seen;
 
   // coefficient banks
   bt_set_t active;
@@ -177,8 +203,6 @@ struct dm_bt {
 
   // data path
   bt_vec_t *vec;                    // VEC_RING entries
-  int      carry_sym;
-  int      carry_rel;
   uint32_t prbs_hist;               // last 31 received bits, bit 0 newest
   uint32_t prbs_ref;                // reference state, bit 0 newest
   int      prbs_locked;
@@ -199,6 +223,8 @@ struct dm_bt {
   uint32_t prbs_beats;
   int      prbs_lock_reg;
   uint32_t out_drops;
+  uint32_t mlse_merges;
+  uint32_t mlse_vectors;
 
   // checker results on their way to STATUS and the counters, index cycle
   int      lock_line_valid[LINE_RING];
@@ -213,6 +239,30 @@ struct dm_bt {
   int      writing;                 // writing active in this cycle
   int      writing_prev;
   int      gap_pending;
+
+  // MLSE enable and rounded level table per cycle, index cycle
+  int      enable_hist[HIST_RING];
+  int16_t  table_hist[HIST_RING][DM_LEVEL_ENTRIES];
+
+  // level estimator
+  int      level_e[DM_LEVEL_ENTRIES];
+  int      level_position;
+  int      level_init_req;          // INIT in this cycle
+  int      level_init_armed;        // loads at the edge ending this cycle
+  int      level_init_next[DM_LEVEL_ENTRIES];
+  int      level_init_values[DM_LEVEL_ENTRIES];
+  struct {
+    int      valid;
+    int      index;
+    uint32_t data;
+    uint32_t strb;
+  } level_wr;
+  struct {
+    int      valid;
+    int      index;
+    int      y;
+    int      step;
+  } level_stage;
 
   // readable images
   bt_img_t img[IMG_RING];
@@ -231,6 +281,12 @@ void     bt_regs_reset(dm_bt_t *m);
 void     bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg);
 uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg);
 int      bt_valid_at(const dm_bt_t *m, int64_t v, int d);
+
+void     bt_level_reset(dm_bt_t *m);
+void     bt_level_table(const dm_bt_t *m, int16_t *table);
+void     bt_level_host_write(dm_bt_t *m, int index, uint32_t wdata, uint32_t strb);
+void     bt_level_init_request(dm_bt_t *m);
+void     bt_level_edge(dm_bt_t *m, const bt_vec_t *late);
 
 #ifdef __cplusplus
 }

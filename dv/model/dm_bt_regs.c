@@ -25,6 +25,12 @@ void bt_regs_reset(dm_bt_t *m) {
     m->slice[s] = DM_INGRESS_SLICE_RESET;
     m->skew[s] = DM_SKEW_TRIM_RESET;
   }
+  m->mlse_ctrl = DM_MLSE_CTRL_RESET;
+  m->mlse_cfg = DM_MLSE_CFG_RESET;
+  m->level_ctrl = DM_LEVEL_CTRL_RESET;
+  m->level_init = DM_LEVEL_INIT_RESET;
+  m->mlse_clear_req = 0;
+  m->act_mlse_cfg = m->mlse_cfg;
   m->act_dp_ctrl = m->dp_ctrl;
   memcpy(m->act_thr, m->thr, sizeof(m->thr));
   m->act_slicer_cfg = m->slicer_cfg;
@@ -40,6 +46,9 @@ void bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg) {
     cfg->gain[s] = (int)((word & DM_SLICE_GAIN_MASK) >> DM_SLICE_GAIN_LSB);
   }
   cfg->precode = (m->act_dp_ctrl & DM_DP_CTRL_PRECODE_EN) != 0;
+  cfg->path_mlse = (m->act_dp_ctrl & DM_DP_CTRL_PATH_MLSE) != 0;
+  cfg->mlse_margin = (int)((m->act_mlse_cfg & DM_MLSE_CFG_MARGIN_MASK) >> DM_MLSE_CFG_MARGIN_LSB);
+  cfg->mlse_shift = (int)((m->act_mlse_cfg & DM_MLSE_CFG_SHIFT_MASK) >> DM_MLSE_CFG_SHIFT_LSB);
   cfg->thr_derived = (m->act_dp_ctrl & DM_DP_CTRL_THR_DERIVED) != 0;
   memcpy(cfg->thr, m->act_thr, sizeof(cfg->thr));
   cfg->scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
@@ -87,8 +96,17 @@ static int kind_of(uint32_t addr) {
     case DM_STAGING_CURSOR: return KIND_RW;
     case DM_ACTIVE_CURSOR:  return KIND_RO;
     case DM_PRESET_CURSOR:  return KIND_RO;
+    case DM_MLSE_CTRL:      return KIND_RW;
+    case DM_MLSE_CFG:       return KIND_RW;
+    case DM_MLSE_MERGES:    return KIND_RO;
+    case DM_MLSE_VECTORS:   return KIND_RO;
+    case DM_MLSE_CMD:       return KIND_WO;
+    case DM_LEVEL_CTRL:     return KIND_RW;
+    case DM_LEVEL_INIT:     return KIND_RW;
+    case DM_LEVEL_CMD:      return KIND_WO;
     default:                break;
   }
+  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) return KIND_RW;
   if (addr >= 0x100 && addr < 0x200) return KIND_RW;
   if (addr >= 0x200 && addr < 0x300) return KIND_RW;
   if (addr >= 0x300 && addr < 0x400) return KIND_RO;
@@ -150,8 +168,16 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
     case DM_PI_MANUAL:      return m->pi_manual;
     case DM_SHADOW_CURSOR:  return (uint32_t)m->shadow.cursor;
     case DM_STAGING_CURSOR: return (uint32_t)m->staging.cursor;
+    case DM_MLSE_CTRL:      return m->mlse_ctrl;
+    case DM_MLSE_CFG:       return m->mlse_cfg;
+    case DM_MLSE_MERGES:    return m->mlse_merges;
+    case DM_MLSE_VECTORS:   return m->mlse_vectors;
+    case DM_LEVEL_CTRL:     return m->level_ctrl;
+    case DM_LEVEL_INIT:     return m->level_init;
     default:                break;
   }
+  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES))
+    return (uint32_t)m->level_e[(addr - DM_LEVEL_TABLE(0)) / 4];
   if (addr >= 0x100 && addr < 0x180) return m->slice[(addr - 0x100) / 4];
   if (addr >= 0x180 && addr < 0x200) return m->skew[(addr - 0x180) / 4];
   if (addr >= 0x200 && addr < 0x280) return set_word(&m->shadow, (int)(addr - 0x200) / 4);
@@ -205,6 +231,7 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
         memcpy(m->act_thr, m->thr, sizeof(m->thr));
         m->act_slicer_cfg = m->slicer_cfg;
         memcpy(m->act_slice, m->slice, sizeof(m->slice));
+        m->act_mlse_cfg = m->mlse_cfg;
       }
       return 0;
     case DM_IRQ_STATUS:
@@ -243,6 +270,24 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     case DM_PI_MANUAL:
       m->pi_manual = merge(m->pi_manual, wdata, strb) & DM_PI_MANUAL_CODE_MASK;
       return 0;
+    case DM_MLSE_CTRL:
+      m->mlse_ctrl = merge(m->mlse_ctrl, wdata, strb) & DM_MLSE_CTRL_MASK;
+      return 0;
+    case DM_MLSE_CFG:
+      m->mlse_cfg = merge(m->mlse_cfg, wdata, strb) & DM_MLSE_CFG_MASK;
+      return 0;
+    case DM_MLSE_CMD:
+      if (wdata & bm & DM_MLSE_CMD_CLEAR) m->mlse_clear_req = 1;
+      return 0;
+    case DM_LEVEL_CTRL:
+      m->level_ctrl = merge(m->level_ctrl, wdata, strb) & DM_LEVEL_CTRL_MASK;
+      return 0;
+    case DM_LEVEL_INIT:
+      m->level_init = merge(m->level_init, wdata, strb) & DM_LEVEL_INIT_MASK;
+      return 0;
+    case DM_LEVEL_CMD:
+      if (wdata & bm & DM_LEVEL_CMD_INIT) bt_level_init_request(m);
+      return 0;
     case DM_COEF_CMD: {
       int commit = (wdata & bm & DM_COEF_CMD_COMMIT) != 0;
       int publish = (wdata & bm & DM_COEF_CMD_PUBLISH) != 0;
@@ -265,6 +310,10 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
       return 0;
     default:
       break;
+  }
+  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) {
+    bt_level_host_write(m, (int)(addr - DM_LEVEL_TABLE(0)) / 4, wdata, strb);
+    return 0;
   }
   if (addr >= 0x100 && addr < 0x180) {
     uint32_t *word = &m->slice[(addr - 0x100) / 4];

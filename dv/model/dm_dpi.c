@@ -10,6 +10,7 @@
 
 #include "dm_bt.h"
 #include "dm_chan.h"
+#include "dm_dpi.h"
 #include "dm_lane_regs.h"
 
 // -----------------------------------------------------------------------------
@@ -116,6 +117,8 @@ void tb_chan_step(int pi_code, const svBitVecVal *skew_trim, svBitVecVal *sample
   dm_chan_step(chan, pi_code, trim, value);
   for (int p = 0; p < chan_lanes; p++) vec_put(samples, 8 * p, 8, (uint8_t)value[p]);
 }
+
+dm_chan_t *dm_dpi_chan(void) { return chan; }
 
 int64_t tb_chan_vectors(void) { return dm_chan_vector_count(chan); }
 int64_t tb_chan_symbol_offset(void) { return dm_chan_symbol_offset(chan); }
@@ -251,6 +254,15 @@ int tb_bt_late(int64_t *vector, int *mlse, svBitVecVal *y_out, svBitVecVal *sym_
   return 1;
 }
 
+int tb_bt_mlse(int64_t *vector, svBitVecVal *sym_out, svBitVecVal *rel_out) {
+  uint8_t sym[DM_BT_LANES_MAX];
+  uint8_t rel[DM_BT_LANES_MAX];
+  *vector = -1;
+  if (!dm_bt_mlse_out(model, vector, sym, rel)) return 0;
+  put_decisions(sym_out, rel_out, sym, rel);
+  return 1;
+}
+
 // Status for reports and directed checks
 int      tb_bt_occupancy(void) { return dm_bt_occupancy(model); }
 int      tb_bt_out_active(void) { return dm_bt_out_active(model); }
@@ -263,6 +275,9 @@ int      tb_bt_owner(void) { return dm_bt_owner(model); }
 int      tb_bt_pending(void) { return dm_bt_pending(model); }
 int      tb_bt_last_source(void) { return dm_bt_last_source(model); }
 int      tb_bt_commit_count(void) { return dm_bt_commit_count(model); }
+unsigned tb_bt_mlse_merges(void) { return dm_bt_mlse_merges(model); }
+unsigned tb_bt_mlse_vectors(void) { return dm_bt_mlse_vectors(model); }
+int      tb_bt_level_entry(int index) { return dm_bt_level_entry(model, index); }
 
 int tb_bt_active_cursor(void) {
   int16_t coef[DM_BT_TAPS];
@@ -342,6 +357,16 @@ static const reg_entry_t regs[] = {
    DM_COEF_BITS},
   {"PRESET_COEF",    DM_PRESET_COEF(0),   DM_TAPS,   ACC_RO,  DM_COEF_MASK, DM_COEF0_RESET, DM_COEF_RESET,
    DM_COEF_BITS},
+  {"MLSE_CTRL",      DM_MLSE_CTRL,        1,         ACC_RW,  DM_MLSE_CTRL_MASK, DM_MLSE_CTRL_RESET, 0, 0},
+  {"MLSE_CFG",       DM_MLSE_CFG,         1,         ACC_RW,  DM_MLSE_CFG_MASK, DM_MLSE_CFG_RESET,   0, 0},
+  {"MLSE_MERGES",    DM_MLSE_MERGES,      1,         ACC_RO,  0xFFFFFFFFu, DM_MLSE_MERGES_RESET,    0, 0},
+  {"MLSE_VECTORS",   DM_MLSE_VECTORS,     1,         ACC_RO,  0xFFFFFFFFu, DM_MLSE_VECTORS_RESET,   0, 0},
+  {"MLSE_CMD",       DM_MLSE_CMD,         1,         ACC_WO,  DM_MLSE_CMD_CLEAR, 0,                 0, 0},
+  {"LEVEL_CTRL",     DM_LEVEL_CTRL,       1,         ACC_RW,  DM_LEVEL_CTRL_MASK, DM_LEVEL_CTRL_RESET, 0, 0},
+  {"LEVEL_INIT",     DM_LEVEL_INIT,       1,         ACC_RW,  DM_LEVEL_INIT_MASK, DM_LEVEL_INIT_RESET, 0, 0},
+  {"LEVEL_CMD",      DM_LEVEL_CMD,        1,         ACC_WO,  DM_LEVEL_CMD_INIT, 0,                 0, 0},
+  {"LEVEL_TABLE",    DM_LEVEL_TABLE(0),   DM_LEVEL_ENTRIES, ACC_RW, DM_LEVEL_TABLE_MASK, DM_LEVEL_TABLE_RESET(0),
+   DM_LEVEL_TABLE_RESET(1), DM_LEVEL_TABLE_BITS},
 };
 
 #define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
@@ -399,6 +424,16 @@ static const field_entry_t fields[] = {
   {"INGRESS_SLICE.ALIGN",       DM_SLICE_ALIGN},
   {"SKEW_TRIM.TRIM",            DM_SKEW_TRIM_MASK},
   {"COEF.COEF",                 DM_COEF_MASK},
+  {"MLSE_CTRL.ENABLE",          DM_MLSE_CTRL_ENABLE},
+  {"MLSE_CFG.MARGIN",           DM_MLSE_CFG_MARGIN_MASK},
+  {"MLSE_CFG.SHIFT",            DM_MLSE_CFG_SHIFT_MASK},
+  {"MLSE_CMD.CLEAR",            DM_MLSE_CMD_CLEAR},
+  {"LEVEL_CTRL.FREEZE",         DM_LEVEL_CTRL_FREEZE},
+  {"LEVEL_CTRL.STEP",           DM_LEVEL_CTRL_STEP_MASK},
+  {"LEVEL_INIT.SCALE",          DM_LEVEL_INIT_SCALE_MASK},
+  {"LEVEL_INIT.ALPHA",          DM_LEVEL_INIT_ALPHA_MASK},
+  {"LEVEL_CMD.INIT",            DM_LEVEL_CMD_INIT},
+  {"LEVEL_TABLE.ENTRY",         DM_LEVEL_TABLE_MASK},
 };
 
 #define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
@@ -428,9 +463,11 @@ int tb_reg_entries(const char *name) {
   return r ? r->entries : 0;
 }
 
+// The level table is the one array whose entries reset to different values
 unsigned tb_reg_reset(const char *name, int entry) {
   const reg_entry_t *r = reg_find(name);
   if (!r) return 0;
+  if (r->addr == DM_LEVEL_TABLE(0)) return DM_LEVEL_TABLE_RESET(entry);
   return entry ? r->reset_rest : r->reset;
 }
 
@@ -453,6 +490,13 @@ int tb_reg_map_size(void) { return (int)DM_MAP_SIZE; }
 int tb_reg_kept_base(void) { return (int)DM_KEPT_CDR_BASE; }
 int tb_reg_kept_end(void) { return (int)DM_KEPT_END; }
 
+int tb_reg_mapped(int addr) {
+  unsigned word = (unsigned)addr & 0xFFCu;
+  for (int i = 0; i < REG_COUNT; i++)
+    if (word >= regs[i].addr && word < regs[i].addr + 4u * (unsigned)regs[i].entries) return 1;
+  return 0;
+}
+
 int tb_field_lsb(const char *name) {
   const field_entry_t *f = field_find(name);
   if (!f || !f->mask) return -1;
@@ -462,4 +506,108 @@ int tb_field_lsb(const char *name) {
 unsigned tb_field_mask(const char *name) {
   const field_entry_t *f = field_find(name);
   return f ? f->mask : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Full-length Viterbi against the lane decisions
+// -----------------------------------------------------------------------------
+// Runs of consecutive late-tap vectors are kept whole and checked when the
+// run ends. Only vectors with both neighbours in the run are judged, since
+// their blocks reach into them.
+typedef struct {
+  int      shift;
+  int16_t  table[16];
+  int      lanes;
+  int64_t  first;
+  int64_t  count;
+  int64_t  capacity;
+  int16_t *y;
+  uint8_t *sym;
+  uint8_t *mlse;
+  int64_t  runs;
+  int64_t  blocks;
+  int64_t  deficits;
+  int64_t  merges;
+  int64_t  mismatches;
+} viterbi_t;
+
+static viterbi_t vit;
+
+static void viterbi_check_run(void) {
+  int     lanes = vit.lanes;
+  int64_t n = vit.count * lanes;
+  if (vit.count < 3) {
+    vit.count = 0;
+    return;
+  }
+  uint8_t *full = (uint8_t *)malloc((size_t)n);
+  if (!full) abort();
+  dm_bt_viterbi(vit.y, n, vit.table, vit.shift, full);
+  vit.runs++;
+
+  for (int64_t k = 1; k + 1 < vit.count; k++) {
+    if (!vit.mlse[k]) continue;
+    for (int b = 0; b < lanes / 32; b++) {
+      int64_t start = k * lanes + 32 * b;
+      int16_t y[64];
+      memcpy(y, &vit.y[start - 16], sizeof(y));
+      uint8_t block_sym[32], block_rel[32];
+      int     merge;
+      dm_bt_mlse_block(y, vit.table, vit.shift, 0, block_sym, block_rel, &merge);
+      int deficit = dm_bt_mlse_deficit(y, vit.table, vit.shift);
+      vit.blocks++;
+      vit.merges += merge;
+      vit.deficits += deficit;
+      if (!deficit && memcmp(&vit.sym[start], &full[start], 32)) vit.mismatches++;
+    }
+  }
+  free(full);
+  vit.count = 0;
+}
+
+void tb_viterbi_reset(int shift) {
+  free(vit.y);
+  free(vit.sym);
+  free(vit.mlse);
+  memset(&vit, 0, sizeof(vit));
+  vit.shift = shift & 7;
+  vit.lanes = model_lanes ? model_lanes : chan_lanes;
+}
+
+void tb_viterbi_table(int index, int value) { vit.table[index & 15] = (int16_t)value; }
+
+void tb_viterbi_push(int64_t vector, const svBitVecVal *y, const svBitVecVal *lane_sym,
+                     int lane_mlse) {
+  int lanes = vit.lanes;
+  if (lanes <= 0) return;
+  if (vit.count && vector != vit.first + vit.count) viterbi_check_run();
+  if (!vit.count) vit.first = vector;
+  if (vit.count == vit.capacity) {
+    vit.capacity = vit.capacity ? 2 * vit.capacity : 1024;
+    vit.y = (int16_t *)realloc(vit.y, sizeof(int16_t) * (size_t)(vit.capacity * lanes));
+    vit.sym = (uint8_t *)realloc(vit.sym, (size_t)(vit.capacity * lanes));
+    vit.mlse = (uint8_t *)realloc(vit.mlse, (size_t)vit.capacity);
+    if (!vit.y || !vit.sym || !vit.mlse) abort();
+  }
+  int64_t base = vit.count * lanes;
+  for (int p = 0; p < lanes; p++) {
+    vit.y[base + p] = (int16_t)sign_extend(vec_get(y, 10 * p, 10), 10);
+    vit.sym[base + p] = (uint8_t)vec_get(lane_sym, 2 * p, 2);
+  }
+  vit.mlse[vit.count] = lane_mlse != 0;
+  vit.count++;
+}
+
+int tb_viterbi_finish(int64_t *blocks, int64_t *deficit_events, int64_t *merge_events,
+                      int64_t *mismatched_blocks) {
+  viterbi_check_run();
+  *blocks = vit.blocks;
+  *deficit_events = vit.deficits;
+  *merge_events = vit.merges;
+  *mismatched_blocks = vit.mismatches;
+  printf("INFO    full-length Viterbi: %lld runs, %lld blocks, %lld deficit events "
+         "(%lld merge failures), %lld mismatched blocks\n",
+         (long long)vit.runs, (long long)vit.blocks, (long long)vit.deficits,
+         (long long)vit.merges, (long long)vit.mismatches);
+  return vit.mismatches ? 1 : 0;
 }

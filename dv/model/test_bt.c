@@ -475,7 +475,7 @@ static void test_precode(void) {
     if (i == 1) s[7] = 0;
     rig_cycle(&r, s, 0, -1, 0, 0, NULL);
   }
-  rig_idle(&r, NULL, 2);
+  rig_idle(&r, NULL, 12);
 
   CHECK(dm_bt_vector_beat(r.m, first, tdata, rel, NULL), "first vector decoded");
   // position 0: s=3, carry 0 after rst_n, g=3 -> Gray 10
@@ -780,7 +780,7 @@ static void test_regs(void) {
   dm_bt_end(r.m, 1);
   CHECK(!err && rig_read(&r, NULL, DM_CTRL, NULL) == 0, "no strobe, no change");
   rig_write(&r, NULL, DM_DP_CTRL, 0xFF);
-  CHECK(rig_read(&r, NULL, DM_DP_CTRL, NULL) == 0x5, "PATH_MLSE reads 0");
+  CHECK(rig_read(&r, NULL, DM_DP_CTRL, NULL) == DM_DP_CTRL_MASK, "DP_CTRL bits");
   rig_write(&r, NULL, DM_INGRESS_SLICE(2), 0xFFFFFFFFu);
   CHECK(rig_read(&r, NULL, DM_INGRESS_SLICE(2), NULL) == DM_SLICE_MASK, "slice bits");
 
@@ -945,6 +945,467 @@ static void test_presetn(void) {
   dm_bt_free(r.m);
 }
 
+// -----------------------------------------------------------------------------
+// MLSE kernels
+// -----------------------------------------------------------------------------
+static int level_value(int symbol) { return 2 * symbol - 3; }
+
+// Rounded table of an INIT with scale 64, as the lane would hold it
+static void init_table(int alpha, int16_t table[16]) {
+  for (int i = 0; i < 16; i++)
+    table[i] = (int16_t)dm_bt_level_round(dm_bt_level_init_entry(64, alpha, i));
+}
+
+static uint32_t rng_state = 12345;
+
+static uint32_t rng(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 17;
+  rng_state ^= rng_state << 5;
+  return rng_state;
+}
+
+// y of symbols s[0..n-1] with s[-1] in front, on the table levels
+static void noiseless(const uint8_t *s, int first_prev, int n, const int16_t table[16],
+                      int16_t *y) {
+  for (int j = 0; j < n; j++) {
+    int prev = j ? s[j - 1] : first_prev;
+    y[j] = table[4 * s[j] + prev];
+  }
+}
+
+static void test_mlse_kernels(void) {
+  int16_t table[16], y[64];
+  uint8_t s[64], sym[32], rel[32];
+  int merge;
+
+  // branch metric saturations
+  CHECK(dm_bt_mlse_bm(10, 0, 0) == 100, "bm plain");
+  CHECK(dm_bt_mlse_bm(0, 127, 0) == 2047, "bm 127 squared clips at 2047");
+  CHECK(dm_bt_mlse_bm(0, 300, 3) == 16129 >> 3, "distance clips at 127");
+  CHECK(dm_bt_mlse_bm(-512, 511, 7) == 126, "full distance with shift 7");
+  CHECK(dm_bt_mlse_bm(5, 2, 2) == 2, "9 >> 2");
+
+  // table values of the reset table and of alpha 64
+  init_table(0, table);
+  CHECK(table[0] == -192 && table[5] == -64 && table[10] == 64 && table[15] == 192, "reset table");
+  init_table(64, table);
+  CHECK(table[4 * 3 + 0] == 192 - 48 && table[4 * 1 + 2] == -64 + 16, "alpha 64 table");
+
+  // noiseless symbols come back with every flag set
+  for (int alpha = 0; alpha <= 128; alpha += 64) {
+    init_table(alpha, table);
+    for (int trial = 0; trial < 20; trial++) {
+      int first = rng() & 3;
+      for (int j = 0; j < 64; j++) s[j] = rng() & 3;
+      noiseless(s, first, 64, table, y);
+      dm_bt_mlse_block(y, table, 2, 64, sym, rel, &merge);
+      int bad = 0;
+      for (int i = 0; i < 32; i++) bad |= sym[i] != s[16 + i] || !rel[i];
+      CHECK(!bad, "noiseless block, alpha %d", alpha);
+      CHECK(!merge, "noiseless block merges");
+      CHECK(!dm_bt_mlse_deficit(y, table, 2), "noiseless block is no deficit event");
+    }
+  }
+
+  // y half way between levels 1 and 2 ties every step; the tree keeps 1
+  init_table(0, table);
+  for (int j = 0; j < 64; j++) y[j] = 0;
+  dm_bt_mlse_block(y, table, 2, 1, sym, rel, &merge);
+  int ones = 0, flags = 0;
+  for (int i = 0; i < 32; i++) {
+    ones += sym[i] == 1;
+    flags += rel[i];
+  }
+  CHECK(ones == 32 && flags == 0, "tie of 1 and 2 decides 1, low margin (%d, %d)", ones, flags);
+  dm_bt_mlse_block(y, table, 2, 0, sym, rel, &merge);
+  flags = 0;
+  for (int i = 0; i < 32; i++) flags += rel[i];
+  CHECK(flags == 32, "margin 0 marks every symbol reliable");
+
+  // half way between 2 and 3 decides 2
+  for (int j = 0; j < 64; j++) y[j] = 128;
+  dm_bt_mlse_block(y, table, 2, 0, sym, rel, &merge);
+  int twos = 0;
+  for (int i = 0; i < 32; i++) twos += sym[i] == 2;
+  CHECK(twos == 32, "tie of 2 and 3 decides 2");
+
+  // Noiseless, reset table, shift 4: a wrong state costs (127 * 127) >> 4 =
+  // 1008 in the step before, so every loser is exactly 1008 above the winner.
+  for (int j = 0; j < 64; j++) s[j] = rng() & 3;
+  noiseless(s, 0, 64, table, y);
+  dm_bt_mlse_block(y, table, 4, 1008, sym, rel, &merge);
+  flags = 0;
+  for (int i = 0; i < 32; i++) flags += rel[i];
+  CHECK(flags == 32, "margin equal to the distance is reliable");
+  dm_bt_mlse_block(y, table, 4, 1009, sym, rel, &merge);
+  flags = 0;
+  for (int i = 0; i < 32; i++) flags += rel[i];
+  CHECK(flags == 0, "margin one above the distance is not");
+
+  // With alpha 256 the levels depend on a + a' only, so 0303.. 3030.. 1212..
+  // and 2121.. all give y = 0 with zero metric and never merge
+  init_table(256, table);
+  for (int j = 0; j < 64; j++) y[j] = 0;
+  dm_bt_mlse_block(y, table, 2, 0, sym, rel, &merge);
+  CHECK(merge, "four equal paths do not merge");
+  CHECK(dm_bt_mlse_deficit(y, table, 2), "merge failure is a deficit event");
+}
+
+// Modulo metrics against exact ones, on a chain that wraps many times
+static void test_mlse_modulo(void) {
+  int16_t table[16];
+  init_table(128, table);
+  table[3] = -512;
+  table[12] = 511;
+  int pm[4] = {0, 0, 0, 0};
+  int64_t exact[4] = {0, 0, 0, 0};
+  int bad = 0, wraps = 0;
+  for (int k = 0; k < 200000; k++) {
+    int y = (int)(rng() % 1024) - 512;
+    int next[4];
+    int64_t next_exact[4];
+    for (int a = 0; a < 4; a++) {
+      int c[4];
+      int64_t ce[4];
+      for (int p = 0; p < 4; p++) {
+        int bm = dm_bt_mlse_bm(y, table[4 * a + p], 0);
+        c[p] = (pm[p] + bm) & 8191;
+        ce[p] = exact[p] + bm;
+      }
+      // x <= y when (x - y) mod 8192 read as signed 13 bits is at most 0
+#define LE(x, y) (((((x) - (y)) & 8191) ^ 4096) - 4096 <= 0)
+      int w01 = LE(c[0], c[1]) ? 0 : 1;
+      int w23 = LE(c[2], c[3]) ? 2 : 3;
+      int win = LE(c[w01], c[w23]) ? w01 : w23;
+#undef LE
+      int e01 = ce[0] <= ce[1] ? 0 : 1;
+      int e23 = ce[2] <= ce[3] ? 2 : 3;
+      int ewin = ce[e01] <= ce[e23] ? e01 : e23;
+      bad |= win != ewin;
+      next[a] = c[win];
+      next_exact[a] = ce[ewin];
+    }
+    for (int a = 0; a < 4; a++) {
+      pm[a] = next[a];
+      exact[a] = next_exact[a];
+      bad |= (exact[a] & 8191) != pm[a];
+    }
+    if (pm[0] < 2048 && exact[0] > 8192) wraps++;
+  }
+  CHECK(!bad, "modulo decisions and metrics equal the exact ones");
+  CHECK(wraps > 100, "metrics wrapped (%d)", wraps);
+}
+
+// Block kernel against the full-length run
+static void test_mlse_random(void) {
+  int16_t table[16];
+  uint8_t sym[32], rel[32], full[64];
+  int merge;
+
+  // a 64-symbol run is the block itself, so the decided part must agree
+  for (int trial = 0; trial < 2000; trial++) {
+    int16_t y[64];
+    init_table((int)(rng() % 256), table);
+    int shift = (int)(rng() % 8);
+    for (int j = 0; j < 64; j++) y[j] = (int16_t)((int)(rng() % 1024) - 512);
+    dm_bt_mlse_block(y, table, shift, 0, sym, rel, &merge);
+    dm_bt_viterbi(y, 64, table, shift, full);
+    CHECK(!memcmp(sym, &full[16], 32), "64-step run equals the block, trial %d", trial);
+  }
+
+  // long noisy runs: every block that is no deficit event agrees
+  int n = 32 * 400 + 64;
+  int16_t *y = malloc(sizeof(int16_t) * (size_t)n);
+  uint8_t *s = malloc((size_t)n);
+  uint8_t *all = malloc((size_t)n);
+  int blocks = 0, deficits = 0, merges = 0, mismatched = 0, differ = 0;
+  for (int run = 0; run < 8; run++) {
+    int alpha = 80 * (run % 4);
+    int noise = 30 + 30 * run;
+    init_table(alpha, table);
+    for (int j = 0; j < n; j++) s[j] = rng() & 3;
+    noiseless(s, 0, n, table, y);
+    for (int j = 0; j < n; j++) {
+      int value = y[j] + (int)(rng() % (2 * noise + 1)) - noise;
+      y[j] = (int16_t)(value > 511 ? 511 : value < -512 ? -512 : value);
+    }
+    dm_bt_viterbi(y, n, table, 2, all);
+    for (int start = 16; start + 48 <= n; start += 32) {
+      dm_bt_mlse_block(&y[start - 16], table, 2, 0, sym, rel, &merge);
+      int deficit = dm_bt_mlse_deficit(&y[start - 16], table, 2);
+      blocks++;
+      merges += merge;
+      deficits += deficit;
+      if (memcmp(sym, &all[start], 32)) {
+        differ++;
+        if (!deficit) mismatched++;
+      }
+    }
+  }
+  CHECK(mismatched == 0, "%d of %d blocks differ without a deficit event", mismatched, blocks);
+  CHECK(deficits < blocks, "deficit events %d of %d", deficits, blocks);
+  printf("random blocks %d, deficit events %d, merge failures %d, differing %d\n", blocks,
+         deficits, merges, differ);
+  free(y);
+  free(s);
+  free(all);
+}
+
+// -----------------------------------------------------------------------------
+// Level estimator arithmetic
+// -----------------------------------------------------------------------------
+static void test_level_arithmetic(void) {
+  for (int i = 0; i < 16; i++)
+    CHECK(dm_bt_level_init_entry(64, 0, i) == 4096 * level_value(i >> 2), "reset entry %d", i);
+  CHECK(dm_bt_level_init_entry(100, 128, 12) == 9600, "(100 * (768 - 384) + 2) >> 2");
+  CHECK(dm_bt_level_init_entry(3, 1, 5) == -193, "(3 * (-256 - 1) + 2) >> 2 rounds down");
+  CHECK(dm_bt_level_init_entry(511, 255, 15) == 32767, "INIT saturates high");
+  CHECK(dm_bt_level_init_entry(511, 255, 0) == -32768, "INIT saturates low");
+
+  CHECK(dm_bt_level_round(-32) == 0, "-32 rounds up to 0");
+  CHECK(dm_bt_level_round(-33) == -1, "-33 rounds to -1");
+  CHECK(dm_bt_level_round(32767) == 511, "T saturates high");
+  CHECK(dm_bt_level_round(-32768) == -512, "T low end");
+
+  CHECK(dm_bt_level_learn(100, 2, 2) == 104, "up by 4");
+  CHECK(dm_bt_level_learn(100, 1, 0) == 99, "down by 1");
+  CHECK(dm_bt_level_learn(128, 2, 5) == 128, "equal holds");
+  CHECK(dm_bt_level_learn(32700, 511, 7) == 32767, "update saturates high");
+  CHECK(dm_bt_level_learn(-32700, -512, 7) == -32768, "update saturates low");
+}
+
+// -----------------------------------------------------------------------------
+// Level estimator in the lane
+// -----------------------------------------------------------------------------
+static void apb_strobed(rig_t *r, uint32_t addr, uint32_t wdata, uint32_t strb, int *err) {
+  uint32_t prdata, mask;
+  int known;
+  dm_bt_begin(r->m, r->rst_n, r->presetn);
+  dm_bt_apb(r->m, 1, addr, wdata, strb, &prdata, &mask, err, &known);
+  dm_bt_sample(r->m, NULL);
+  dm_bt_end(r->m, 1);
+}
+
+static void test_level_host(void) {
+  rig_t r;
+  int err;
+  rig_open(&r, 32);
+
+  // INIT loads at the edge ending the cycle after the command
+  rig_write(&r, NULL, DM_LEVEL_INIT, 100 | 128u << DM_LEVEL_INIT_ALPHA_LSB);
+  rig_write(&r, NULL, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT);
+  CHECK(dm_bt_level_entry(r.m, 12) == 12288, "INIT not loaded at its own edge");
+  rig_idle(&r, NULL, 1);
+  CHECK(dm_bt_level_entry(r.m, 12) == 9600, "INIT loaded one edge later");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_TABLE(0), &err) == (uint32_t)-28800 && !err,
+        "entry 0 reads sign-extended");
+
+  // host writes land at the edge ending their cycle, bytes 0 and 1 only
+  rig_write(&r, NULL, DM_LEVEL_TABLE(3), 0x1234);
+  CHECK(dm_bt_level_entry(r.m, 3) == 0x1234, "host write");
+  apb_strobed(&r, DM_LEVEL_TABLE(3), 0xFFFFFF56u, 0x1, &err);
+  CHECK(dm_bt_level_entry(r.m, 3) == 0x1256, "byte 0 only");
+  apb_strobed(&r, DM_LEVEL_TABLE(3), 0x0000AB00u, 0x2, &err);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_TABLE(3), NULL) == 0xFFFFAB56u, "byte 1, sign-extended");
+  apb_strobed(&r, DM_LEVEL_TABLE(3), 0x7F7F7F7Fu, 0xC, &err);
+  CHECK(!err && dm_bt_level_entry(r.m, 3) == (int16_t)0xAB56, "bytes 2 and 3 change nothing");
+
+  // a host write at the INIT edge wins for its entry only
+  rig_write(&r, NULL, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT);
+  rig_write(&r, NULL, DM_LEVEL_TABLE(5), 777);
+  CHECK(dm_bt_level_entry(r.m, 5) == 777, "host write beats INIT");
+  CHECK(dm_bt_level_entry(r.m, 6) == -3200, "INIT elsewhere");
+  CHECK(dm_bt_level_entry(r.m, 3) == dm_bt_level_init_entry(100, 128, 3), "INIT over the earlier write");
+
+  // accepted while rst_n is low, kept through it
+  r.rst_n = 0;
+  CHECK(!rig_write(&r, NULL, DM_LEVEL_TABLE(7), 4321), "table write in rst_n");
+  CHECK(!rig_write(&r, NULL, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT), "INIT in rst_n");
+  rig_idle(&r, NULL, 2);
+  r.rst_n = 1;
+  CHECK(dm_bt_level_entry(r.m, 7) == dm_bt_level_init_entry(100, 128, 7), "INIT in rst_n loads");
+
+  // presetn restores the reset table
+  r.presetn = 0;
+  rig_idle(&r, NULL, 1);
+  r.presetn = 1;
+  for (int i = 0; i < 16; i++)
+    CHECK(dm_bt_level_entry(r.m, i) == 4096 * level_value(i >> 2), "presetn entry %d", i);
+  dm_bt_free(r.m);
+}
+
+// Symbol p & 3 at position p, every update positive with STEP 0
+static const int8_t learn_sample[4] = {-44, -12, 20, 52};
+
+static void test_level_learning(void) {
+  rig_t r;
+  int lanes = 32;
+  int8_t s[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX];
+  int expected[16];
+  int pending = -1, position = 1, updates = 0;
+  const int64_t thaw = 40, freeze = 150;
+  rig_open(&r, lanes);
+  for (int p = 0; p < lanes; p++) s[p] = learn_sample[p & 3];
+  for (int i = 0; i < 16; i++) expected[i] = 4096 * level_value(i >> 2);
+
+  for (int64_t c = 0; c < 220; c++) {
+    uint32_t prdata, mask;
+    int err, known, mismatch = 0;
+    int64_t v;
+    dm_bt_begin(r.m, 1, 1);
+    if (c == thaw || c == freeze)
+      dm_bt_apb(r.m, 1, DM_LEVEL_CTRL, c == thaw ? 0 : DM_LEVEL_CTRL_FREEZE, 0xF, &prdata, &mask,
+                &err, &known);
+    dm_bt_sample(r.m, s);
+    for (int i = 0; i < 16; i++) mismatch |= dm_bt_level_entry(r.m, i) != expected[i];
+    CHECK(!mismatch, "entries in cycle %lld", (long long)c);
+    int late = dm_bt_late_tap(r.m, &v, NULL, sym, NULL, NULL);
+    dm_bt_end(r.m, 1);
+
+    // the update staged in cycle c - 1 lands at the edge ending c
+    if (pending >= 0) {
+      expected[pending]++;
+      updates++;
+    }
+    pending = -1;
+    if (late) {
+      CHECK(sym[position] == (position & 3), "late tap symbol");
+      if (c > thaw && c <= freeze) pending = 4 * sym[position] + sym[position - 1];
+      position = position + 1 < lanes ? position + 1 : 1;
+    }
+  }
+  CHECK(updates == (int)(freeze - 59), "updates while thawed (%d)", updates);
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
+// MLSE in the lane
+// -----------------------------------------------------------------------------
+static const int8_t mlse_sample[4] = {-48, -16, 16, 48};
+
+static void test_mlse_lane(void) {
+  rig_t r;
+  int lanes = 64;
+  static uint8_t sent[256][DM_BT_LANES_MAX];
+  int8_t s[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX], rel[DM_BT_LANES_MAX];
+  const int64_t enable = 20, path_write = 28, apply = 30, status_read = 35, clear = 150;
+  const int64_t disable = 170, cycles = 260;
+  int64_t first_decided = enable - 7, last_decided = disable - 10, first_path = apply + 2;
+  rig_open(&r, lanes);
+
+  for (int64_t c = 0; c < cycles; c++) {
+    uint32_t prdata = 0, mask, addr = 0, wdata = 0;
+    int err, known, write = 1, mlse;
+    int64_t v;
+    for (int p = 0; p < lanes; p++) {
+      sent[c & 255][p] = rng() & 3;
+      s[p] = mlse_sample[sent[c & 255][p]];
+    }
+    if (c == enable) addr = DM_MLSE_CTRL, wdata = DM_MLSE_CTRL_ENABLE;
+    if (c == path_write) addr = DM_DP_CTRL, wdata = DM_DP_CTRL_PATH_MLSE;
+    if (c == apply) addr = DM_UPDATE, wdata = DM_UPDATE_APPLY;
+    if (c == status_read) addr = DM_STATUS, write = 0;
+    if (c == clear) addr = DM_MLSE_CMD, wdata = DM_MLSE_CMD_CLEAR;
+    if (c == disable) addr = DM_MLSE_CTRL, wdata = 0;
+
+    dm_bt_begin(r.m, 1, 1);
+    if (addr) dm_bt_apb(r.m, write, addr, wdata, 0xF, &prdata, &mask, &err, &known);
+    if (c == status_read) CHECK(prdata & DM_STATUS_PATH_MLSE, "STATUS.PATH_MLSE after APPLY");
+    dm_bt_sample(r.m, s);
+
+    // mlse_out carries vector c - 59
+    int valid = dm_bt_mlse_out(r.m, &v, sym, rel);
+    v = c - DM_BT_AT_MLSE_OUT;
+    int decided = v >= first_decided && v <= last_decided;
+    CHECK(valid == decided, "mlse_out valid %d for vector %lld", valid, (long long)v);
+    if (valid) {
+      int bad = 0;
+      for (int p = 0; p < lanes; p++) bad |= sym[p] != sent[v & 255][p] || !rel[p];
+      CHECK(!bad, "noiseless MLSE decisions of vector %lld", (long long)v);
+    }
+
+    // late tap carries vector c - 60 and takes the MLSE where it decided
+    if (dm_bt_late_tap(r.m, &v, NULL, sym, rel, &mlse)) {
+      int want = v >= first_path && v >= first_decided && v <= last_decided;
+      CHECK(mlse == want, "path bit %d of vector %lld", mlse, (long long)v);
+      int bad = 0;
+      for (int p = 0; p < lanes; p++) bad |= sym[p] != sent[v & 255][p];
+      CHECK(!bad, "late tap symbols of vector %lld", (long long)v);
+    }
+
+    // counters include vector v from cycle v + 60, the clear acts at its edge
+    int64_t from = c > clear ? clear + 1 - 59 : first_decided;
+    int64_t to = c - 60 < last_decided ? c - 60 : last_decided;
+    uint32_t count = to >= from ? (uint32_t)(to - from + 1) : 0;
+    CHECK(dm_bt_mlse_vectors(r.m) == count, "MLSE_VECTORS %u, expected %u in cycle %lld",
+          dm_bt_mlse_vectors(r.m), count, (long long)c);
+    CHECK(dm_bt_mlse_merges(r.m) == 0, "no merge events");
+    dm_bt_end(r.m, 1);
+  }
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
+// MLSE and level registers
+// -----------------------------------------------------------------------------
+static void test_regs_mlse(void) {
+  rig_t r;
+  int err;
+  rig_open(&r, 32);
+
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == DM_MLSE_CTRL_RESET && !err, "MLSE_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, &err) == 0x00020040u && !err, "MLSE_CFG reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CMD, &err) == 0 && !err, "MLSE_CMD reads 0");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x21 && !err, "LEVEL_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, &err) == 0x40 && !err, "LEVEL_INIT reset");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CMD, &err) == 0 && !err, "LEVEL_CMD reads 0");
+  static const uint32_t table_reset[4] = {0xFFFFD000u, 0xFFFFF000u, 0x1000u, 0x3000u};
+  for (int i = 0; i < 16; i++)
+    CHECK(rig_read(&r, NULL, DM_LEVEL_TABLE(i), &err) == table_reset[i >> 2] && !err,
+          "LEVEL_TABLE[%d] reset", i);
+
+  // holes of the range and its neighbours
+  static const uint32_t holes[] = {0x6FC, 0x714, 0x718, 0x73C, 0x74C, 0x77C, 0x7C0, 0x7FC, 0x800};
+  for (unsigned i = 0; i < sizeof(holes) / sizeof(holes[0]); i++) {
+    CHECK(rig_read(&r, NULL, holes[i], &err) == 0 && err, "read 0x%03x errs", holes[i]);
+    CHECK(rig_write(&r, NULL, holes[i], 0xFFFFFFFFu), "write 0x%03x errs", holes[i]);
+  }
+  CHECK(rig_write(&r, NULL, DM_MLSE_MERGES, 1), "MLSE_MERGES is read-only");
+  CHECK(rig_write(&r, NULL, DM_MLSE_VECTORS, 1), "MLSE_VECTORS is read-only");
+
+  // field masks
+  rig_write(&r, NULL, DM_MLSE_CFG, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, NULL) == DM_MLSE_CFG_MASK, "MLSE_CFG bits");
+  rig_write(&r, NULL, DM_LEVEL_CTRL, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, NULL) == DM_LEVEL_CTRL_MASK, "LEVEL_CTRL bits");
+  rig_write(&r, NULL, DM_LEVEL_INIT, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == DM_LEVEL_INIT_MASK, "LEVEL_INIT bits");
+  rig_write(&r, NULL, DM_MLSE_CTRL, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == DM_MLSE_CTRL_MASK, "MLSE_CTRL bits");
+
+  // everything accepted while rst_n is low
+  r.rst_n = 0;
+  CHECK(!rig_write(&r, NULL, DM_MLSE_CFG, 0x30010), "MLSE_CFG in rst_n");
+  CHECK(!rig_write(&r, NULL, DM_UPDATE, DM_UPDATE_APPLY), "APPLY in rst_n");
+  CHECK(!rig_write(&r, NULL, DM_MLSE_CMD, DM_MLSE_CMD_CLEAR), "CLEAR in rst_n");
+  CHECK(!rig_write(&r, NULL, DM_LEVEL_CTRL, 0x31), "LEVEL_CTRL in rst_n");
+  r.rst_n = 1;
+  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, NULL) == 0x30010, "MLSE_CFG kept");
+
+  // presetn restores the defaults
+  r.presetn = 0;
+  rig_idle(&r, NULL, 1);
+  r.presetn = 1;
+  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, NULL) == DM_MLSE_CFG_RESET, "MLSE_CFG after presetn");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == 0, "MLSE_CTRL after presetn");
+  dm_bt_free(r.m);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -958,6 +1419,14 @@ int main(void) {
   test_regs();
   test_priority();
   test_presetn();
+  test_mlse_kernels();
+  test_mlse_modulo();
+  test_mlse_random();
+  test_level_arithmetic();
+  test_level_host();
+  test_level_learning();
+  test_mlse_lane();
+  test_regs_mlse();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

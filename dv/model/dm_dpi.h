@@ -1,0 +1,20 @@
+// =============================================================================
+// dm_dpi.h : C access to the testbench's channel instance
+// =============================================================================
+#ifndef DM_DPI_H
+#define DM_DPI_H
+
+#include "dm_chan.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Channel opened by tb_chan_open, NULL before
+dm_chan_t *dm_dpi_chan(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

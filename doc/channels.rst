@@ -179,6 +179,16 @@ available one step later, because the taps before the cursor read the next
 vector. ``dm_float_ber`` and ``dm_float_find_snr`` run a profile at pi code 0
 and return the bit error ratio or the SNR for a target ratio.
 
+The same model also runs a four-state MLSE on the FFE output. Its level
+table is the mean FFE output for each (current, previous) symbol pair over a
+training segment of transmitted symbols, and a Viterbi with squared
+Euclidean branch metrics and a traceback of at least 256 symbols decides on
+it. ``dv/model/gen_snr_points.c`` (``make snr-points``) finds for each
+profile the SNR where this receiver gives a bit error ratio of 1e-4 and
+writes ``dv/tests/cases/snr_points.txt``, which the BER tests of the lane
+read. The points are 19.33 dB (short), 26.98 dB (long) and 21.54 dB
+(jittery).
+
 8. Measured Results
 -------------------
 

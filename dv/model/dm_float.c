@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_float.h"
 
+#include <float.h>
 #include <math.h>
 #include <stdlib.h>
 #include <string.h>
@@ -12,71 +13,122 @@
 // -----------------------------------------------------------------------------
 // Receiver state
 // -----------------------------------------------------------------------------
+#define STATES 4
+
 struct dm_float {
-  int     lanes;
-  int     cursor;
-  double  coef[DM_CHAN_TAPS];
-  double  level_scale;
-  int     precoder;
-  int     previous_level;
-  int64_t vectors;
-  double *window;
+  int      lanes;
+  int      cursor;
+  double   coef[DM_CHAN_TAPS];
+  double   level_scale;
+  int      precoder;
+  int      previous_level;
+  int64_t  vectors;
+  double  *window;
+  double  *equalized;
+
+  // Level table and its training sums
+  double   levels[DM_FLOAT_LEVELS];
+  double   train_sum[DM_FLOAT_LEVELS];
+  int64_t  train_count[DM_FLOAT_LEVELS];
+
+  // Viterbi survivors, one decision per state and symbol in a ring
+  int      delay;
+  int64_t  ring_symbols;
+  uint8_t *survivor;
+  double   metric[STATES];
+  int      previous_detected;
+  int     *detected;
 };
+
+static void nominal_levels(dm_float_t *f) {
+  for (int i = 0; i < DM_FLOAT_LEVELS; i++) f->levels[i] = f->level_scale * (2 * (i >> 2) - 3);
+}
 
 dm_float_t *dm_float_create(int lanes) {
   if (lanes < DM_CHAN_TAPS || lanes % DM_CHAN_SLICES) return NULL;
   dm_float_t *f = (dm_float_t *)calloc(1, sizeof(*f));
   if (!f) return NULL;
-  f->lanes  = lanes;
-  f->window = (double *)calloc(3 * (size_t)lanes, sizeof(double));
-  if (!f->window) {
-    free(f);
+  f->lanes        = lanes;
+  f->delay        = (DM_FLOAT_TRACEBACK + lanes - 1) / lanes;
+  f->ring_symbols = (int64_t)(f->delay + 2) * lanes;
+  f->window       = (double *)calloc(3 * (size_t)lanes, sizeof(double));
+  f->equalized    = (double *)calloc((size_t)lanes, sizeof(double));
+  f->survivor     = (uint8_t *)calloc((size_t)f->ring_symbols * STATES, 1);
+  f->detected     = (int *)calloc((size_t)lanes, sizeof(int));
+  if (!f->window || !f->equalized || !f->survivor || !f->detected) {
+    dm_float_free(f);
     return NULL;
   }
   f->coef[0]     = 1.0;
   f->level_scale = 1.0;
+  nominal_levels(f);
   return f;
 }
 
 void dm_float_free(dm_float_t *f) {
   if (!f) return;
   free(f->window);
+  free(f->equalized);
+  free(f->survivor);
+  free(f->detected);
   free(f);
 }
 
 void dm_float_reset(dm_float_t *f) {
   memset(f->window, 0, 3 * (size_t)f->lanes * sizeof(double));
-  f->previous_level = 0;
-  f->vectors        = 0;
+  memset(f->metric, 0, sizeof(f->metric));
+  f->previous_level    = 0;
+  f->previous_detected = 0;
+  f->vectors           = 0;
 }
 
 void dm_float_set_ffe(dm_float_t *f, int cursor, const double *coef, double level_scale) {
   f->cursor = cursor;
   memcpy(f->coef, coef, sizeof(f->coef));
   f->level_scale = level_scale;
+  nominal_levels(f);
 }
 
 void dm_float_set_precoder(dm_float_t *f, int on) { f->precoder = on != 0; }
 
 // -----------------------------------------------------------------------------
-// Equalize, slice and decode
+// Equalizer
 // -----------------------------------------------------------------------------
 // The window holds vectors v-2, v-1 and v, so every tap of an output in
 // vector v-1 finds its sample for any cursor.
-int dm_float_step(dm_float_t *f, const double *x, double *y, int *level, int *bits) {
+static int equalize(dm_float_t *f, const double *x) {
   int lanes = f->lanes;
   memmove(f->window, f->window + lanes, 2 * (size_t)lanes * sizeof(double));
   memcpy(f->window + 2 * lanes, x, (size_t)lanes * sizeof(double));
   f->vectors++;
   if (f->vectors < 2) return 0;
 
-  double threshold = 2.0 * f->level_scale;
   for (int q = 0; q < lanes; q++) {
     const double *centre = f->window + lanes + q + f->cursor;
-    double sum = 0.0;
+    double        sum    = 0.0;
     for (int k = 0; k < DM_CHAN_TAPS; k++) sum += f->coef[k] * centre[-k];
+    f->equalized[q] = sum;
+  }
+  return 1;
+}
 
-    int decided;
+static int decode(dm_float_t *f, int detected, int *previous) {
+  int gray = detected;
+  if (f->precoder) gray = (detected + *previous) & 3;
+  *previous = detected;
+  return dm_chan_gray_decode(gray);
+}
+
+// -----------------------------------------------------------------------------
+// Slicer receiver
+// -----------------------------------------------------------------------------
+int dm_float_step(dm_float_t *f, const double *x, double *y, int *level, int *bits) {
+  if (!equalize(f, x)) return 0;
+
+  double threshold = 2.0 * f->level_scale;
+  for (int q = 0; q < f->lanes; q++) {
+    double sum = f->equalized[q];
+    int    decided;
     if (sum < -threshold)
       decided = 0;
     else if (sum < 0.0)
@@ -86,15 +138,111 @@ int dm_float_step(dm_float_t *f, const double *x, double *y, int *level, int *bi
     else
       decided = 3;
 
-    int gray = decided;
-    if (f->precoder) gray = (decided + f->previous_level) & 3;
-    f->previous_level = decided;
-
+    int decoded = decode(f, decided, &f->previous_level);
     if (y) y[q] = sum;
     if (level) level[q] = decided;
-    if (bits) bits[q] = dm_chan_gray_decode(gray);
+    if (bits) bits[q] = decoded;
   }
   return 1;
+}
+
+// -----------------------------------------------------------------------------
+// Level table
+// -----------------------------------------------------------------------------
+void dm_float_set_levels(dm_float_t *f, const double *table) {
+  memcpy(f->levels, table, sizeof(f->levels));
+}
+
+void dm_float_get_levels(const dm_float_t *f, double *table) {
+  memcpy(table, f->levels, sizeof(f->levels));
+}
+
+void dm_float_train_clear(dm_float_t *f) {
+  memset(f->train_sum, 0, sizeof(f->train_sum));
+  memset(f->train_count, 0, sizeof(f->train_count));
+}
+
+void dm_float_train(dm_float_t *f, const double *y, const int *symbol, int previous, int count) {
+  for (int i = 0; i < count; i++) {
+    int index = 4 * (symbol[i] & 3) + (previous & 3);
+    f->train_sum[index] += y[i];
+    f->train_count[index]++;
+    previous = symbol[i];
+  }
+}
+
+int dm_float_train_apply(dm_float_t *f) {
+  int empty = 0;
+  for (int i = 0; i < DM_FLOAT_LEVELS; i++) {
+    if (f->train_count[i])
+      f->levels[i] = f->train_sum[i] / (double)f->train_count[i];
+    else
+      empty++;
+  }
+  return empty;
+}
+
+// -----------------------------------------------------------------------------
+// MLSE receiver
+// -----------------------------------------------------------------------------
+int dm_float_delay(const dm_float_t *f) { return f->delay; }
+
+static void add_compare_select(dm_float_t *f, int64_t symbol, double y) {
+  uint8_t *decision = f->survivor + (symbol % f->ring_symbols) * STATES;
+  double   next[STATES];
+  for (int a = 0; a < STATES; a++) {
+    double best   = DBL_MAX;
+    int    winner = 0;
+    for (int from = 0; from < STATES; from++) {
+      double error     = y - f->levels[4 * a + from];
+      double candidate = f->metric[from] + error * error;
+      if (candidate < best) {
+        best   = candidate;
+        winner = from;
+      }
+    }
+    next[a]     = best;
+    decision[a] = (uint8_t)winner;
+  }
+
+  // Keep the metrics near zero so their precision does not drain away
+  double lowest = fmin(fmin(next[0], next[1]), fmin(next[2], next[3]));
+  for (int a = 0; a < STATES; a++) f->metric[a] = next[a] - lowest;
+}
+
+// The traceback starts in the best state after the newest symbol and runs
+// back through the delay vectors to the vector it decides.
+static void trace_back(dm_float_t *f, int64_t newest, int64_t first, int count) {
+  int state = 0;
+  for (int a = 1; a < STATES; a++)
+    if (f->metric[a] < f->metric[state]) state = a;
+
+  for (int64_t s = newest; s >= first; s--) {
+    if (s < first + count) f->detected[s - first] = state;
+    state = f->survivor[(s % f->ring_symbols) * STATES + state];
+  }
+}
+
+int dm_float_mlse_step(dm_float_t *f, const double *x, double *y, int64_t *decided, int *level,
+                       int *bits) {
+  int lanes = f->lanes;
+  if (!equalize(f, x)) return 0;
+  if (y) memcpy(y, f->equalized, (size_t)lanes * sizeof(double));
+
+  int64_t vector = f->vectors - 2;
+  int64_t base   = vector * lanes;
+  for (int q = 0; q < lanes; q++) add_compare_select(f, base + q, f->equalized[q]);
+  if (vector < f->delay) return 1;
+
+  int64_t target = vector - f->delay;
+  trace_back(f, base + lanes - 1, target * lanes, lanes);
+  for (int q = 0; q < lanes; q++) {
+    int decoded = decode(f, f->detected[q], &f->previous_detected);
+    if (level) level[q] = f->detected[q];
+    if (bits) bits[q] = decoded;
+  }
+  if (decided) *decided = target;
+  return 2;
 }
 
 // -----------------------------------------------------------------------------
@@ -105,27 +253,38 @@ int dm_float_step(dm_float_t *f, const double *x, double *y, int *level, int *bi
 
 static int popcount2(int v) { return (v & 1) + ((v >> 1) & 1); }
 
-double dm_float_ber(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
-                    int64_t symbols) {
-  dm_chan_t *c = dm_chan_create(profile, seed, BER_LANES);
+static dm_float_t *open_run(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
+                            dm_chan_t **channel) {
+  dm_chan_t  *c = dm_chan_create(profile, seed, BER_LANES);
   dm_float_t *f = dm_float_create(BER_LANES);
-  if (!c || !f || cursor < 0 || cursor >= DM_CHAN_TAPS || symbols <= 0) {
-    dm_chan_free(c);
-    dm_float_free(f);
-    return -1.0;
-  }
+  double      coef[DM_CHAN_TAPS];
+  double      scale;
+
+  *channel = NULL;
+  if (!c || !f || cursor < 0 || cursor >= DM_CHAN_TAPS) goto fail;
   dm_chan_set_snr_db(c, snr_db);
   dm_chan_set_precoder(c, precoder);
   dm_float_set_precoder(f, precoder);
+  if (dm_chan_design_ffe_real(c, cursor, coef, &scale)) goto fail;
+  dm_float_set_ffe(f, cursor, coef, scale);
+  *channel = c;
+  return f;
 
-  double coef[DM_CHAN_TAPS];
-  double scale;
-  if (dm_chan_design_ffe_real(c, cursor, coef, &scale)) {
+fail:
+  dm_chan_free(c);
+  dm_float_free(f);
+  return NULL;
+}
+
+double dm_float_ber(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
+                    int64_t symbols) {
+  dm_chan_t  *c;
+  dm_float_t *f = open_run(profile, seed, snr_db, cursor, precoder, &c);
+  if (!f || symbols <= 0) {
     dm_chan_free(c);
     dm_float_free(f);
     return -1.0;
   }
-  dm_float_set_ffe(f, cursor, coef, scale);
 
   int8_t  samples[BER_LANES];
   double  analog[BER_LANES];
@@ -163,4 +322,56 @@ double dm_float_find_snr(int profile, uint32_t seed, int cursor, int precoder, d
       high = middle;
   }
   return 0.5 * (low + high);
+}
+
+double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
+                         int64_t train, int64_t symbols) {
+  dm_chan_t  *c;
+  dm_float_t *f = open_run(profile, seed, snr_db, cursor, precoder, &c);
+  if (!f || symbols <= 0 || train <= 0) {
+    dm_chan_free(c);
+    dm_float_free(f);
+    return -1.0;
+  }
+
+  int8_t  samples[BER_LANES];
+  double  analog[BER_LANES];
+  double  y[BER_LANES];
+  int     sent[BER_LANES];
+  int     bits[BER_LANES];
+  int64_t decided;
+
+  // Training on the transmitted symbols
+  int64_t train_vectors = (train + BER_LANES - 1) / BER_LANES + 1;
+  dm_float_train_clear(f);
+  for (int64_t v = 0; v < train_vectors; v++) {
+    dm_chan_step(c, 0, NULL, samples);
+    dm_chan_last_analog(c, analog);
+    if (!dm_float_step(f, analog, y, NULL, NULL)) continue;
+    int64_t first = (v - 1) * BER_LANES;
+    for (int q = 0; q < BER_LANES; q++) sent[q] = dm_chan_tx_symbol(c, first + q);
+    dm_float_train(f, y, sent, first ? dm_chan_tx_symbol(c, first - 1) : 0, BER_LANES);
+  }
+  dm_float_train_apply(f);
+
+  // Detection, restarted so no decision uses the nominal table
+  dm_float_reset(f);
+  int64_t start   = train_vectors;
+  int64_t vectors = (symbols + BER_LANES - 1) / BER_LANES + BER_WARMUP + f->delay + 1;
+  int64_t errors  = 0;
+  int64_t counted = 0;
+  for (int64_t v = 0; v < vectors; v++) {
+    dm_chan_step(c, 0, NULL, samples);
+    dm_chan_last_analog(c, analog);
+    if (dm_float_mlse_step(f, analog, NULL, &decided, NULL, bits) < 2 || decided < BER_WARMUP)
+      continue;
+    for (int q = 0; q < BER_LANES; q++) {
+      int64_t n = (start + decided) * BER_LANES + q;
+      errors += popcount2(bits[q] ^ dm_chan_tx_bits(c, n));
+      counted += 2;
+    }
+  }
+  dm_chan_free(c);
+  dm_float_free(f);
+  return (double)errors / (double)counted;
 }

@@ -10,6 +10,12 @@
 extern "C" {
 #endif
 
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define DM_FLOAT_LEVELS     16    // level table, index 4 * current + previous
+#define DM_FLOAT_TRACEBACK  256   // least Viterbi traceback in symbols
+
 typedef struct dm_float dm_float_t;
 
 // -----------------------------------------------------------------------------
@@ -32,6 +38,37 @@ int         dm_float_step(dm_float_t *f, const double *x, double *y,
                           int *level, int *bits);
 
 // -----------------------------------------------------------------------------
+// Level table
+// -----------------------------------------------------------------------------
+// Expected FFE output for each pair of current symbol a and previous symbol
+// a', at index 4a + a', in the units of y. dm_float_set_ffe loads the nominal
+// table L x {-3, -1, +1, +3} by current symbol. dm_float_reset keeps it.
+void        dm_float_set_levels(dm_float_t *f, const double *table);
+void        dm_float_get_levels(const dm_float_t *f, double *table);
+
+// Training adds count outputs y with their transmitted level indexes, where
+// previous is the symbol sent before symbol[0]. Apply sets every entry that
+// saw a symbol to its mean and returns the number of entries left nominal.
+void        dm_float_train_clear(dm_float_t *f);
+void        dm_float_train(dm_float_t *f, const double *y, const int *symbol,
+                           int previous, int count);
+int         dm_float_train_apply(dm_float_t *f);
+
+// -----------------------------------------------------------------------------
+// MLSE receiver
+// -----------------------------------------------------------------------------
+// Four-state Viterbi on the level table with squared Euclidean branch
+// metrics. Vectors are numbered from 0 at the first step after create or
+// reset. A step that brings vector v writes y of vector v - 1, as
+// dm_float_step does, and the decisions of vector v - 1 - dm_float_delay.
+// It returns 0 on the first step, 1 when only y is valid and 2 when the
+// decisions of vector *decided were written too. level is the detected
+// index and bits the decoded pair, as for the slicer.
+int         dm_float_delay(const dm_float_t *f);
+int         dm_float_mlse_step(dm_float_t *f, const double *x, double *y,
+                               int64_t *decided, int *level, int *bits);
+
+// -----------------------------------------------------------------------------
 // BER runs
 // -----------------------------------------------------------------------------
 // Channel profile at pi code 0, designed FFE at the given cursor, PRBS31
@@ -43,6 +80,12 @@ double      dm_float_ber(int profile, uint32_t seed, double snr_db, int cursor,
 // Bisection on SNR for a target BER, in steps down to 0.05 dB
 double      dm_float_find_snr(int profile, uint32_t seed, int cursor,
                               int precoder, double target_ber,
+                              int64_t symbols);
+
+// Same run with the MLSE. The level table is trained on the first train
+// symbols, and the ratio is taken over the following symbols.
+double      dm_float_mlse_ber(int profile, uint32_t seed, double snr_db,
+                              int cursor, int precoder, int64_t train,
                               int64_t symbols);
 
 #ifdef __cplusplus

@@ -3,5 +3,6 @@
 // =============================================================================
 dv/tb/tb_lane_if.sv
 dv/tb/tb_lane_pkg.sv
+dv/tb/tb_ber_pkg.sv
 dv/tb/tb_tests_pkg.sv
 dv/tb/tb_lane.sv

@@ -51,6 +51,9 @@ interface tb_lane_if #(
   logic [LANES-1:0][Y_W-1:0]           early_y;
   logic [LANES-1:0][SYM_W-1:0]         early_sym;
   logic [LANES-1:0]                    early_rel;
+  logic                                mlse_valid;
+  logic [LANES-1:0][SYM_W-1:0]         mlse_sym;
+  logic [LANES-1:0]                    mlse_rel;
   logic                                late_valid;
   logic                                late_mlse;
   logic [LANES-1:0][Y_W-1:0]           late_y;

@@ -70,6 +70,7 @@ package tb_lane_pkg;
   import "DPI-C" function int tb_reg_map_size();
   import "DPI-C" function int tb_reg_kept_base();
   import "DPI-C" function int tb_reg_kept_end();
+  import "DPI-C" function int tb_reg_mapped(input int addr);
   import "DPI-C" function int tb_field_lsb(input string name);
   import "DPI-C" function int unsigned tb_field_mask(input string name);
 
@@ -121,6 +122,26 @@ package tb_lane_pkg;
   import "DPI-C" function int tb_bt_active_coef(input int tap);
 
   // ---------------------------------------------------------------------------
+  // DPI: MLSE and level estimator
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int tb_bt_mlse(output longint vector, output bit [SYM_BITS-1:0] sym,
+                                         output bit [LANES-1:0] rel);
+  import "DPI-C" function int unsigned tb_bt_mlse_merges();
+  import "DPI-C" function int unsigned tb_bt_mlse_vectors();
+  import "DPI-C" function int tb_bt_level_entry(input int index);
+
+  // Full-length Viterbi run over the pushed late-tap vectors
+  import "DPI-C" function void tb_viterbi_reset(input int shift);
+  import "DPI-C" function void tb_viterbi_table(input int index, input int value);
+  import "DPI-C" function void tb_viterbi_push(input longint vector, input bit [Y_BITS-1:0] y,
+                                               input bit [SYM_BITS-1:0] lane_sym,
+                                               input int lane_mlse);
+  import "DPI-C" function int tb_viterbi_finish(output longint blocks,
+                                                output longint deficit_events,
+                                                output longint merge_events,
+                                                output longint mismatched_blocks);
+
+  // ---------------------------------------------------------------------------
   // Test status
   // ---------------------------------------------------------------------------
   class tb_log;
@@ -160,6 +181,8 @@ package tb_lane_pkg;
     static int ACTIVE_CURSOR, PRESET_CURSOR;
     static int INGRESS_SLICE, SKEW_TRIM, SHADOW_COEF, STAGING_COEF;
     static int ACTIVE_COEF, PRESET_COEF;
+    static int MLSE_CTRL, MLSE_CFG, MLSE_MERGES, MLSE_VECTORS, MLSE_CMD;
+    static int LEVEL_CTRL, LEVEL_INIT, LEVEL_CMD, LEVEL_TABLE;
 
     static function int need(string name);
       int address = tb_reg_addr(name);
@@ -201,6 +224,15 @@ package tb_lane_pkg;
       STAGING_COEF   = need("STAGING_COEF");
       ACTIVE_COEF    = need("ACTIVE_COEF");
       PRESET_COEF    = need("PRESET_COEF");
+      MLSE_CTRL      = need("MLSE_CTRL");
+      MLSE_CFG       = need("MLSE_CFG");
+      MLSE_MERGES    = need("MLSE_MERGES");
+      MLSE_VECTORS   = need("MLSE_VECTORS");
+      MLSE_CMD       = need("MLSE_CMD");
+      LEVEL_CTRL     = need("LEVEL_CTRL");
+      LEVEL_INIT     = need("LEVEL_INIT");
+      LEVEL_CMD      = need("LEVEL_CMD");
+      LEVEL_TABLE    = need("LEVEL_TABLE");
     endfunction
 
     // Field value placed at its position, by "REGISTER.FIELD"
@@ -463,6 +495,7 @@ package tb_lane_pkg;
     // Counts
     longint               vectors_ffe;
     longint               vectors_early;
+    longint               vectors_mlse;
     longint               vectors_late;
     longint               beats_compared;
     longint               apb_compared;
@@ -619,6 +652,17 @@ package tb_lane_pkg;
           fail($sformatf("early_tap.rel differs from the model, vector %0d", vector));
       end
 
+      valid = 1'(tb_bt_mlse(vector, sym, rel));
+      if (vif.mlse_valid !== valid)
+        fail($sformatf("mlse_out.valid %0b, model %0b", vif.mlse_valid, valid));
+      else if (valid) begin
+        vectors_mlse++;
+        if (vif.mlse_sym !== sym)
+          fail({diff_sym("mlse_out.sym", vif.mlse_sym, sym), $sformatf(", vector %0d", vector)});
+        if (vif.mlse_rel !== rel)
+          fail($sformatf("mlse_out.rel differs from the model, vector %0d", vector));
+      end
+
       valid = 1'(tb_bt_late(vector, mlse, y, sym, rel));
       if (vif.late_valid !== valid)
         fail($sformatf("late_tap.valid %0b, model %0b", vif.late_valid, valid));
@@ -628,10 +672,22 @@ package tb_lane_pkg;
           fail($sformatf("late_tap.mlse differs from the model, vector %0d", vector));
         if (vif.late_y !== y) fail(diff_y("late_tap.y", vector, vif.late_y, y));
         if (vif.late_sym !== sym)
-          fail($sformatf("late_tap.sym differs from the model, vector %0d", vector));
+          fail({diff_sym("late_tap.sym", vif.late_sym, sym), $sformatf(", vector %0d", vector)});
         if (vif.late_rel !== rel)
           fail($sformatf("late_tap.rel differs from the model, vector %0d", vector));
       end
+    endfunction
+
+    function string diff_sym(string name, bit [SYM_BITS-1:0] seen, bit [SYM_BITS-1:0] expected);
+      int count = 0;
+      int first = 0;
+      for (int p = LANES - 1; p >= 0; p--)
+        if (seen[2*p+:2] != expected[2*p+:2]) begin
+          count++;
+          first = p;
+        end
+      return $sformatf("%s differs in %0d symbols, first at %0d (%0d, model %0d)", name, count,
+                       first, seen[2*first+:2], expected[2*first+:2]);
     endfunction
 
     function string diff_y(string name, longint vector, bit [Y_BITS-1:0] seen,
@@ -811,7 +867,18 @@ package tb_lane_pkg;
     bit [PI_W-1:0]   pi_history[longint];
     bit [Y_BITS-1:0] early_y[longint];
     bit [SYM_BITS-1:0] early_sym[longint];
+    bit [SYM_BITS-1:0] mlse_sym[longint];
+    bit [SYM_BITS-1:0] late_sym[longint];
+    int              level_used[longint];
     bit              tvalid_history[longint];
+
+    // Accepted beats with the model's vector number
+    bit              collect;
+    tb_beat_t        beats[$];
+    longint          beat_vectors[$];
+
+    // Level estimator position used by the next valid late-tap vector
+    int              level_position = 1;
 
     function new(lane_vif_t vif, longint limit);
       this.vif = vif;
@@ -897,7 +964,16 @@ package tb_lane_pkg;
           early_y[cycle]   = vif.early_y;
           early_sym[cycle] = vif.early_sym;
         end
+        if (vif.mlse_valid) mlse_sym[cycle] = vif.mlse_sym;
+        if (vif.late_valid) late_sym[cycle] = vif.late_sym;
+        level_used[cycle] = level_position;
       end
+      if (collect && sink.accepted && sb.exp_vector >= 0) begin
+        beats.push_back(sink.last);
+        beat_vectors.push_back(sb.exp_vector);
+      end
+      if (!rst_n) level_position = 1;
+      else if (vif.late_valid) level_position = level_position == LANES - 1 ? 1 : level_position + 1;
       apb.advance();
       cycle++;
     endtask

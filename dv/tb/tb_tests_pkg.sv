@@ -8,6 +8,7 @@ package tb_tests_pkg;
 
   import dm_pkg::*;
   import tb_lane_pkg::*;
+  import tb_ber_pkg::*;
 
   class tb_runner;
     lane_vif_t    vif;
@@ -25,6 +26,7 @@ package tb_tests_pkg;
     int unsigned  ST_OUT_ACTIVE;
     int unsigned  IRQ_LOS, IRQ_PRBS, IRQ_DROP, IRQ_REFUSE, IRQ_DONE, IRQ_LOCK;
     int unsigned  COMMIT, PUBLISH;
+    int unsigned  MLSE_ENABLE, MLSE_CLEAR, LEVEL_FREEZE, LEVEL_INIT_CMD, ST_PATH_MLSE;
 
     // Coefficient sets of the test
     int           coef_a[TAPS];
@@ -79,6 +81,18 @@ package tb_tests_pkg;
         "pi_wrap":         t_pi_wrap();
         "precode_burst":   t_precode_burst();
         "ownership":       t_ownership();
+        "bitexact_mlse_p0": t_bitexact_mlse(0);
+        "bitexact_mlse_p1": t_bitexact_mlse(1);
+        "bitexact_mlse_p2": t_bitexact_mlse(2);
+        "mlse_viterbi":    t_mlse_viterbi();
+        "path_switch":     t_path_switch();
+        "level_write":     t_level_write();
+        "precode_mlse":    t_precode_mlse();
+        "latency_mlse":    t_latency_mlse();
+        "reset_mlse":      t_reset_mlse();
+        "ber_p0":          t_ber(0);
+        "ber_p1":          t_ber(1);
+        "ber_p2":          t_ber(2);
         default:           tb_log::error($sformatf("unknown test '%s'", test));
       endcase
       finish();
@@ -109,12 +123,22 @@ package tb_tests_pkg;
       IRQ_LOCK      = tb_field_mask("IRQ.LOCK_CHANGE");
       COMMIT        = tb_field_mask("COEF_CMD.COMMIT");
       PUBLISH       = tb_field_mask("COEF_CMD.PUBLISH");
+      MLSE_ENABLE    = need_field("MLSE_CTRL.ENABLE");
+      MLSE_CLEAR     = need_field("MLSE_CMD.CLEAR");
+      LEVEL_FREEZE   = need_field("LEVEL_CTRL.FREEZE");
+      LEVEL_INIT_CMD = need_field("LEVEL_CMD.INIT");
+      ST_PATH_MLSE   = need_field("STATUS.PATH_MLSE");
+    endfunction
+
+    function int unsigned need_field(string name);
+      if (tb_field_lsb(name) < 0) tb_log::error($sformatf("field %s missing from the header", name));
+      return tb_field_mask(name);
     endfunction
 
     task finish();
       env.run(4);
-      $display("SUMMARY vectors at ffe_out %0d, early tap %0d, late tap %0d",
-               env.sb.vectors_ffe, env.sb.vectors_early, env.sb.vectors_late);
+      $display("SUMMARY vectors at ffe_out %0d, early tap %0d, mlse_out %0d, late tap %0d",
+               env.sb.vectors_ffe, env.sb.vectors_early, env.sb.vectors_mlse, env.sb.vectors_late);
       $display("SUMMARY beats compared %0d, APB accesses compared %0d (%0d by recent value)",
                env.sb.beats_compared, env.sb.apb_compared, env.sb.apb_tolerant);
       $display("SUMMARY model mismatches %0d, errors %0d", env.sb.mismatches, tb_log::errors);
@@ -163,6 +187,8 @@ package tb_tests_pkg;
 
     task apply();
       env.write(tb_regs::UPDATE, APPLY);
+      path_from.push_back(env.apb.access_cycle + APPLY_DELAY);
+      path_value.push_back((dp_ctrl & PATH_MLSE) != 0);
     endtask
 
     task set_dp_ctrl(int value);
@@ -188,10 +214,11 @@ package tb_tests_pkg;
 
     // Designed channel: reset, equalizer from the channel model, derived
     // thresholds, output and checker on
-    task bring_up(int profile, int cursor, real snr_db = -1.0, int margin = 16);
+    task bring_up(int profile, int cursor, real snr_db = -1.0, int margin = 16, bit precode = 0);
       open_channel(profile, snr_db);
+      if (precode) tb_chan_set_precoder(1);
       env.reset_both();
-      dp_ctrl = 0;
+      dp_ctrl = precode ? PRECODE_EN : 0;
       ctrl    = 0;
       cursor_a = cursor;
       design_set(cursor, coef_a, scale);
@@ -469,13 +496,17 @@ package tb_tests_pkg;
         int unsigned expected;
         int unsigned mask;
         if (lane_kept && (name == "IRQ_STATUS" || name == "PRBS_ERRORS" ||
-                          name == "PRBS_BEATS" || name == "OUT_DROPS"))
+                          name == "PRBS_BEATS" || name == "OUT_DROPS" ||
+                          name == "MLSE_MERGES" || name == "MLSE_VECTORS"))
           continue;
         mask = 32'hffff_ffff;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
         for (int e = 0; e < tb_reg_entries(name); e++) begin
           expected = access == ACC_WO ? 0 : tb_reg_reset(name, e);
           if (name == "STATUS" && lane_in_reset) expected |= ST_LANE_RESET;
+          if (name == "LEVEL_TABLE" && expected != 4096 * level_of(e >> 2))
+            tb_log::error($sformatf("header reset of LEVEL_TABLE[%0d] is 0x%08h, datasheet %0d", e,
+                                    expected, 4096 * level_of(e >> 2)));
           env.read_check(base + 4 * e, expected, $sformatf("%s %s[%0d]", what, name, e), mask);
         end
       end
@@ -503,6 +534,7 @@ package tb_tests_pkg;
           pattern[addr] = tb_rand_u32();
           names[addr]   = name;
           if (name == "CTRL") pattern[addr] &= ~COEF_OWNER;
+          if (name == "LEVEL_CTRL") pattern[addr] |= LEVEL_FREEZE;
           env.write(addr, pattern[addr]);
         end
       end
@@ -563,6 +595,7 @@ package tb_tests_pkg;
             int unsigned value = tb_rand_u32();
             bit [3:0]    strb = 4'(tb_rand_u32());
             if (name == "CTRL") value &= ~COEF_OWNER;
+            if (name == "LEVEL_CTRL") value |= LEVEL_FREEZE;
             env.write_check(addr, value, 0, name, strb);
             stored = byte_merge(stored, value, strb);
             env.read_check(addr, readback(name, stored), $sformatf("%s[%0d] strobes %04b", name,
@@ -571,8 +604,11 @@ package tb_tests_pkg;
         end
       end
 
-      // RO: error and no change; WO: reads 0
+      // RO: error and no change; WO: reads 0. The MLSE counters settle once
+      // the vectors in flight have left.
       env.write(tb_regs::CTRL, 0);
+      env.write(tb_regs::MLSE_CTRL, 0);
+      env.run(LANE_LATENCY + 4);
       for (int i = 0; i < tb_reg_count(); i++) begin
         string name = tb_reg_name(i);
         int    addr = tb_reg_addr(name);
@@ -594,15 +630,22 @@ package tb_tests_pkg;
 
       // Unmapped holes and kept ranges
       unmapped = '{'h01c, 'h028, 'h02c, 'h05c, 'h064, 'h068, 'h06c, 'h088, 'h0fc, 'hc00, 'hffc,
-                   tb_reg_kept_base(), 'h4fc, 'h500, 'h600, 'h700, 'h800, 'h9fc, 'ha00,
+                   tb_reg_kept_base(), 'h4fc, 'h500, 'h600, 'h6fc, 'h800, 'h9fc, 'ha00,
                    tb_reg_kept_end() - 4};
       repeat (10) unmapped.push_back(tb_rand_range('h088, 'h0fc) & ~3);
-      repeat (10) unmapped.push_back(tb_rand_range(tb_reg_kept_base(), 'hffc) & ~3);
+      repeat (20) begin
+        int addr = tb_rand_range(tb_reg_kept_base(), 'hffc) & ~3;
+        if (!tb_reg_mapped(addr)) unmapped.push_back(addr);
+      end
       foreach (unmapped[i]) begin
         env.write_check(unmapped[i], tb_rand_u32(), 1, $sformatf("unmapped 0x%03h", unmapped[i]));
         env.read_check(unmapped[i], 0, $sformatf("unmapped 0x%03h", unmapped[i]), 32'hffff_ffff,
                        1);
       end
+
+      check_mlse_range();
+      check_level_strobes();
+      check_path_writable();
 
       // paddr[1:0] is ignored
       env.write_check(tb_regs::PI_MANUAL + 2, 'h35, 0, "unaligned write");
@@ -1209,6 +1252,837 @@ package tb_tests_pkg;
       env.run(200);
       report_data("ownership");
       if (env.sb.data_errors > 0) tb_log::error("bit errors while owners changed");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // ber_p0, ber_p1, ber_p2
+    // -------------------------------------------------------------------------
+    task t_ber(int profile);
+      tb_ber_test ber = new(env);
+      ber.run(profile);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Register checks of the MLSE and level range
+    // -------------------------------------------------------------------------
+    function bit mlse_range_mapped(int addr);
+      if (addr inside {'h700, 'h704, 'h708, 'h70c, 'h710, 'h740, 'h744, 'h748}) return 1;
+      return addr >= 'h780 && addr < 'h780 + 4 * LEVEL_ENTRIES;
+    endfunction
+
+    task check_mlse_range();
+      int holes = 0;
+      for (int addr = 'h700; addr < 'h800; addr += 4) begin
+        if (tb_reg_mapped(addr) != mlse_range_mapped(addr))
+          tb_log::error($sformatf("0x%03h mapped %0d in the header table, datasheet %0d", addr,
+                                  tb_reg_mapped(addr), mlse_range_mapped(addr)));
+        if (mlse_range_mapped(addr)) continue;
+        env.write_check(addr, tb_rand_u32(), 1, $sformatf("hole 0x%03h", addr));
+        env.read_check(addr, 0, $sformatf("hole 0x%03h", addr), 32'hffff_ffff, 1);
+        holes++;
+      end
+      tb_log::info($sformatf("%0d holes of the 0x700 range complete with PSLVERR", holes));
+    endtask
+
+    // Only bytes 0 and 1 of an entry hold state
+    task check_level_strobes();
+      bit [3:0]    strobes[$] = '{4'b0001, 4'b0010, 4'b0011, 4'b0100, 4'b1000, 4'b1100, 4'b0000,
+                                  4'b1111, 4'b0110, 4'b1001};
+      int          index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+      int unsigned stored;
+      env.read(tb_regs::LEVEL_TABLE + 4 * index, stored);
+      foreach (strobes[i]) begin
+        int unsigned value = tb_rand_u32() | 32'h0000_8080;
+        if (i % 2) value &= ~32'h0000_8000;
+        env.write_check(tb_regs::LEVEL_TABLE + 4 * index, value, 0, "LEVEL_TABLE strobes",
+                        strobes[i]);
+        stored = sext16(byte_merge(stored, value, strobes[i] & 4'b0011));
+        env.read_check(tb_regs::LEVEL_TABLE + 4 * index, stored,
+                       $sformatf("LEVEL_TABLE[%0d] strobes %04b", index, strobes[i]));
+      end
+    endtask
+
+    // STATUS.PATH_MLSE is left to the model
+    task check_path_writable();
+      int unsigned status;
+      set_dp_ctrl(PATH_MLSE);
+      env.read_check(tb_regs::DP_CTRL, PATH_MLSE, "PATH_MLSE written");
+      apply();
+      env.run(4);
+      env.read(tb_regs::STATUS, status);
+      set_dp_ctrl(0);
+      env.read_check(tb_regs::DP_CTRL, 0, "PATH_MLSE cleared");
+      apply();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Level table arithmetic
+    // -------------------------------------------------------------------------
+    function int level_of(int symbol);
+      return 2 * symbol - 3;
+    endfunction
+
+    function int saturate(longint value, int bits);
+      longint top = (longint'(1) << (bits - 1)) - 1;
+      if (value > top) return int'(top);
+      if (value < -top - 1) return int'(-top - 1);
+      return int'(value);
+    endfunction
+
+    function int unsigned sext16(int unsigned value);
+      return int'($signed(value[15:0]));
+    endfunction
+
+    function int init_entry(int level_scale, int alpha, int index);
+      longint sum = longint'(level_scale) * (256 * level_of(index >> 2) + alpha * level_of(index & 3));
+      return saturate((sum + 2) >>> 2, LEVEL_ACC_W);
+    endfunction
+
+    function int rounded_level(int entry);
+      return saturate((longint'(entry) + 32) >>> LEVEL_FRAC, Y_W);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // MLSE controls and the path each vector takes
+    // -------------------------------------------------------------------------
+    longint path_from[$];
+    bit     path_value[$];
+    longint enable_from[$];
+    bit     enable_value[$];
+    longint enable_cycle;
+    longint disable_cycle;
+    longint reset_from[$];
+    longint reset_to[$];
+
+    task set_mlse(bit on);
+      env.write(tb_regs::MLSE_CTRL, on ? MLSE_ENABLE : 0);
+      enable_from.push_back(env.apb.access_cycle + 1);
+      enable_value.push_back(on);
+      if (on) enable_cycle = env.apb.access_cycle;
+      else disable_cycle = env.apb.access_cycle;
+    endtask
+
+    task set_path(bit on);
+      set_dp_ctrl(on ? (dp_ctrl | PATH_MLSE) : (dp_ctrl & ~PATH_MLSE));
+      apply();
+    endtask
+
+    task mlse_config(int margin, int shift);
+      env.write(tb_regs::MLSE_CFG, tb_regs::field("MLSE_CFG.MARGIN", margin) |
+                tb_regs::field("MLSE_CFG.SHIFT", shift));
+      apply();
+    endtask
+
+    task level_ctrl(bit freeze, int step);
+      env.write(tb_regs::LEVEL_CTRL, (freeze ? LEVEL_FREEZE : 0) |
+                tb_regs::field("LEVEL_CTRL.STEP", step));
+    endtask
+
+    task level_init(int level_scale, int alpha);
+      env.write(tb_regs::LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", level_scale) |
+                tb_regs::field("LEVEL_INIT.ALPHA", alpha));
+      env.write(tb_regs::LEVEL_CMD, LEVEL_INIT_CMD);
+    endtask
+
+    task write_table(int entry[LEVEL_ENTRIES]);
+      for (int i = 0; i < LEVEL_ENTRIES; i++)
+        env.write(tb_regs::LEVEL_TABLE + 4 * i, entry[i] & 'hffff);
+    endtask
+
+    task check_table(int entry[LEVEL_ENTRIES], string what);
+      for (int i = 0; i < LEVEL_ENTRIES; i++)
+        env.read_check(tb_regs::LEVEL_TABLE + 4 * i, entry[i], $sformatf("%s, entry %0d", what, i));
+    endtask
+
+    function bit value_at(longint cycle, longint from[$], bit value[$]);
+      bit result = 0;
+      foreach (from[i]) if (from[i] <= cycle) result = value[i];
+      return result;
+    endfunction
+
+    // Path of vector v from the datasheet rule: PATH_MLSE applied to it, the
+    // MLSE enabled in cycles v + 8 to v + 10 and rst_n high from v - 1 to
+    // v + 58
+    function bit expected_path(longint vector);
+      foreach (reset_from[i])
+        if (reset_from[i] <= vector + 58 && reset_to[i] > vector - 1) return 0;
+      for (int c = 8; c <= 10; c++)
+        if (!value_at(vector + c, enable_from, enable_value)) return 0;
+      return value_at(vector, path_from, path_value);
+    endfunction
+
+    longint path_beats[2];
+    longint path_changes;
+    longint single_runs;
+    int     path_run;
+    bit     path_last;
+
+    // Path bit of every collected beat against the rule
+    function void check_paths();
+      while (env.beats.size() > 0) begin
+        tb_beat_t beat = env.beats.pop_front();
+        longint   vector = env.beat_vectors.pop_front();
+        bit       path = beat.tuser[LANES+TUSER_PATH];
+        if (path !== expected_path(vector))
+          tb_log::error($sformatf("beat of vector %0d has path %0b, expected %0b", vector, path,
+                                  expected_path(vector)));
+        path_beats[path]++;
+        if (path_beats[0] + path_beats[1] > 1 && path != path_last) begin
+          path_changes++;
+          if (path_run == 1) single_runs++;
+          path_run = 0;
+        end
+        path_run++;
+        path_last = path;
+      end
+    endfunction
+
+    task run_paths(longint cycles);
+      repeat (cycles) begin
+        env.step();
+        check_paths();
+      end
+    endtask
+
+    // Write whose access phase falls in the given cycle
+    task write_at(longint access, int addr, int unsigned data);
+      env.wait_apb();
+      if (env.cycle >= access) tb_log::error($sformatf("cycle %0d already passed", access));
+      while (env.cycle < access - 1) begin
+        env.step();
+        check_paths();
+      end
+      env.apb.start(1, addr, data, 4'hf);
+      env.wait_apb();
+      check_paths();
+      if (env.apb.access_cycle != access)
+        tb_log::error($sformatf("write to 0x%03h in cycle %0d, planned %0d", addr,
+                                env.apb.access_cycle, access));
+    endtask
+
+    task check_mlse_counters(string what);
+      int unsigned merges;
+      int unsigned count;
+      env.read(tb_regs::MLSE_VECTORS, count);
+      env.read(tb_regs::MLSE_MERGES, merges);
+      tb_log::figure($sformatf("%s: MLSE_VECTORS %0d, MLSE_MERGES %0d (model %0d, %0d)", what,
+                               count, merges, tb_bt_mlse_vectors(), tb_bt_mlse_merges()));
+      if (count != tb_bt_mlse_vectors() || merges != tb_bt_mlse_merges())
+        tb_log::error("MLSE counters differ from the model");
+    endtask
+
+    function void need_mlse_vectors(longint minimum);
+      if (env.sb.vectors_mlse < minimum)
+        tb_log::error($sformatf("only %0d vectors compared at mlse_out", env.sb.vectors_mlse));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Level table measured on the channel
+    // -------------------------------------------------------------------------
+    // Slicer decisions of a vector are used only when they equal the
+    // transmitted symbols, so every sample is filed under its sent pair.
+    function bit sent_exactly(longint vector, bit [SYM_BITS-1:0] sym);
+      bit [TDATA_W-1:0] bits;
+      if (!env.adc.chan_vector.exists(vector)) return 0;
+      for (int p = 0; p < LANES; p++) bits[2*p+:2] = sym[2*p+:2] ^ (sym[2*p+1] ? 2'b01 : 2'b00);
+      return tb_chan_bit_errors(env.adc.chan_vector[vector] * LANES +
+                                env.adc.symbol_offset[vector] + env.sb.data_delta, bits) == 0;
+    endfunction
+
+    task measure_levels(longint cycles, output int entry[LEVEL_ENTRIES]);
+      longint sum[LEVEL_ENTRIES];
+      longint hits[LEVEL_ENTRIES];
+      longint used;
+      longint refused;
+      bit     have_last;
+      int     last;
+      if (!env.sb.data_aligned) tb_log::error("levels measured before the data was aligned");
+      foreach (sum[i]) begin
+        sum[i]  = 0;
+        hits[i] = 0;
+      end
+      repeat (cycles) begin
+        env.step();
+        if (!vif.early_valid || !sent_exactly(env.cycle - 1 - 10, vif.early_sym)) begin
+          have_last = 0;
+          refused++;
+          continue;
+        end
+        for (int p = 0; p < LANES; p++) begin
+          int a = vif.early_sym[p];
+          if (p == 0 && !have_last) continue;
+          sum[4*a+(p ? vif.early_sym[p-1] : last)] += $signed(vif.early_y[p]);
+          hits[4*a+(p ? vif.early_sym[p-1] : last)]++;
+        end
+        last      = vif.early_sym[LANES-1];
+        have_last = 1;
+        used++;
+      end
+      for (int i = 0; i < LEVEL_ENTRIES; i++)
+        entry[i] = hits[i] ? saturate(longint'((64.0 * sum[i]) / hits[i]), LEVEL_ACC_W) :
+                             init_entry(scale, 0, i);
+      tb_log::info($sformatf("levels measured on %0d vectors (%0d left out): T = %0d %0d %0d %0d / %0d %0d %0d %0d / %0d %0d %0d %0d / %0d %0d %0d %0d",
+                             used, refused, rounded_level(entry[0]), rounded_level(entry[1]),
+                             rounded_level(entry[2]), rounded_level(entry[3]),
+                             rounded_level(entry[4]), rounded_level(entry[5]),
+                             rounded_level(entry[6]), rounded_level(entry[7]),
+                             rounded_level(entry[8]), rounded_level(entry[9]),
+                             rounded_level(entry[10]), rounded_level(entry[11]),
+                             rounded_level(entry[12]), rounded_level(entry[13]),
+                             rounded_level(entry[14]), rounded_level(entry[15])));
+      if (used < cycles / 2) tb_log::error("too few clean vectors to measure the levels");
+    endtask
+
+    // The MLSE runs a full lane latency before the path moves to it
+    task mlse_mode(int entry[LEVEL_ENTRIES]);
+      write_table(entry);
+      check_table(entry, "table loaded");
+      set_mlse(1);
+      env.run(LANE_LATENCY);
+      set_path(1);
+    endtask
+
+    task mlse_mode_init(int level_scale, int alpha = 0);
+      int entry[LEVEL_ENTRIES];
+      level_init(level_scale, alpha);
+      foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i);
+      check_table(entry, "INIT table");
+      set_mlse(1);
+      env.run(LANE_LATENCY);
+      set_path(1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // bitexact_mlse_p0, bitexact_mlse_p1, bitexact_mlse_p2
+    // -------------------------------------------------------------------------
+    task t_bitexact_mlse(int profile);
+      int          entry[LEVEL_ENTRIES];
+      int unsigned errors;
+      int unsigned beats;
+      int unsigned count;
+      longint      expected;
+      real         limit = 1.0e-5;
+
+      bring_up(profile, 8);
+      env.run(100);
+      env.sb.check_data = 1;
+      env.run(200);
+      measure_levels(length(3000) / 10, entry);
+      mlse_mode(entry);
+
+      env.collect = 1;
+      run_paths(length(3000));
+      set_mlse(0);
+      run_paths(LANE_LATENCY + 8);
+      env.collect = 0;
+
+      report_prbs(errors, beats);
+      report_data({tb_chan_name(profile), " in MLSE mode"});
+      tb_log::figure($sformatf("beats by path: slicer %0d, MLSE %0d", path_beats[0],
+                               path_beats[1]));
+      check_mlse_counters(tb_chan_name(profile));
+      expected = disable_cycle - enable_cycle - 2;
+      env.read(tb_regs::MLSE_VECTORS, count);
+      if (count != expected)
+        tb_log::error($sformatf("MLSE_VECTORS %0d, expected %0d for an enable in cycle %0d and a disable in cycle %0d",
+                                count, expected, enable_cycle, disable_cycle));
+      if (path_beats[1] < length(3000) - 100) tb_log::error("too few beats took the MLSE path");
+      if (env.sb.ber() > limit)
+        tb_log::error($sformatf("BER %.3e above %.1e", env.sb.ber(), limit));
+      if (env.sb.data_delta != 0)
+        tb_log::error($sformatf("decoded symbols sit %0d positions off the transmitted ones",
+                                env.sb.data_delta));
+      if (beats == 0) tb_log::error("PRBS checker counted no vector");
+      need_mlse_vectors(length(3000));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // mlse_viterbi
+    // -------------------------------------------------------------------------
+    // The table stays frozen, so every block that is not an overlap-deficit
+    // event must decide as the full-length run does. The FFE is turned to a
+    // duobinary target (y = L(a + a')), because on a 1 + 0D target every
+    // state picks the same predecessor and no block ever fails to merge.
+    task t_mlse_viterbi();
+      int          entry[LEVEL_ENTRIES];
+      int          shift = 3;
+      int unsigned merges;
+      longint      blocks;
+      longint      deficits;
+      longint      merge_events;
+      longint      mismatched;
+      longint      pushed;
+
+      bring_up(1, 8, tb_chan_snr_ber1e4(1));
+      coef_b[0] = coef_a[0];
+      for (int k = 1; k < TAPS; k++) coef_b[k] = coef_a[k] + coef_a[k-1];
+      foreach (coef_b[k])
+        if (coef_b[k] > 511 || coef_b[k] < -512) tb_log::error("duobinary tap out of range");
+      load_shadow(coef_b, cursor_a);
+      commit();
+      mlse_config(64, shift);
+      mlse_mode_init(scale, 255);
+      foreach (entry[i]) entry[i] = init_entry(scale, 255, i);
+      env.run(LANE_LATENCY + 4);
+
+      tb_viterbi_reset(shift);
+      foreach (entry[i]) tb_viterbi_table(i, rounded_level(entry[i]));
+      repeat (length(3000)) begin
+        env.step();
+        if (vif.late_valid) begin
+          tb_viterbi_push(env.cycle - 1 - 60, vif.late_y, vif.late_sym, int'(vif.late_mlse));
+          pushed++;
+        end
+      end
+      set_mlse(0);
+      env.run(LANE_LATENCY + 4);
+
+      if (tb_viterbi_finish(blocks, deficits, merge_events, mismatched) != 0)
+        tb_log::error("full-length Viterbi check reported a failure");
+      env.read(tb_regs::MLSE_MERGES, merges);
+      tb_log::figure($sformatf("full-length Viterbi over %0d late-tap vectors: %0d blocks compared, %0d overlap-deficit events, %0d merge events, %0d mismatched blocks",
+                               pushed, blocks, deficits, merge_events, mismatched));
+      tb_log::figure($sformatf("MLSE_MERGES %0d, model %0d, over %0d vectors", merges,
+                               tb_bt_mlse_merges(), tb_bt_mlse_vectors()));
+      if (mismatched != 0) tb_log::error($sformatf("%0d blocks differ from the full-length run",
+                                                   mismatched));
+      if (merges != tb_bt_mlse_merges()) tb_log::error("MLSE_MERGES differs from the model");
+      if (blocks < (length(3000) - 10) * (LANES / MLSE_BLOCK))
+        tb_log::error("too few blocks compared");
+      if (merge_events == 0 || deficits == 0)
+        tb_log::error("no merge or overlap-deficit event, the channel is too clean for the check");
+      need_mlse_vectors(length(3000));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // path_switch
+    // -------------------------------------------------------------------------
+    task t_path_switch();
+      longint start;
+      longint first_vector;
+      longint count;
+      longint access;
+
+      bring_up_ideal();
+      mlse_mode_init(scale);
+      env.run(80);
+      env.collect    = 1;
+      env.watch_flow = 1;
+      start          = env.cycle;
+      first_vector   = env.tracker.last_vector;
+
+      // Random toggles, back to back or spaced, with the MLSE on
+      repeat (40) begin
+        set_path(!(dp_ctrl & PATH_MLSE));
+        run_paths(tb_rand_chance(40) ? 0 : tb_rand_range(1, 30));
+      end
+
+      // With the MLSE off the slicer decides whatever PATH_MLSE says
+      set_mlse(0);
+      repeat (10) begin
+        set_path(!(dp_ctrl & PATH_MLSE));
+        run_paths(tb_rand_range(0, 20));
+      end
+
+      // One vector alone on the MLSE: the path leaves from vector t + 2 of the
+      // apply in cycle t and the enable in cycle t + 8 reaches vector t + 1
+      for (int i = 0; i < 4; i++) begin
+        set_mlse(0);
+        set_path(1);
+        run_paths(LANE_LATENCY);
+        set_dp_ctrl(dp_ctrl & ~PATH_MLSE);
+        apply();
+        access = env.apb.access_cycle + 8;
+        write_at(access, tb_regs::MLSE_CTRL, MLSE_ENABLE);
+        enable_from.push_back(access + 1);
+        enable_value.push_back(1);
+        run_paths(LANE_LATENCY + tb_rand_range(0, 20));
+
+        // The same from the other side: the disable in cycle t + 12 ends the
+        // MLSE at vector t + 2 of the apply in cycle t
+        set_dp_ctrl(dp_ctrl | PATH_MLSE);
+        apply();
+        access = env.apb.access_cycle + 12;
+        write_at(access, tb_regs::MLSE_CTRL, 0);
+        enable_from.push_back(access + 1);
+        enable_value.push_back(0);
+        run_paths(tb_rand_range(20, 40));
+      end
+
+      // Enable toggles under PATH_MLSE
+      set_path(1);
+      repeat (12) begin
+        set_mlse(!enable_value[$]);
+        run_paths(tb_rand_range(0, 25));
+      end
+      set_mlse(1);
+      run_paths(length(1000));
+      env.watch_flow = 0;
+      count = env.tracker.last_vector - first_vector;
+      run_paths(LANE_LATENCY + 4);
+      env.collect = 0;
+
+      tb_log::figure($sformatf("path switch: %0d beats in %0d cycles, %0d on the slicer and %0d on the MLSE, %0d path changes, %0d single-vector runs",
+                               env.flow_beats, env.flow_cycles, path_beats[0], path_beats[1],
+                               path_changes, single_runs));
+      if (env.flow_beats != env.flow_cycles)
+        tb_log::error($sformatf("%0d beats in %0d cycles", env.flow_beats, env.flow_cycles));
+      if (env.tracker.holes != 0)
+        tb_log::error($sformatf("%0d vectors missing from the stream", env.tracker.holes));
+      if (count != env.flow_beats)
+        tb_log::error($sformatf("vectors advanced by %0d over %0d beats", count, env.flow_beats));
+      if (path_changes < 60) tb_log::error("too few path changes");
+      if (single_runs < 4) tb_log::error("no single-vector run on one path");
+      need_mlse_vectors(500);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // level_write
+    // -------------------------------------------------------------------------
+    // The late-tap symbols of the coming cycle are known a cycle ahead, from
+    // the MLSE output or from the early tap 50 cycles back.
+    function bit [SYM_BITS-1:0] late_ahead(longint cycle, output bit known);
+      longint vector = cycle - 60;
+      known = 0;
+      if (expected_path(vector)) begin
+        if (!env.mlse_sym.exists(cycle - 1)) return '0;
+        known = 1;
+        return env.mlse_sym[cycle-1];
+      end
+      if (!env.early_sym.exists(cycle - 50)) return '0;
+      known = 1;
+      return env.early_sym[cycle-50];
+    endfunction
+
+    function int entry_at(bit [SYM_BITS-1:0] sym, int p);
+      return 4 * sym[2*p+:2] + sym[2*(p-1)+:2];
+    endfunction
+
+    longint collisions;
+    longint collisions_checked;
+
+    // Each learning update against the model's table, which also confirms
+    // the position count the collisions rely on
+    task check_learning(int cycles, int step);
+      int previous[LEVEL_ENTRIES];
+      int after[LEVEL_ENTRIES];
+      int moved;
+      env.wait_apb();
+      env.step();
+      foreach (after[i]) after[i] = tb_bt_level_entry(i);
+      repeat (cycles) begin
+        longint c;
+        int     index;
+        previous = after;
+        env.step();
+        foreach (after[i]) after[i] = tb_bt_level_entry(i);
+        c = env.cycle - 2;
+        if (!env.late_sym.exists(c) || !env.level_used.exists(c)) continue;
+        index = entry_at(env.late_sym[c], env.level_used[c]);
+        moved = 0;
+        foreach (after[i])
+          if (after[i] != previous[i]) begin
+            moved++;
+            if (i != index || (after[i] - previous[i] != 1 << step && previous[i] - after[i] != 1 << step
+                               && after[i] != 32767 && after[i] != -32768))
+              tb_log::error($sformatf("learning in cycle %0d moved entry %0d from %0d to %0d, expected entry %0d by %0d",
+                                      c, i, previous[i], after[i], index, 1 << step));
+          end
+        if (moved > 1) tb_log::error($sformatf("learning in cycle %0d moved %0d entries", c, moved));
+        learning_checked++;
+      end
+    endtask
+
+    longint learning_checked;
+
+    // Host write at the edge of the learning update of the same entry
+    task collide(int step);
+      bit               known;
+      bit [SYM_BITS-1:0] sym;
+      int               position;
+      int               index;
+      int               value;
+      longint           cycle;
+      bit               touched;
+
+      env.wait_apb();
+      cycle    = env.cycle;
+      sym      = late_ahead(cycle, known);
+      position = env.level_position;
+      if (!known) begin
+        env.step();
+        return;
+      end
+      index = entry_at(sym, position);
+      value = tb_rand_range(-20000, 20000);
+      env.apb.start(1, tb_regs::LEVEL_TABLE + 4 * index, value & 'hffff, 4'hf);
+      env.step();
+      if (!vif.late_valid || vif.late_sym !== sym) begin
+        tb_log::error($sformatf("late tap of cycle %0d not as foreseen", cycle));
+        env.wait_apb();
+        return;
+      end
+      env.wait_apb();
+      if (env.apb.access_cycle != cycle + 1) tb_log::error("collision write out of step");
+
+      // Learning stops from the cycle after the LEVEL_CTRL access
+      level_ctrl(1, step);
+      collisions++;
+      touched = 0;
+      for (longint c = cycle + 1; c <= env.apb.access_cycle; c++) begin
+        int p = position + int'(c - cycle);
+        p = (p - 1) % (LANES - 1) + 1;
+        if (!env.late_sym.exists(c) || entry_at(env.late_sym[c], p) == index) touched = 1;
+      end
+      if (!touched) begin
+        collisions_checked++;
+        env.read_check(tb_regs::LEVEL_TABLE + 4 * index, value,
+                       $sformatf("write meeting a learning update of entry %0d", index));
+      end
+      level_ctrl(0, step);
+    endtask
+
+    task t_level_write();
+      int entry[LEVEL_ENTRIES];
+      int steps[$] = '{2, 0, 5, 7, 3};
+      int index;
+      int value;
+      int unsigned stored;
+      bit [3:0] strb;
+
+      bring_up(0, 8);
+      env.record = 1;
+      env.run(100);
+      mlse_mode_init(scale);
+      env.collect = 1;
+      run_paths(100);
+
+      // Learning on, a table that starts off the channel levels
+      level_init(scale - 6, 20);
+      foreach (steps[s]) begin
+        level_ctrl(0, steps[s]);
+        run_paths(tb_rand_range(40, 120));
+        repeat (6) begin
+          index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+          env.write(tb_regs::LEVEL_TABLE + 4 * index, tb_rand_u32(), 4'(tb_rand_u32()));
+          run_paths(tb_rand_range(0, 10));
+        end
+        check_learning(40, steps[s]);
+        repeat (4) collide(steps[s]);
+
+        // INIT, then a table write in the next transfer
+        env.write(tb_regs::LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", scale + 3 * s) |
+                  tb_regs::field("LEVEL_INIT.ALPHA", 40 * s));
+        env.write(tb_regs::LEVEL_CMD, LEVEL_INIT_CMD);
+        env.write(tb_regs::LEVEL_TABLE + 4 * tb_rand_range(0, 15), tb_rand_u32());
+        run_paths(tb_rand_range(50, 150));
+        check_paths();
+      end
+      tb_log::figure($sformatf("level_write: %0d writes met a learning update, %0d checked by readback",
+                               collisions, collisions_checked));
+      if (collisions < 10) tb_log::error("too few writes met a learning update");
+      if (collisions_checked == 0) tb_log::error("no collision could be checked by readback");
+      if (learning_checked < 150) tb_log::error("too few learning updates checked");
+
+      // Learning off: INIT values, saturation and a write in the next transfer
+      level_ctrl(1, 2);
+      foreach (steps[s]) begin
+        int level_scale = s == 0 ? 511 : tb_rand_range(20, 300);
+        int alpha = s == 0 ? 255 : tb_rand_range(0, 255);
+        index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+        value = tb_rand_u32();
+        strb  = s % 2 ? 4'b1111 : 4'b0010;
+        level_init(level_scale, alpha);
+        env.write(tb_regs::LEVEL_TABLE + 4 * index, value, strb);
+        foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i);
+        stored = sext16(byte_merge(entry[index], value, strb & 4'b0011));
+        entry[index] = stored;
+        check_table(entry, $sformatf("INIT with scale %0d and alpha %0d", level_scale, alpha));
+        run_paths(tb_rand_range(20, 80));
+      end
+
+      // Back to a sound table
+      mlse_mode_init(scale);
+      run_paths(200);
+      env.collect = 0;
+      check_paths();
+      need_mlse_vectors(500);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // precode_mlse
+    // -------------------------------------------------------------------------
+    // A level shift of 2 on a precoded burst breaks exactly the first decoded
+    // symbol and the one after the burst, 2 bits each.
+    task precode_burst_at(int position, int burst_length, string what);
+      longint first;
+      longint errors;
+      longint vector = tb_chan_vectors() + 20;
+      first = vector * LANES + tb_chan_symbol_offset() + env.sb.data_delta + position;
+      tb_chan_set_burst(first, burst_length);
+      errors = env.sb.data_errors;
+      run_flags(LANE_LATENCY + 60);
+      errors = env.sb.data_errors - errors;
+      tb_log::figure($sformatf("burst of %0d at position %0d (%s): %0d bit errors", burst_length,
+                               position, what, errors));
+      if (errors != 4) tb_log::error($sformatf("%0d bit errors for the burst %s, expected 4",
+                                               errors, what));
+    endtask
+
+    task t_precode_mlse();
+      int boundary = LANES > MLSE_BLOCK ? MLSE_BLOCK * tb_rand_range(1, LANES / MLSE_BLOCK - 1) :
+                                          LANES;
+      bring_up(0, 8, tb_chan_snr_ber1e4(0) + 10.0, 16, 1);
+      precode_from = 0;
+      precode_old  = 1;
+      precode_new  = 1;
+      mlse_config(2000, 2);
+      mlse_mode_init(scale);
+      run_flags(LANE_LATENCY + 40);
+      env.sb.check_data = 1;
+      run_flags(200);
+      if (!env.sb.data_aligned) tb_log::error("decoded data never aligned");
+
+      if (LANES == MLSE_BLOCK) tb_log::info("at this width every block boundary is a vector boundary");
+      precode_burst_at(boundary - 2, 4, "across an MLSE block boundary");
+      precode_burst_at(LANES - 3, 5, "across a vector boundary");
+      precode_burst_at(boundary - 1, 1, "at the last position of a block");
+      run_flags(length(400));
+      report_data("precoded MLSE");
+      tb_log::figure($sformatf("decoder flags checked on %0d beats, %0d unreliable symbols",
+                               flag_checks, unreliable));
+      if (flag_checks < 400) tb_log::error("too few beats with flags checked");
+      if (unreliable == 0) tb_log::error("no unreliable symbol was seen");
+      if (env.sb.data_errors != 12)
+        tb_log::error($sformatf("%0d bit errors in all, expected 12 from the bursts",
+                                env.sb.data_errors));
+      need_mlse_vectors(500);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // latency_mlse
+    // -------------------------------------------------------------------------
+    task t_latency_mlse();
+      bring_up_ideal();
+      mlse_mode_init(scale);
+      env.run(LANE_LATENCY + 10);
+      env.tracker.reset_figures();
+      env.collect = 1;
+      run_paths(300);
+      env.collect = 0;
+      tb_log::figure($sformatf("latency in MLSE mode, adc_sample to beat with tready high: %0d to %0d cycles",
+                               env.tracker.latency_min, env.tracker.latency_max));
+      if (env.tracker.latency_max > 64) tb_log::error("latency in MLSE mode above 64 cycles");
+      if (env.tracker.latency_min != LANE_LATENCY || env.tracker.latency_max != LANE_LATENCY)
+        tb_log::error("latency in MLSE mode differs from LANE_LATENCY");
+      if (path_beats[1] < 290 || path_beats[0] != 0)
+        tb_log::error("beats of the window did not all take the MLSE path");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // reset_mlse
+    // -------------------------------------------------------------------------
+    task lane_reset_with(int addr, bit write, int unsigned data);
+      if (env.rst_n) begin
+        env.rst_n = 0;
+        reset_from.push_back(env.cycle);
+      end
+      env.run(5);
+      env.apb.start(write, addr, data, 4'hf);
+      env.step();
+      env.rst_n = 1;
+      reset_to.push_back(env.cycle);
+      env.step();
+      if (env.apb.done !== 1 || env.apb.access_cycle != reset_to[$])
+        tb_log::error("access in the first cycle after rst_n did not complete");
+      else if (env.apb.err) tb_log::error("access in the first cycle after rst_n refused");
+    endtask
+
+    task t_reset_mlse();
+      int          entry[LEVEL_ENTRIES];
+      int unsigned count;
+      int unsigned merges;
+      int unsigned later;
+      int          value;
+      int          index;
+
+      bring_up_ideal();
+      mlse_mode_init(scale);
+      foreach (entry[i]) entry[i] = init_entry(scale, 0, i);
+      env.collect = 1;
+      run_paths(200);
+
+      // rst_n alone, with a counter read in the first cycle after it
+      env.write(tb_regs::LEVEL_TABLE + 4 * 6, entry[6] + 64);
+      env.rst_n = 0;
+      reset_from.push_back(env.cycle);
+      env.run(3);
+      env.write_check(tb_regs::LEVEL_TABLE + 4 * 6, entry[6], 0, "table write during rst_n");
+      env.write_check(tb_regs::MLSE_CMD, MLSE_CLEAR, 0, "counter clear during rst_n");
+      env.read_check(tb_regs::MLSE_VECTORS, 0, "MLSE_VECTORS during rst_n");
+      lane_reset_with(tb_regs::MLSE_VECTORS, 0, 0);
+      if (env.apb.rdata != 0) tb_log::error("MLSE_VECTORS not cleared by rst_n");
+      check_table(entry, "table kept through rst_n");
+      env.read_check(tb_regs::MLSE_CTRL, MLSE_ENABLE, "MLSE_CTRL kept through rst_n");
+      run_paths(LANE_LATENCY + 100);
+      env.read(tb_regs::MLSE_VECTORS, count);
+      if (count != env.apb.access_cycle - 60 - reset_to[$])
+        tb_log::error($sformatf("MLSE_VECTORS %0d in cycle %0d, expected %0d after rst_n in cycle %0d",
+                                count, env.apb.access_cycle, env.apb.access_cycle - 60 - reset_to[$],
+                                reset_to[$]));
+
+      // Again with a table write in the first cycle
+      index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+      value = entry[index] + tb_rand_range(-200, 200);
+      lane_reset_with(tb_regs::LEVEL_TABLE + 4 * index, 1, value & 'hffff);
+      entry[index] = value;
+      check_table(entry, "table after a write in the first cycle after rst_n");
+      run_paths(LANE_LATENCY + 100);
+      if (env.tracker.gaps_seen < 3) tb_log::error("no gap-marked beat after rst_n");
+      if (env.tracker.hole_events > 2) tb_log::error("holes in the stream after rst_n");
+
+      // presetn alone in MLSE mode
+      mlse_config(300, 5);
+      level_ctrl(1, 6);
+      env.write(tb_regs::LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", 99) |
+                tb_regs::field("LEVEL_INIT.ALPHA", 77));
+      env.run(40);
+      env.read(tb_regs::MLSE_VECTORS, count);
+      env.read(tb_regs::MLSE_MERGES, merges);
+      env.collect = 0;
+      env.presetn = 0;
+      env.run(3);
+      env.apb.start(0, tb_regs::MLSE_CTRL, 0, 0);
+      env.step();
+      env.presetn = 1;
+      env.step();
+      if (!env.apb.done || env.apb.access_cycle != env.cycle - 1)
+        tb_log::error("access in the first cycle after presetn did not complete");
+      else if (env.apb.rdata != 0) tb_log::error("MLSE_CTRL not reset by presetn");
+      env.wait_apb();
+      ctrl    = 0;
+      dp_ctrl = 0;
+      foreach (entry[i]) entry[i] = 4096 * level_of(i >> 2);
+      check_table(entry, "table after presetn");
+      env.read_check(tb_regs::MLSE_CFG, tb_reg_reset("MLSE_CFG", 0), "MLSE_CFG after presetn");
+      env.read_check(tb_regs::LEVEL_CTRL, tb_reg_reset("LEVEL_CTRL", 0),
+                     "LEVEL_CTRL after presetn");
+      env.read_check(tb_regs::LEVEL_INIT, tb_reg_reset("LEVEL_INIT", 0),
+                     "LEVEL_INIT after presetn");
+      env.read_check(tb_regs::DP_CTRL, 0, "DP_CTRL after presetn");
+      env.read(tb_regs::MLSE_VECTORS, later);
+      if (later < count) tb_log::error("MLSE_VECTORS cleared by presetn");
+      env.read(tb_regs::MLSE_MERGES, later);
+      if (later < merges) tb_log::error("MLSE_MERGES cleared by presetn");
+      wait_empty();
+
+      // Back to MLSE traffic
+      slicer_derived(scale, 16);
+      env.run(LANE_LATENCY + 4);
+      enable_all();
+      mlse_mode_init(scale);
+      env.run(200);
+      need_mlse_vectors(300);
     endtask
   endclass
 

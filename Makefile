@@ -43,10 +43,13 @@ TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/
 
 # ---- Tools -------------------------------------------------------------------
 
+# The unrolled MLSE chains make about 600 MB of C++ at full width. -O1 builds
+# it in about 40% less time than -O2 and runs the tests less than twice as
+# slowly, which is the better trade for CI.
 VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VL_SIM_FLAGS   := --binary --assert --timing -Wno-fatal -fno-dfg \
                   --x-assign unique --x-initial unique \
-                  -CFLAGS -O2 -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lm \
+                  -CFLAGS -O1 -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lm \
                   --build-jobs $(BUILD_JOBS)
 RUN_FLAGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -61,7 +64,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: ci lint test test-builds test-runs elab synth synth-acs mutants clean FORCE
+.PHONY: ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -290,6 +293,35 @@ synth: FORCE
 synth-acs: FORCE
 		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
+
+synth-mlse: FORCE
+	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
+	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv rtl/mlse/dm_mlse_acs.sv rtl/mlse/dm_mlse_bm.sv \
+	  rtl/mlse/dm_mlse_traceback.sv rtl/mlse/dm_mlse_block.sv rtl/mlse/dm_mlse.sv syn/dm_mlse_wrap.sv),time)
+
+synth-level: FORCE
+	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
+	  rtl/if/dm_level_host_if.sv rtl/if/dm_level_if.sv rtl/level/dm_level_est.sv syn/dm_level_est_wrap.sv),time)
+
+# One FFE position between launch registers. The lane maps the slice once for
+# all positions, so the u_slice row is the figure per position. The flow does
+# not track syn/, so the old results are removed to pick up a settings change.
+FFE_SLICE_SRCS := $(abspath rtl/pkg/dm_pkg.sv rtl/ffe/dm_ffe_compress42.sv rtl/ffe/dm_ffe_round.sv \
+                    rtl/ffe/dm_ffe_slice.sv syn/dm_ffe_slice_wrap.sv)
+
+synth-ffe: FORCE
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_ffe_slice_wrap_w1
+	$(call syn_run,dm_ffe_slice_wrap,1,$(FFE_SLICE_SRCS),time)
+
+# ---- Reference points --------------------------------------------------------
+
+# SNR per channel profile at which the double-precision MLSE receiver gives a
+# BER of 1e-4. The BER tests read the committed file. Outside CI.
+$(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+snr-points: $(BUILD)/model/gen_snr_points
+	$< dv/tests/cases/snr_points.txt
 
 # ---- Mutants -----------------------------------------------------------------
 

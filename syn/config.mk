@@ -20,9 +20,10 @@ endif
 
 # ---- Synthesis ---------------------------------------------------------------
 
-# Every module keeps its own hierarchy, and slang's instance caching gives
-# instances with equal parameters one shared module. A per-position slice is
-# then mapped once however many times the lane instantiates it.
+# Every module above the platform's minimum keep size (1,000 NAND2 gates on
+# ASAP7) keeps its own hierarchy, and slang's instance caching gives instances
+# with equal parameters one shared module. A per-position slice is then mapped
+# once however many times the lane instantiates it.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
 export SYNTH_ARGS         = -noabc
@@ -30,6 +31,9 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     :=
 export CORNER             = WC
 export CORNERS            = WC BC
+
+# Design edits ahead of synthesis
+export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/canonicalize.tcl)
 
 # ---- RAM macros --------------------------------------------------------------
 

@@ -32,6 +32,17 @@ module tb_decoder #(
   localparam int ZERO_VECTORS = 4;
   localparam longint COUNT_MAX = (64'd1 << COUNT_W) - 1;
 
+  // Counter saturation window: clean and locked first, then both counters
+  // loaded below their limit and driven across it, then cleared
+  localparam int SATURATE_START = 10600;
+  localparam int PRELOAD_AT = SATURATE_START + 100;
+  localparam int SATURATE_CLEAR_AT = PRELOAD_AT + 80;
+  localparam int SATURATE_END = PRELOAD_AT + 150;
+  localparam int SATURATE_ERRORS = 2;
+  localparam longint BEATS_PRELOAD = COUNT_MAX - 6;
+  localparam longint ERRORS_PRELOAD = COUNT_MAX - 40;
+  localparam int MIN_SATURATED = 20;
+
   // Reset windows, first cycle and length
   localparam int RESET_COUNT = 5;
   localparam int RESET_START[RESET_COUNT] = '{0, 3000, 6000, 9500, 12000};
@@ -73,47 +84,50 @@ module tb_decoder #(
   // ---------------------------------------------------------------------------
   // Stimulus history and expected outputs by cycle
   // ---------------------------------------------------------------------------
-  decoder_cfg_t                        cfg_hist   [HIST];
-  logic                                clear_hist [HIST];
-  logic                                valid_hist [HIST];
-  logic                                mlse_hist  [HIST];
-  logic         [LANES-1:0][SYM_W-1:0] sym_hist   [HIST];
-  logic         [LANES-1:0]            rel_hist   [HIST];
+  decoder_cfg_t                             cfg_hist                      [HIST];
+  logic                                     clear_hist                    [HIST];
+  logic                                     valid_hist                    [HIST];
+  logic                                     mlse_hist                     [HIST];
+  logic         [     LANES-1:0][SYM_W-1:0] sym_hist                      [HIST];
+  logic         [     LANES-1:0]            rel_hist                      [HIST];
 
-  logic             beat_due   [HIST];
-  logic             beat_mlse  [HIST];
-  logic [BITS-1:0]  beat_data  [HIST];
-  logic [LANES-1:0] beat_rel   [HIST];
-  logic             lock_due   [HIST];
-  logic             lock_value [HIST];
-  int               error_add  [HIST];
-  int               beat_add   [HIST];
+  logic                                     beat_due                      [HIST];
+  logic                                     beat_mlse                     [HIST];
+  logic         [      BITS-1:0]            beat_data                     [HIST];
+  logic         [     LANES-1:0]            beat_rel                      [HIST];
+  logic                                     lock_due                      [HIST];
+  logic                                     lock_value                    [HIST];
+  int                                       error_add                     [HIST];
+  int                                       beat_add                      [HIST];
 
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
-  logic   [SYM_W-1:0]      carry_sym;
-  logic                    carry_rel;
-  logic   [PRBS_ORDER-1:0] history;  // bit i is r[k-1-i]
-  logic   [PRBS_ORDER-1:0] reference;
-  logic                    locked;
-  int                      clean_run;
-  logic                    exp_lock;
-  longint                  exp_errors;
-  longint                  exp_beats;
-  logic   [PRBS_ORDER-1:0] tx_state;
+  logic         [     SYM_W-1:0]            carry_sym;
+  logic                                     carry_rel;
+  logic         [PRBS_ORDER-1:0]            history;  // bit i is r[k-1-i]
+  logic         [PRBS_ORDER-1:0]            reference;
+  logic                                     locked;
+  int                                       clean_run;
+  logic                                     exp_lock;
+  longint                                   exp_errors;
+  longint                                   exp_beats;
+  logic         [PRBS_ORDER-1:0]            tx_state;
 
-  int   cycle;
-  int   locks;
-  int   burst_unlocks;
-  int   below_burst;
-  int   en_unlocks;
-  int   clears;
-  int   reset_locks;
-  int   firsts;
-  int   zero_vectors;
-  int   counted_errors;
-  logic after_reset;
+  int                                       cycle;
+  int                                       locks;
+  int                                       burst_unlocks;
+  int                                       below_burst;
+  int                                       en_unlocks;
+  int                                       clears;
+  int                                       reset_locks;
+  int                                       firsts;
+  int                                       zero_vectors;
+  int                                       counted_errors;
+  int                                       beats_saturated;
+  int                                       errors_saturated;
+  int                                       saturated_clears;
+  logic                                     after_reset;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -248,6 +262,7 @@ module tb_decoder #(
     if (lock_due[at+1]) exp_lock = lock_value[at+1];
     if (clear_hist[at]) begin
       if (exp_errors != 0 || exp_beats != 0) clears++;
+      if (exp_errors == COUNT_MAX && exp_beats == COUNT_MAX) saturated_clears++;
       exp_errors = 0;
       exp_beats  = 0;
     end else begin
@@ -256,6 +271,20 @@ module tb_decoder #(
       if (exp_errors > COUNT_MAX) exp_errors = COUNT_MAX;
       if (exp_beats > COUNT_MAX) exp_beats = COUNT_MAX;
     end
+    if (exp_beats == COUNT_MAX) beats_saturated++;
+    if (exp_errors == COUNT_MAX) errors_saturated++;
+  endtask
+
+  // Both counter registers are written between clock edges, and the model
+  // takes the same values. The bound checker's step assertions would see the
+  // write as a jump, so assertions are off across the one edge that follows.
+  task automatic preload_counters();
+    @(negedge clk);
+    $assertoff;
+    dut.u_prbs.errors = COUNT_W'(ERRORS_PRELOAD);
+    dut.u_prbs.beats  = COUNT_W'(BEATS_PRELOAD);
+    exp_errors        = ERRORS_PRELOAD;
+    exp_beats         = BEATS_PRELOAD;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -312,7 +341,17 @@ module tb_decoder #(
       cfg_now.precode_en = 1'b1;
       cfg_now.prbs_en    = 1'b1;
     end
+
+    // checking on and no burst unlock through the saturation window
+    if (at >= SATURATE_START - CFG_LAG && at < SATURATE_END) begin
+      cfg_now.prbs_en = 1'b1;
+      cfg_now.burst   = '0;
+    end
   endtask
+
+  function automatic bit in_saturation(input int at);
+    return at >= SATURATE_START && at < SATURATE_END;
+  endfunction
 
   task automatic drive(input int at);
     logic                                valid;
@@ -324,8 +363,9 @@ module tb_decoder #(
     int                                  count;
 
     next_cfg(at);
-    cfg_hist[at] = cfg_now;
+    cfg_hist[at]   = cfg_now;
     clear_hist[at] = ($urandom_range(0, 299) == 0);
+    if (in_saturation(at)) clear_hist[at] = (at == SATURATE_CLEAR_AT);
 
     // late tap, valid once sixty cycles run without reset
     valid = reset_free(at - LATE_AT, at - 1);
@@ -361,6 +401,7 @@ module tb_decoder #(
         default: count = 0;
       endcase
       if (count < 0 || count > BITS) count = 0;
+      if (in_saturation(at)) count = at >= PRELOAD_AT ? SATURATE_ERRORS : 0;
       bits = bits ^ error_mask(count);
 
       // precoder matched to the decoder state
@@ -417,23 +458,26 @@ module tb_decoder #(
   // Main loop
   // ---------------------------------------------------------------------------
   initial begin
-    cycle          = 0;
-    locks          = 0;
-    burst_unlocks  = 0;
-    below_burst    = 0;
-    en_unlocks     = 0;
-    clears         = 0;
-    reset_locks    = 0;
-    firsts         = 0;
-    zero_vectors   = 0;
-    counted_errors = 0;
-    after_reset    = 1'b1;
-    exp_lock       = 1'b0;
-    exp_errors     = 0;
-    exp_beats      = 0;
-    tx_state       = TX_SEED;
-    cfg_now        = '0;
-    cfg_now.burst  = PRBS_BURST_W'(8);
+    cycle            = 0;
+    locks            = 0;
+    burst_unlocks    = 0;
+    below_burst      = 0;
+    en_unlocks       = 0;
+    clears           = 0;
+    reset_locks      = 0;
+    firsts           = 0;
+    zero_vectors     = 0;
+    counted_errors   = 0;
+    beats_saturated  = 0;
+    errors_saturated = 0;
+    saturated_clears = 0;
+    after_reset      = 1'b1;
+    exp_lock         = 1'b0;
+    exp_errors       = 0;
+    exp_beats        = 0;
+    tx_state         = TX_SEED;
+    cfg_now          = '0;
+    cfg_now.burst    = PRBS_BURST_W'(8);
     model_reset();
     for (int k = 0; k < HIST; k++) begin
       beat_due[k]  = 1'b0;
@@ -448,6 +492,11 @@ module tb_decoder #(
       model_cycle(cycle);
       cycle++;
       drive(cycle);
+      if (cycle == PRELOAD_AT) preload_counters();
+      if (cycle == PRELOAD_AT + 1) begin
+        @(negedge clk);
+        $asserton;
+      end
     end
 
     // coverage floors
@@ -455,9 +504,13 @@ module tb_decoder #(
              locks, burst_unlocks, below_burst, en_unlocks);
     $display("tb_decoder: clears %0d, resets while locked %0d, reset carries %0d, errors %0d",
              clears, reset_locks, firsts, counted_errors);
+    $display("tb_decoder: cycles at the limit, beats %0d errors %0d, clears at the limit %0d",
+             beats_saturated, errors_saturated, saturated_clears);
     if (locks < MIN_LOCKS || burst_unlocks < MIN_BURST || below_burst < MIN_BELOW ||
         en_unlocks < MIN_EN_UNLOCKS || clears < MIN_CLEARS || reset_locks < MIN_RESET_LOCK ||
-        firsts < MIN_FIRSTS || zero_vectors != ZERO_VECTORS || counted_errors < MIN_ERRORS) begin
+        firsts < MIN_FIRSTS || zero_vectors != ZERO_VECTORS || counted_errors < MIN_ERRORS ||
+        beats_saturated < MIN_SATURATED || errors_saturated < MIN_SATURATED ||
+        saturated_clears != 1) begin
       $fatal(1, "coverage below its floor");
     end
     $display("TEST PASSED");

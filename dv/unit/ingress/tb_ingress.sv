@@ -13,6 +13,13 @@ module tb_ingress;
   localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
 
+  // First LOS window after a reset with its measure exactly on LOS_HIGH
+  localparam int THRESHOLD_RUNS = 2;
+  localparam int THRESHOLD_AT[THRESHOLD_RUNS] = '{20_000, 30_000};
+  localparam int THRESHOLD_WIN_LOG2 = 4;
+  localparam int THRESHOLD_LENGTH = 120;
+  localparam int LOS_LAG = 9;
+
   typedef logic [LANES-1:0][SAMPLE_W-1:0] vector_t;
 
   typedef struct {
@@ -215,6 +222,9 @@ module tb_ingress;
   int saturated;
   int aligned_checked;
   int reset_cycles;
+  int threshold_first;
+  int threshold_end;
+  int threshold_checks;
 
   task automatic check_cycle(input int cycle);
     int      vector;
@@ -265,6 +275,22 @@ module tb_ingress;
     end
     if (expect_valid) checked++;
 
+    // Exact LOS release at the end of the first window after the reset
+    if (threshold_first >= 0) begin
+      int decided;
+      decided = threshold_first + (1 << THRESHOLD_WIN_LOG2) - 1 + LOS_LAG;
+      if (cycle == decided - 1 && csr.los !== 1'b1) begin
+        $fatal(1, "cycle %0d: LOS released before the first window ended", cycle);
+      end
+      if (cycle == decided) begin
+        if (csr.los !== 1'b0) begin
+          $fatal(1, "cycle %0d: LOS not released by a first window exactly at LOS_HIGH", cycle);
+        end
+        threshold_checks++;
+        threshold_first = -1;
+      end
+    end
+
     // LOS has no stated latency, so it must match the model within a few cycles
     model_los[cycle] = los_state;
     los_match = 1'b0;
@@ -302,9 +328,12 @@ module tb_ingress;
     csr.los_cfg.assert_count  = 8'd2;
     csr.los_cfg.release_count = 8'd3;
     set_unity();
-    amplitude  = 60;
+    amplitude = 60;
     reset_left = 4;
     phase_left = 0;
+    threshold_first = -1;
+    threshold_end = 0;
+    threshold_checks = 0;
     los_reset();
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -313,9 +342,23 @@ module tb_ingress;
       // Output of this cycle, then the inputs
       check_cycle(cycle);
 
+      for (int i = 0; i < THRESHOLD_RUNS; i++) begin
+        if (cycle == THRESHOLD_AT[i]) begin
+          reset_left    = 3;
+          threshold_end = cycle + THRESHOLD_LENGTH;
+          csr.los_cfg.win_log2      <= LOS_WIN_W'(THRESHOLD_WIN_LOG2);
+          csr.los_cfg.assert_count  <= LOS_COUNT_W'(2);
+          csr.los_cfg.release_count <= LOS_COUNT_W'(i);
+          level_phase = 1'b1;
+          amplitude   = int'(csr.los_cfg.high);
+          phase_left  = THRESHOLD_LENGTH;
+          set_unity();
+        end
+      end
+
       if (reset_left > 0) begin
         reset_left--;
-      end else if ($urandom_range(2999) == 0) begin
+      end else if (cycle >= threshold_end && $urandom_range(2999) == 0) begin
         reset_left = pick(1, 3);
         // LOS settings change only under reset, where their timing is moot
         csr.los_cfg.win_log2      <= LOS_WIN_W'(pick(0, 3));
@@ -362,12 +405,16 @@ module tb_ingress;
       end
       if (!rst_n) los_reset();
       if (!rst_n) reset_cycles++;
+      if (cycle < threshold_end && cycle > 0 && accepted[cycle] && reset_low[cycle-1]) begin
+        threshold_first = cycle;
+      end
     end
 
     $display(
-        "checked %0d vectors (%0d saturated samples, %0d aligned samples, %0d reset cycles, %0d LOS changes)",
-        checked, saturated, aligned_checked, reset_cycles, los_changes);
-    if (saturated == 0 || aligned_checked == 0 || reset_cycles == 0 || los_changes < 2) begin
+        "checked %0d vectors (%0d saturated samples, %0d aligned samples, %0d reset cycles, %0d LOS changes, %0d threshold releases)",
+        checked, saturated, aligned_checked, reset_cycles, los_changes, threshold_checks);
+    if (saturated == 0 || aligned_checked == 0 || reset_cycles == 0 || los_changes < 2 ||
+        threshold_checks != THRESHOLD_RUNS) begin
       $fatal(1, "stimulus missed a corner case");
     end
     $display("TEST PASSED");

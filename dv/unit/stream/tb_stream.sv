@@ -22,6 +22,12 @@ module tb_stream #(
   localparam int MAX_CYCLES = 100_000;
   localparam int WAIT_LIMIT = 500;
 
+  // Counter limit, preload and drops driven up to and past it
+  localparam longint COUNT_MAX = (64'd1 << COUNT_W) - 1;
+  localparam int DROPS_HEADROOM = 3;
+  localparam int DROPS_PAST = 4;
+  localparam logic [COUNT_W-1:0] DROPS_PRELOAD = COUNT_W'(COUNT_MAX - DROPS_HEADROOM);
+
   typedef enum int {
     READY_HIGH,
     READY_LOW,
@@ -606,6 +612,32 @@ module tb_stream #(
     if (clear_on_drop) fail("drop clear", "clear placed on a drop", "no drop predicted");
     if (drops_model != 2)
       fail("clear in the cycle of a drop", "OUT_DROPS 2", $sformatf("%0d", drops_model));
+    clear_once = 1'b1;
+    run(5);
+
+    // Counter loaded just below its limit, driven across it, then cleared
+    phase = "drop saturation";
+    restart_period();
+    csr.out_drops = DROPS_PRELOAD;
+    drops_model   = DROPS_PRELOAD;
+    mark          = drops_total;
+    ready_mode    = READY_LOW;
+    run(OUT_FIFO_DEPTH + DROPS_HEADROOM + DROPS_PAST);
+    ready_mode = READY_HIGH;
+    run(10);
+    expect_drops(mark, DROPS_HEADROOM + DROPS_PAST, "drops across the counter limit");
+    if (drops_model != '1 || csr.out_drops !== '1)
+      fail("OUT_DROPS at its limit", $sformatf("%0d", COUNT_MAX), $sformatf("%0d", csr.out_drops));
+    clear_once = 1'b1;
+    run(5);
+    if (csr.out_drops !== '0) fail("clear after saturation", "0", $sformatf("%0d", csr.out_drops));
+    restart_period();
+    ready_mode = READY_LOW;
+    run(OUT_FIFO_DEPTH + 2);
+    ready_mode = READY_HIGH;
+    run(10);
+    if (csr.out_drops !== COUNT_W'(2))
+      fail("count after a clear at the limit", "2", $sformatf("%0d", csr.out_drops));
     clear_once = 1'b1;
     run(5);
 

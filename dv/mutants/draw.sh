@@ -2,14 +2,16 @@
 # =============================================================================
 # draw.sh : draw one-line RTL mutants into the mutant table
 # =============================================================================
-# Usage: dv/mutants/draw.sh [count]
-# Rows are only ever appended. A line already in the table is not drawn again,
+# Usage: dv/mutants/draw.sh [count] [unit...]
+# Naming units draws only from their folders under rtl/, which is how a new
+# unit's share joins the table. Rows are only ever appended. A line already in the table is not drawn again,
 # and each draw seeds its shuffle from the number of rows already present.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
+units=("${@:2}")
 table=dv/mutants/mutants.tsv
 excluded="pkg if common top checkers lint"
 
@@ -41,6 +43,7 @@ candidates=$(
   for dir in rtl/*/; do
     unit=$(basename "$dir")
     [[ " $excluded " == *" $unit "* ]] && continue
+    (( ${#units[@]} == 0 )) || [[ " ${units[*]} " == *" $unit "* ]] || continue
     for file in "$dir"*.sv; do
       [[ -f $file ]] || continue
       awk -v file="$file" '

@@ -27,7 +27,7 @@ run_one() {
 
   rm -rf "$copy"
   mkdir -p "$copy"
-  tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
+  tar -c --exclude='./build*' --exclude=./.git . | tar -x -C "$copy"
 
   # The line must still hold the old text, or the row is stale.
   local current

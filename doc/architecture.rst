@@ -27,9 +27,13 @@ datasheet, and this document does not repeat them.
    +---------+   +-------+   +--------+  delay line  +-------+   +---------+   +--------+
    | ingress |-->|  FFE  |-->| slicer |------------->| path  |-->| decoder |-->| stream |
    +---------+   +-------+   +--------+              |select |   |  PRBS31 |   |  FIFO  |
-        |            ^            |    (MLSE, later)->+-------+   +---------+   +--------+
-        | LOS        | banks      early tap               | late tap
-        v            |                                    v
+        |            ^   |   +--------+              |       |   +---------+   +--------+
+        |            |   +-->|  MLSE  |------------->|       |
+        |            |       +--------+              +-------+
+        |            |           ^ table                 | late tap
+        | LOS        | banks +--------+                  |
+        |            |       | level  |<-----------------+
+        v            |       +--------+
    +---------------------------------------------------------------+
    |  dm_regs: APB4, shadowed fields, banks access, interrupts     |----> pi_code, skew_trim, irq
    +---------------------------------------------------------------+
@@ -50,6 +54,10 @@ FFE                ``dm_ffe``           Window and cursor shift with Booth recod
                                         multiples, per-position partial-product tree, final add and
                                         rounding; banks and commit arbiter in ``dm_ffe_coef``
 Slicer             ``dm_slicer``        Slicer stage, delay line in a 1R1W RAM, path select
+Level estimator    ``dm_level_est``     Sixteen accumulators with host port, INIT products and the
+                                        learning stage on one late-tap position per vector
+MLSE               ``dm_mlse``          Input capture, one chain per 32-symbol block in
+                                        ``dm_mlse_block``, traceback, output delay, counters
 Decoder            ``dm_decoder``       Precoding inverse and Gray decode; PRBS31 checker with a
                                         pipelined error-count tree
 Output stream      ``dm_stream_out``    Five-entry FIFO in flops with the port register at its head
@@ -97,6 +105,32 @@ one word per vector, written and read every cycle as a circular buffer.
 Above 4,096 bits the RAM wrapper maps the array onto the ASAP7 register-file
 macros.
 
+Level estimator and MLSE
+------------------------
+
+The level estimator keeps its sixteen entries in flops with six fraction
+bits, so a sign-error step can be much smaller than one LSB of ``y``. The
+rounded table goes to the MLSE combinationally, and the MLSE latches it with
+the vector it applies to.
+
+Each 32-symbol block has its own chain of 64 add-compare-select steps, two
+per pipeline stage, built from the ``dm_mlse_acs`` step. The step measured
+892 ps at the ASAP7 slow corner (``make synth-acs``), so two fit in one
+2.08 ns cycle, and 32 stages cover the chain. The branch metrics of a stage
+are computed one stage ahead and registered, so a stage holds only the
+chained steps. Every ``y`` travels beside the chain only until its branch
+metrics are made, and the table and settings travel once per vector for all
+blocks. Decisions are kept for the decided region alone, and the traceback
+region is folded into one map from the end state to the last decided step as
+it arrives. Two cycles after the chain, a log-depth composition of the stored
+decisions gives the traceback, the flags and the merge check. The result
+then waits in a 13-stage delay so the MLSE path takes exactly the 50 cycles
+of the slicer path.
+
+The MLSE has no clock gate. Its input registers hold while it is disabled,
+so the chain stops toggling once it has flushed, and synthesis can map the
+load enables onto clock gating where the library allows.
+
 Decoder and PRBS31 checker
 --------------------------
 
@@ -127,14 +161,10 @@ from the effective owner, the pending state and ``rst_n``.
 Units not yet built
 ===================
 
-Clock recovery, adaptation, the link sequencer, the level estimator, the
-MLSE, TI-ADC calibration and the monitor are not built in this release. Their
-interfaces are defined (``dm_coef_if``, ``dm_seq_if``, ``dm_level_if``,
-``dm_cal_if``, ``dm_phase_if``) and tied off at the top, and their register
-ranges are kept. The delay line already matches the MLSE latency, so the
-lane latency will not change when the MLSE arrives. The MLSE's
-add-compare-select step exists as ``dm_mlse_acs`` with its own unit test and
-synthesis run, because its delay decides the MLSE block length.
+Clock recovery, adaptation, the link sequencer, TI-ADC calibration and the
+monitor are not built in this release. Their interfaces are defined
+(``dm_coef_if``, ``dm_seq_if``, ``dm_cal_if``, ``dm_phase_if``) and tied off
+at the top, and their register ranges are kept.
 
 Latency
 =======
@@ -151,7 +181,9 @@ Ingress                  4       Register, alignment and offset, gain,
 FFE                      5       Cursor shift and recode, partial products
                                  and four compressor levels, two levels,
                                  final add and rounding, output register
-Slicer and delay line    50      Slicer, RAM delay, output register
+Slicer or MLSE path      50      Slicer, RAM delay, output register, or
+                                 input, block wait, 32 ACS stages,
+                                 traceback, result delay
 Path select              1
 Decoder                  2       Precoding inverse, Gray decode
 Output FIFO              1       Port register

@@ -31,13 +31,13 @@ R2    With only the delay-matched late tap the CDR loop delay     High      Earl
       +130 ppm start settles on a false lock
 R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap`` covers the manual code across the wrap, the
       slips one UI per update at 150 ppm                                    needed step stays well below it                             loop's step assertion is not built
-R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs`` and ``make synth-acs``;
-      the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   latency ``latency`` measures 63 cycles on the slicer path,
-      and a serial traceback                                                block length 16 as the fallback                             whose delay line already matches the MLSE budget
-R5    A warm-up merge check does not prove a block equals the     Medium    Overlap-deficit events defined exactly in the model, merge  Not covered, MLSE not built
-      full-length Viterbi run                                               failures counted in hardware
-R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                Not covered, MLSE not built
-      two tables inside one block
+R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs``, ``make synth-acs`` and
+      the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   ``make synth-mlse``; ``latency_mlse`` measures the latency
+      and a serial traceback                                                block length 16 as the fallback                             in MLSE mode
+R5    A warm-up merge check does not prove a block equals the     Medium    Overlap-deficit events defined exactly in the model, merge  ``mlse_viterbi`` (blocks against a full-length run, events
+      full-length Viterbi run                                               failures counted in hardware                                counted) and the ``mlse`` unit test
+R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                ``level_write`` and the ``mlse`` unit test (table changed
+      two tables inside one block                                                                                                           every cycle)
 R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  Not covered, calibration not built
       random-walk into their limits                                         LOS, saturated slice holds its estimates
 R8    An adaptation commit that loses to a relock's preset load   High      Sources exclusive by ownership, preset load cancels every   ``ffe`` unit test, preset loads against adaptation and host

@@ -234,7 +234,11 @@ entry ``i = 4a + a'`` is updated at the edge ending cycle ``c + 1``::
 where ``STEP`` is ``LEVEL_CTRL.STEP`` in cycle ``c``, ``E[i]`` is its value in
 cycle ``c + 1``, and ``s`` is +1 when ``64 * y[p] > E[i]``, -1 when it is
 less and 0 when they are equal. At one edge a host write to an entry wins
-over an ``INIT`` load of that entry, and both win over a learning update.
+over an ``INIT`` load of that entry, and both win over a learning update. A
+host write replaces only its strobed bytes of the entry as it was before the
+edge, and a write that strobes neither byte 0 nor byte 1 is no write to the
+entry. A late-tap vector in a cycle with ``rst_n`` low is not learned from,
+and ``rst_n`` returns the position to 1.
 
 MLSE
 ----
@@ -245,7 +249,9 @@ with FFE output ``y`` has the metric::
 
     bm = min( min(|y - T[4a + a']|, 127)**2 >> SHIFT, 2047 )
 
-with ``SHIFT = MLSE_CFG.SHIFT``. Each vector is cut into blocks of 32 decided
+with ``SHIFT = MLSE_CFG.SHIFT``. With ``SHIFT`` at 3 or more the metric never
+reaches the 2047 cap. At smaller shifts two distant candidates can both hit
+the cap and tie, which costs BER when the level scale is large. Each vector is cut into blocks of 32 decided
 symbols. Block ``b`` of vector ``v`` decides positions ``32b`` to ``32b + 31``
 and runs a chain of 64 steps over positions ``q = 32b - 16 + j``,
 ``j = 0..63``. A position below 0 is position ``q + LANE_WIDTH`` of vector
@@ -302,7 +308,8 @@ contents while it is 0, so its logic stops toggling. The MLSE decides vector
 vectors ``v - 1``, ``v`` and ``v + 1`` were valid at the FFE output, and when
 ``rst_n`` was high in every cycle from ``v - 1`` to ``v + 58``. The result of
 vector ``v`` reaches the path select in cycle ``v + 59``, 50 cycles after the
-FFE output, like the slicer path.
+FFE output, like the slicer path. A vector the MLSE does not decide leaves
+with ``valid``, ``sym`` and ``rel`` at 0.
 
 Delay line and path select
 --------------------------
@@ -355,7 +362,11 @@ checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks the
 checker and holds it unlocked. The counters saturate at ``2**32 - 1``. They
 and the lock are reset by ``rst_n``, and the received bit history is cleared
 to 0. ``STATUS.PRBS_LOCK`` shows the outcome of vector ``v`` from cycle
-``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``.
+``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``. After ``rst_n`` the
+checker is unlocked and both counters read 0. A vector that was in the lane
+while ``rst_n`` was low is never counted. The first vector that can add to
+``PRBS_BEATS`` is the third one accepted after ``rst_n``, because the first
+two must be clean to lock.
 
 Output stream
 -------------
@@ -609,7 +620,7 @@ ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
 PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
 MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
 MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
-MLSE_CFG           18:16    SHIFT            RW      2           Branch metric right shift, shadowed
+MLSE_CFG           18:16    SHIFT            RW      3           Branch metric right shift, shadowed
 MLSE_MERGES        31:0     COUNT            RO      0           Saturating
 MLSE_VECTORS       31:0     COUNT            RO      0           Saturating
 MLSE_CMD           0        CLEAR            WO      0           Clear both MLSE counters

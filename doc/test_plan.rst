@@ -23,6 +23,11 @@ Test            Content
 ==============  ===============================================================
 ``acs``         Add-compare-select step against an integer enumeration of the
                 four candidates, ties, metric wrap, margins
+``mlse``        MLSE against an independent C block Viterbi written from the
+                datasheet: random and saturated ``y`` and tables, every shift,
+                margins at the threshold, ties, long runs past the metric wrap,
+                every block position, enable and valid gaps, resets in flight,
+                settings under traffic, counters and their clear
 ``ingress``     Alignment, correction arithmetic, settings timing, LOS windows
                 and thresholds, resets
 ``ram_1r1w``    Delay line on flops and on a macro tiling, same-address reads
@@ -71,6 +76,24 @@ Test                  Content
                       boundary, flags of the symbol after an error
 ``ownership``         Refused host requests under adaptation ownership,
                       commit and publish in one write
+``bitexact_mlse_p0``  Each channel profile in MLSE mode with a host-loaded
+``..p2``              level table, every point and beat against the model,
+                      decoded bits against the transmitter, MLSE counters
+``mlse_viterbi``      Every MLSE block against a full-length Viterbi run on the
+                      same ``y`` with the table constant, overlap-deficit and
+                      merge events counted, ``MLSE_MERGES`` against the model
+``path_switch``       Path select moved both ways under traffic, with the MLSE
+                      enabled and disabled, no bubble, no symbol lost or shifted
+``level_write``       Table writes and ``INIT`` under traffic with learning on
+                      and off, a write meeting a learning update
+``precode_mlse``      Precoder on in MLSE mode, error bursts across an MLSE
+                      block boundary and a vector boundary, data and flags
+``latency_mlse``      ADC port to beat in MLSE mode
+``reset_mlse``        ``rst_n`` alone in MLSE mode in mid-traffic, first access
+                      after it, ``presetn`` alone
+``ber_p0..p2``        BER of the lane in MLSE mode against the double-precision
+                      model on the same symbols, at the SNR where the model
+                      gives 1e-4, over at least 2x10^6 symbols
 ====================  =========================================================
 
 Planned tests
@@ -87,8 +110,6 @@ R1          Long run across MLSE enable with adaptation and clock recovery on,
 R2          Acquisition at 0, +-21, +-63, +-100, +-147 and +-150 ppm from a
             random phase, each within 60,000 cycles
 R3          Phase-step assertion of the clock recovery under frequency offset
-R5, R6      MLSE blocks against a full-length Viterbi run with level-table
-            updates in traffic, overlap-deficit events counted
 R7          Long calibration run with fixed trim and gain means
 R9          Relock forced at every write index of a preset update
 R13         Formal progress of the sequencer, long locked run without relock

@@ -7,11 +7,12 @@ an AXI4-Stream master. The RTL is hand-written SystemVerilog, and the
 testbench checks it against a C reference model over DPI-C.
 
 ```
- adc_sample -> ingress -> FFE -> slicer -> delay line -> path -> decoder -> stream -> m_axis_*
- (224 x 8)     align      32     3 thr.    (MLSE         select  precode    FIFO
-               offset     taps   margin    latency)        |     inverse    gaps
-               gain, LOS   ^                               |     Gray       drops
-                           | coefficient banks          late tap PRBS31
+ adc_sample -> ingress -> FFE -+-> slicer -> delay line -+-> path -> decoder -> stream -> m_axis_*
+ (224 x 8)     align      32   |   3 thr.    (MLSE       |   select  precode    FIFO
+               offset     taps |   margin    latency)    |     |     inverse    gaps
+               gain, LOS   ^   +-> MLSE, 4 states -------+     |     Gray       drops
+                           |         ^ level table             |     PRBS31
+                           |       level estimator <-----------+ late tap
  APB4 ------> dm_regs -----+--- shadowed fields, interrupts ---> pi_code, skew_trim, irq
 ```
 
@@ -27,13 +28,20 @@ The following units are built and tested in this release.
   with the commit arbiter and the host and adaptation ownership rules.
 - A three-threshold slicer with margin-based reliability, a RAM delay line
   matched to the MLSE latency, and the run-time path select.
+- A level estimator with a 16-entry table of expected FFE outputs per
+  (current, previous) symbol pair, host access, initialisation from a scale
+  and alpha, and sign-error learning from the final decisions.
+- A four-state MLSE: sliding-block parallel Viterbi with blocks of 32
+  decided symbols, 16 warm-up and 16 traceback symbols, modulo path metrics,
+  branch metrics one stage ahead, pointer-jumping traceback, merge-check
+  counting and reliability flags from the survivor metric margin. The path
+  select moves between the slicer and the MLSE per vector at run time.
 - A decoder with the optional 1/(1+D) mod-4 precoding inverse, Gray decode
   and a PRBS31 checker that runs 448 bits per cycle.
 - An AXI4-Stream output FIFO with the sink contract, drop counting and gap
   marking.
 - An APB4 register file with shadowed fields and W1C interrupts, described
   for software in `sw/dm_lane_regs.h`.
-- The MLSE add-compare-select step (`dm_mlse_acs`) with its own unit test.
 
 The datasheet is in `doc/`. It holds the interface (`interface.rst`), the
 architecture, the channel profiles used by the tests and the design review.
@@ -42,8 +50,10 @@ architecture, the channel profiles used by the tests and the design review.
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make mutants` and `make test` and fails if any of them fails. CI calls it
-through `.ci/run`. `make synth` and `make synth-acs` run the ASAP7 synthesis
-outside CI. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
+through `.ci/run`. `make synth`, `make synth-acs`, `make synth-mlse` and
+`make synth-ffe` run the ASAP7 synthesis outside CI. `make snr-points`
+reruns the double-precision search for the SNR points of the BER tests,
+which are kept in `dv/tests/cases/snr_points.txt`. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
 and the OpenROAD flow scripts with ASAP7, as installed on the build machine.
 
 Layout is to run the same RTL at `LANE_WIDTH = 32` from the same
@@ -51,56 +61,82 @@ configuration. It has not been run in this release (see known issues).
 
 ## Measured results
 
-Each figure below names the target that measured it.
+Each figure below names the target that measured it. Coefficients and the
+level table are loaded by the host in every test, because clock recovery and
+adaptation are not built yet. The BER measurement is to be repeated with the
+lane's own loops once they are.
 
 | Figure | Result | Target |
 |---|---|---|
 | Throughput, 10,049 cycles with commits, publishes and register writes | 224.00 symbols per cycle, no bubble, no vector lost or repeated | `make test` (throughput) |
-| Latency, ADC port to output beat, `tready` high | 63 cycles (requirement at most 64) | `make test` (latency) |
-| Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal | `make test` (bitexact_p0 to p2) |
-| Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each | `make test` (bitexact_p0 to p2) |
+| Throughput through 68 path switches between slicer and MLSE | 2,697 beats in 2,697 cycles, no symbol lost, repeated or shifted | `make test` (path_switch) |
+| Latency, ADC port to output beat, `tready` high, slicer path | 63 cycles (requirement at most 64) | `make test` (latency) |
+| Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
+| Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
+| Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
+| MLSE blocks against a full-length Viterbi run | 20,986 blocks, 1,925 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 52, equal to the model | `make test` (mlse_viterbi) |
 | Backpressure within the sink contract | 21 stall cycles, no drop | `make test` (backpressure_in) |
 | Backpressure past the contract | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (backpressure_out) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants, 30 deliberate one-line faults on copies of the RTL | 23 killed, 2 proved equivalent by eqy, 2 waived, 3 open | `make mutants` |
-| Area, `LANE_WIDTH` 224 | 5,374,775 cells, 637,002 um2, of which the FFE 587,000 um2 | `make synth` |
-| Worst setup slack, slow corner, 2.08 ns, `LANE_WIDTH` 32 | +675 ps (FFE tree), every unit positive | `make synth` |
+| Mutants, 36 deliberate one-line faults on copies of the RTL | 30 killed, 4 proved equivalent by eqy, 1 waived, 1 open | `make mutants` |
+| MLSE, one block (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
+| Level estimator | 8,727 cells, 961 um2, worst slack +698 ps at the slow corner | `make synth-level` |
+| FFE, one position, levels kept as modules (previous release) | 22,532 cells, 2,600.6 um2, worst slack +1,184 ps | `make synth-ffe` |
+| FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
+| Area, `LANE_WIDTH` 224, lane without MLSE and level estimator, levels kept | 5,374,775 cells, 637,002 um2, of which the FFE 587,000 um2 | `make synth` (previous release) |
+| Worst setup slack, slow corner, 2.08 ns, `LANE_WIDTH` 32, lane without MLSE | +675 ps (FFE tree), every unit positive | `make synth` (previous release) |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
 
-The area figures are synthesis estimates with the compressor levels kept as
-separate modules. The timing figures are before placement, on data pins
-only.
+The BER targets are measured at the SNR where the double-precision model
+(FFE on unquantized samples, a level table in double precision and a
+full-length Viterbi) gives a BER of 1e-4, over the same 2,000,096 symbols
+for the lane and the model. The SNR points are in
+`dv/tests/cases/snr_points.txt`.
+
+| Profile | SNR (dB) | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
+|---|---|---|---|---|---|
+| short | 19.33 | 1.265e-4 | 1.140e-4 | 1.11 | `make test` (ber_p0) |
+| long | 26.98 | 1.042e-4 | 1.037e-4 | 1.00 | `make test` (ber_p1) |
+| jittery | 21.54 | 9.90e-5 | 9.60e-5 | 1.03 | `make test` (ber_p2) |
+
+The area figures are synthesis estimates, and the timing figures are before
+placement, on data pins only.
 
 ## Known issues
 
-- Not built yet: clock recovery, adaptation, the link sequencer, the level
-  estimator, the MLSE beyond its add-compare-select step, TI-ADC
-  calibration, the monitor and the eight-lane top-level test. The path
-  select therefore always takes the slicer path.
-- Not measured, since the units are missing: the BER target in MLSE mode,
-  the acquisition target and the latency in MLSE mode. The latency above is
-  measured on the slicer path, whose delay line already matches the MLSE
-  budget.
+- Not built yet: clock recovery, adaptation, the link sequencer, TI-ADC
+  calibration, the monitor and the eight-lane top-level test. The
+  acquisition target is not measured.
 - `make coverage`, `make formal` and `make pnr` do not exist yet.
-- Layout at `LANE_WIDTH = 32` has not been run. Synthesis gives 804,000
-  cells at that width, far more than the flow routes on this machine in the
-  CI time, so it will need a unit-by-unit run.
-- The full-width netlist was not timed, because one timing run of 5.4
-  million cells does not fit the machine's 24 GB. It is timed at width 32,
-  where only the fanout of the shared coefficient multiples is smaller.
+- `make synth` has not been run on the lane with the MLSE, the level
+  estimator and the flattened FFE levels. The MLSE is synthesized as one
+  block at `LANE_WIDTH` 32, which alone gives 1.08 million cells, so the
+  complete full-width lane will not fit one synthesis run on this machine
+  and needs a unit-by-unit plan. The FFE saving is measured per position
+  only. Multiplied out it puts the FFE near 399,000 um2 instead of 587,000.
+- Layout at `LANE_WIDTH = 32` has not been run.
+- CI takes far longer than its ten-minute aim. The unrolled MLSE makes
+  about 600 MB of C++ for the full-width lane testbench, and every mutant of
+  a lane test builds the lane again at width 32.
+- The branch metric clips `|y - T|` at 127. With the large level scale of
+  the short profile (125) both candidates near an outer threshold can clip,
+  which costs about 10% of BER there in an integer emulation. A
+  `MLSE_CFG.SHIFT` below 3 lets the metric reach its cap of 2047 and, at such
+  scales, raises the BER many times.
+- The MLSE result waits in a 13-stage flop delay (about 8,800 flops at full
+  width) to match the 50-cycle path. A RAM through the wrapper would be
+  smaller.
+- The level estimator has no unit testbench. Its exactness is checked by the
+  lane tests against the model. An `INIT` followed by a table write in the
+  next cycle cannot be produced from APB, so that priority case is covered
+  only by the bound checker.
 - The delay line holds 139,776 bits at full width against about 90 kbit in
   the plan, because it carries `y` at full width.
-- The counters `PRBS_ERRORS`, `PRBS_BEATS` and `OUT_DROPS` are not tested at
-  saturation.
 - An ownership change refused because a commit is pending cannot be reached
   from the APB port in this release, because only sequencer requests make a
   commit wait. The FFE unit test covers the rule at the unit.
-- `dm_ram_sp` and `dm_clock_gate` are not used yet and have no unit test.
-- The double-precision model has no MLSE yet.
-- Three mutants survive and are listed open in `dv/mutants/survivors.tsv`.
-  One changes a reset value in the decoder so that `PRBS_BEATS` can count
-  one vector more around `rst_n`. Another makes the first LOS window after
-  `rst_n` sum one less, which shows only at an exact threshold. The third
-  changes the reset value of a PRBS31 count stage. It is argued equivalent,
-  but its eqy proof does not finish in the CI time.
+- Mutant m018 survives and is listed open in `dv/mutants/survivors.tsv`. It
+  changes a reset value in the decoder's enable stage, which differs only in
+  the cycle after `rst_n` while no vector is valid. No test shows it and no
+  equivalence proof finishes in the CI time.

@@ -23,7 +23,7 @@ register file controls the lane.
 This release contains the ingress, the FFE with its coefficient banks, the
 slicer with the delay line, the level estimator, the MLSE, the path select,
 the decoder with the PRBS31 checker, the output stream and the register
-file. Section 9 gives the rules for the units that are not built yet, at the
+file. Section 8 gives the rules for the units that are not built yet, at the
 level that fixes their interfaces and registers.
 
 Symbols, samples and vectors

@@ -13,3 +13,5 @@ dv/unit/ffe/tb_ffe.sv
 dv/unit/ffe/ffe_dpi.c
 dv/model/dm_bt.c
 dv/model/dm_bt_regs.c
+dv/model/dm_bt_mlse.c
+dv/model/dm_bt_level.c

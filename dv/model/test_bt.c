@@ -1357,7 +1357,7 @@ static void test_regs_mlse(void) {
   rig_open(&r, 32);
 
   CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == DM_MLSE_CTRL_RESET && !err, "MLSE_CTRL reset");
-  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, &err) == 0x00020040u && !err, "MLSE_CFG reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CFG, &err) == 0x00030040u && !err, "MLSE_CFG reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_CMD, &err) == 0 && !err, "MLSE_CMD reads 0");

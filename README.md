@@ -116,9 +116,10 @@ placement, on data pins only.
   and needs a unit-by-unit plan. The FFE saving is measured per position
   only. Multiplied out it puts the FFE near 399,000 um2 instead of 587,000.
 - Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes far longer than its ten-minute aim. The unrolled MLSE makes
-  about 600 MB of C++ for the full-width lane testbench, and every mutant of
-  a lane test builds the lane again at width 32.
+- CI takes about 36 minutes on eight cores (one `.ci/run` on a clean
+  clone), far longer than its ten-minute aim. The unrolled MLSE makes about
+  600 MB of C++ for the full-width lane testbench, and every mutant of a lane
+  test builds the lane again at width 32.
 - The branch metric clips `|y - T|` at 127. With the large level scale of
   the short profile (125) both candidates near an outer threshold can clip,
   which costs about 10% of BER there in an integer emulation. A

@@ -22,9 +22,10 @@ register file controls the lane.
 
 This release contains the ingress, the FFE with its coefficient banks, the
 slicer with the delay line, the level estimator, the MLSE, the path select,
-the decoder with the PRBS31 checker, the output stream and the register
-file. Section 8 gives the rules for the units that are not built yet, at the
-level that fixes their interfaces and registers.
+the decoder with the PRBS31 checker, the output stream, clock recovery, the
+adaptation engine, the link sequencer and the register file. The last
+section gives the rules for the units that are not built yet, at the level
+that fixes their interfaces and registers.
 
 Symbols, samples and vectors
 ----------------------------
@@ -427,6 +428,233 @@ vector ``t + 2`` and later, at every unit, so a setting never splits a vector.
 The same holds for a host commit. ``pi_code`` and ``skew_trim`` follow their
 registers from cycle ``t + 2`` after a write in cycle ``t``.
 
+Loops
+=====
+
+Clock recovery, adaptation and the link sequencer close the loops of the
+lane. The sequencer runs them while ``SEQ_CTRL.AUTO`` and ``CTRL.LANE_EN``
+are both 1 and ``rst_n`` is high. Otherwise it is disabled, the lane keeps
+the manual mode of the data path sections above, and ``pi_code`` follows
+``PI_MANUAL``.
+
+Two taps feed the loops. The early tap is the slicer output, 10 cycles after
+the ADC port. The late tap is the path select output, 60 cycles after it.
+Symbol values below are the levels -3, -1, +1 and +3 of symbols 0 to 3.
+Rounding follows the rule of section 1, so ``round(z / 2**k)`` is
+``(z + 2**(k-1)) >> k`` for ``k`` above 0 and ``z`` for ``k = 0``.
+
+Target
+------
+
+The loops share a target ``t = L(a[n] + alpha a[n-1])`` with a level scale
+``L`` and a first post-cursor ``alpha``. The adaptation engine holds both as
+accumulators ``LA`` (9 integer and 8 fraction bits, unsigned) and ``AA`` (8
+integer and 8 fraction bits, unsigned), and the loops use ``L = LA >> 8``
+and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
+
+- ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
+  acquisition start.
+- ``AA`` is 0 while the lane is in slicer mode. In the first cycle of MLSE
+  mode it is loaded with ``256 * ADAPT_INIT.ALPHA``.
+- The lane is in MLSE mode while the sequencer is in MLSE enable or in
+  locked after MLSE enable, and, with the sequencer disabled, while
+  ``MLSE_CTRL.ENABLE`` is 1.
+
+Clock recovery
+--------------
+
+Clock recovery is a Mueller-Muller detector on the target levels, summed
+over every position of a vector, followed by a proportional-integral loop
+with a frequency integrator. It reads the early tap until the sequencer
+moves the path select to the MLSE, and the late tap from then on.
+
+For a valid vector in cycle ``c`` on the selected tap, with ``y[p]`` its FFE
+outputs and ``a[p]`` its symbol values::
+
+    A = sum over p of  y[p] a[p-1] - y[p-1] a[p]
+    B = sum over p of  y[p] a[p-2] - y[p-1] a[p-1]
+    det(c) = A + round(alpha * B / 256) + CDR_OFFSET
+
+Indices below 0 take the last values of the previous valid vector on the
+selected tap. They are 0 after ``rst_n``. Since ``a`` is odd and small, ``A``
+and ``B`` need no multiplier, and the target detector
+``y[n] t[n-1] - y[n-1] t[n]`` equals ``L (A + alpha B / 256)``. The scale
+``L`` is left in the loop gain. ``alpha`` is taken in cycle ``c``, and
+``det(c)`` is 0 for a cycle without a valid vector. ``CDR_OFFSET`` moves the
+lock point and is added also in cycles without a valid vector.
+
+The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
+modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
+``2**-12`` code per cycle. A 4-bit update counter ``u`` is 0 in the first
+cycle after ``rst_n`` and counts up by one in every cycle. With
+``N = 2**UPDATE_LOG2`` an update edge is the edge ending a cycle with
+``u mod N = N - 1``. At that edge the loop takes the sum ``S`` of
+``det(c - 6)`` over the ``N`` cycles ``c`` ending with this one, and::
+
+    P  = round(S / 2**KP)
+    I  = round(S / 2**KI)
+    F' = sat16(F + I)
+    PH = (PH + clamp(P + N F', 4096 MAX_STEP)) mod 2**19
+
+where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
+signed 16-bit range. ``KP`` and ``KI`` are the acquisition gains of
+``CDR_GAIN`` in frequency search and phase lock, and the tracking gains in
+the later states. The code is the integer part of ``PH``, so a step never
+moves it by more than ``MAX_STEP``, and a wrap across the UI boundary is an
+ordinary step. ``pi_code`` in cycle ``c + 2`` is the integer part of ``PH``
+after the edge ending cycle ``c``.
+
+Updates are made in frequency search, phase lock, FFE training, MLSE enable
+and locked, while ``CDR_CTRL.FREEZE`` is 0. At an update edge without an
+update, ``F`` and ``PH`` hold and the sum restarts. Outside update edges:
+
+- At the edge ending the first cycle of every bin of the frequency search,
+  ``F`` takes the bin's preset and ``PH`` holds. When that edge is an update
+  edge, the preset replaces the update and the sum restarts.
+- At the edge ending the first cycle of an acquisition, ``F`` is cleared.
+- In every cycle in which the sequencer is disabled, ``PH`` is loaded with
+  ``PI_MANUAL`` and a zero fraction, and ``F`` is cleared.
+
+``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline and the carried
+values. ``PH`` is kept, and ``presetn`` clears it.
+
+Adaptation
+----------
+
+The adaptation engine runs sign-error LMS on one position of every vector.
+It holds 32 tap accumulators ``CA[k]`` of 10 integer and 16 fraction bits and
+a cursor ``C``. In the cycle after every commit not made by the engine, at
+every hand-over to adaptation ownership and in the first cycle after
+``rst_n`` (the reload pulse of the coefficient banks), it loads
+``CA[k] = 65536 * active[k]`` and ``C`` from the active set.
+
+Vector ``v`` accepted by the lane is assigned position ``p(v)``, which steps
+through 1 to ``LANE_WIDTH - 1`` and back to 1, one step for every accepted
+vector, starting at 1 after ``rst_n``. The engine keeps the FFE input window
+of that position, ``w[k] = x[n + C - k]`` for ``k`` from 0 to 31 with
+``n = LANE_WIDTH v + p(v)``, where ``x`` are the corrected samples as the FFE
+sees them and ``C`` is the engine's cursor when vector ``v + 1`` leaves the
+ingress. It holds the window until vector ``v`` reaches the late tap.
+
+The engine is running while it owns the shadow bank, the sequencer allows
+adaptation and ``ADAPT_CTRL.FREEZE`` is 0. The sequencer allows it in FFE
+training, MLSE enable and locked, and always while it is disabled. At the
+edge ending cycle ``c = v + 60``, in which vector ``v`` is on the late tap,
+the engine updates when it is running, the late tap is valid and no reload
+pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
+``a' = sym[p-1]`` of the late tap at ``p = p(v)``::
+
+    t  = round(L (256 a + alpha a') / 256)
+    s  = sign(y - t)                       (+1, 0 or -1)
+    CA[k] = sat(CA[k] - s w[k] 2**(16 - MU))    for every k except C and C - 1
+    LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
+    AA = clamp(AA + s sign(a') 2**(8 - MU_TARGET))        in MLSE mode only
+
+``L`` and ``alpha`` are the values in cycle ``c``. ``sat`` limits ``CA[k]``
+to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``. ``LA`` is
+limited to 0 to ``2**17 - 1`` and ``AA`` to 0 to ``2**16 - 1``. ``AA`` moves
+only while ``ADAPT_CTRL.ALPHA_EN`` is 1. The main tap ``C`` and the first
+precursor tap ``C - 1`` (none when ``C`` is 0) are never updated, so the taps
+cannot drift with the sampling phase.
+
+A commit counter ``m`` counts cycles modulo ``2**COMMIT_LOG2`` from 0 in the
+first cycle after ``rst_n``. A write sequence starts in a cycle with ``m = 0``
+in which the engine is running and no reload pulse came in the last 64
+cycles. In the cycle with ``m = j`` it writes shadow tap ``j`` for ``j`` from
+0 to 31 with ``sat10(round(CA[j] / 65536))`` of that cycle, the cursor ``C``
+at ``m = 32``, and requests a commit at ``m = 33``. A sequence is abandoned,
+with no further write and no commit, from the first cycle in which the engine
+is not running or a reload pulse comes.
+
+``ADAPT_UPDATES`` counts the updates. ``rst_n`` clears it, the commit
+counter, the held windows and the position.
+
+Link sequencer
+--------------
+
+The sequencer states follow.
+
+===  ===============  ==============================================================
+#    State            Activity
+===  ===============  ==============================================================
+0    Disabled         Loops idle, manual mode
+1    Wait for signal  Acquisition start, waits while ``STATUS.LOS`` is 1
+2    Frequency search Frequency integrator preset bin by bin, acquisition gains
+3    Phase lock       Acquisition gains, waits for good windows
+4    FFE training     Tracking gains, adaptation allowed, slicer mode
+5    MLSE enable      MLSE on, level table initialised, path moved to the MLSE
+6    Locked           ``STATUS.LOCKED`` set, loss-of-lock watch
+===  ===============  ==============================================================
+
+The lock test counts, in every cycle ``c``, the positions 0 to 31 of the
+tap that clock recovery selected in cycle ``c - 1`` that carry a valid vector
+with the reliability flag at 0. A timer counts the cycles of the current
+state from 0, and restarts at every bin of the frequency search and at the
+path move in MLSE enable. A window ends in every cycle in which the low
+``SEQ_LOCK.WIN_LOG2`` bits of the timer are all 1, and its count covers the
+cycles since the timer restarted or the last window ended, including this
+one. A window is good when its count is at most ``SEQ_LOCK.THRESH``. Counts
+of 0 in the fields of ``SEQ_TIME`` and ``SEQ_LIMIT``, and a ``BINS`` of 0,
+act as 1.
+
+The transitions are taken at the edge ending the cycle named.
+
+- Any state goes to disabled in the cycle after ``AUTO``, ``LANE_EN`` or
+  ``rst_n`` is low. Disabled goes to wait for signal when all three are high.
+- Wait for signal goes to frequency search, bin 0, in a cycle with
+  ``STATUS.LOS`` at 0.
+- Frequency search tries bins ``k = 0`` to ``BINS - 1`` with the presets
+  0, +STEP, -STEP, +2 STEP, -2 STEP and so on, that is
+  ``ceil(k/2) STEP`` with the sign + for odd ``k``. A bin ends with its
+  ``DWELL``-th window. A good last window goes to phase lock. Otherwise the
+  next bin starts, and after the last one a relock follows.
+- Phase lock goes to FFE training at the end of the ``LOCK_GOOD``-th good
+  window in a row, and relocks at the end of window ``PHASE_TIMEOUT`` when
+  it has not.
+- FFE training ends with its ``TRAIN``-th window. A good last window goes to
+  MLSE enable when ``SEQ_CTRL.MLSE`` is 1 and to locked otherwise, and a bad
+  one relocks.
+- MLSE enable fills for 64 cycles (timer 0 to 63) and then moves the path,
+  and the timer restarts. It ends with the ``MLSE``-th window after the move. A good last window goes to locked, and a
+  bad one relocks.
+- Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
+  ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
+  0 counts as bad.
+- Every state from frequency search to locked relocks in a cycle with
+  ``STATUS.LOS`` at 1. Every state except disabled relocks in a cycle with a
+  ``SEQ_CMD.RELOCK`` write.
+
+A relock enters wait for signal, counts in ``SEQ_RELOCKS``, records its
+cause and sets ``IRQ_STATUS.RELOCK``. Wait for signal entered from disabled
+is an acquisition start too, with no count. Disabled and locked have no
+timeout, and wait for signal waits as long as loss of signal lasts, so every
+other state leaves within a bound set by the registers.
+
+The sequencer acts as follows.
+
+==============================================  ==========================================================
+Cycle                                           Action
+==============================================  ==========================================================
+First cycle of wait for signal                  Preset load request, ``F`` cleared, early tap, slicer path
+First cycle of every frequency search bin       ``F`` preset to the bin
+First cycle of MLSE enable                      MLSE on, level table ``INIT`` from ``L`` and
+                                                ``ADAPT_INIT.ALPHA``, shadow commit request under host
+                                                ownership
+Cycle 64 of MLSE enable, and later              Path select on the MLSE, clock recovery on the late tap
+Locked                                          ``STATUS.LOCKED``, the ``tuser`` lock bit
+==============================================  ==========================================================
+
+A request of the sequencer in cycle ``c`` is decided in cycle ``c`` like a
+host request (section 3.3), so a preset load applies to vector ``c + 2`` and
+cancels every other commit pending or requested in cycle ``c``. The MLSE runs
+in every cycle from the first cycle of MLSE enable to the last cycle of
+locked. The path request of cycle ``c`` applies to vector ``c + 1`` and later.
+The level table ``INIT`` of the sequencer acts like a host ``INIT`` in the
+same cycle, and wins over one. While the sequencer is not disabled,
+``MLSE_CTRL.ENABLE`` and ``DP_CTRL.PATH_MLSE`` are ignored, and
+``STATUS.LOCKED`` is 1 exactly in locked. ``SEQ_LOCK_TIME`` holds the
+cycles from the last acquisition start to the last entry into locked.
+
 Resets
 ======
 
@@ -533,9 +761,24 @@ Offset       Name                 Type    Description
 0x280-0x2FC  STAGING_COEF[32]     RW      Staging bank taps
 0x300-0x37C  ACTIVE_COEF[32]      RO      Active bank taps
 0x380-0x3FC  PRESET_COEF[32]      RO      Preset bank taps
-0x400-0x4FC  (clock recovery)     --      Kept, not built
-0x500-0x5FC  (adaptation)         --      Kept, not built
-0x600-0x6FC  (sequencer)          --      Kept, not built
+0x400        CDR_CTRL             RW      Clock recovery control
+0x404        CDR_GAIN             RW      Loop gains
+0x408        CDR_OFFSET           RW      Detector offset
+0x40C        CDR_FREQ             RO      Frequency integrator
+0x410        CDR_PHASE            RO      Phase accumulator
+0x500        ADAPT_CTRL           RW      Adaptation control and steps
+0x504        ADAPT_INIT           RW      Initial target scale and alpha
+0x508        ADAPT_TARGET         RO      Current target scale and alpha
+0x50C        ADAPT_UPDATES        RO      Updates made
+0x600        SEQ_CTRL             RW      Sequencer control
+0x604        SEQ_LOCK             RW      Lock test window and threshold
+0x608        SEQ_FREQ             RW      Frequency search grid
+0x60C        SEQ_TIME             RW      Dwell, training and MLSE windows
+0x610        SEQ_LIMIT            RW      Phase lock timeout and loss of lock
+0x614        SEQ_STATUS           RO      State, last relock cause and bin
+0x618        SEQ_RELOCKS          RO      Relocks
+0x61C        SEQ_CMD              WO      Relock command
+0x620        SEQ_LOCK_TIME        RO      Cycles of the last acquisition
 0x700        MLSE_CTRL            RW      MLSE enable
 0x704        MLSE_CFG             RW      Margin and metric shift, shadowed
 0x708        MLSE_MERGES          RO      Merge-check events
@@ -562,7 +805,7 @@ Register           Bits     Field            Type    Reset       Description
 CTRL               0        LANE_EN          RW      0           Lane enable
 CTRL               1        OUT_EN           RW      0           Output enable
 CTRL               2        PRBS_EN          RW      0           PRBS checker enable
-CTRL               3        HOST_LOCK        RW      0           Lock status set by the host (no sequencer yet)
+CTRL               3        HOST_LOCK        RW      0           Lock status set by the host, sequencer disabled
 CTRL               8        COEF_OWNER       RW      0           Shadow bank owner, 0 host, 1 adaptation
 DP_CTRL            0        PRECODE_EN       RW      0           Precoding inverse on, shadowed
 DP_CTRL            1        PATH_MLSE        RW      0           MLSE path, shadowed
@@ -570,7 +813,7 @@ DP_CTRL            2        THR_DERIVED      RW      0           Thresholds from
 UPDATE             0        APPLY            WO      0           Apply every shadowed field
 STATUS             0        LOS              RO      1           Loss of signal
 STATUS             1        PRBS_LOCK        RO      0           PRBS checker locked
-STATUS             2        LOCKED           RO      0           Link locked (``LANE_EN`` and ``HOST_LOCK``)
+STATUS             2        LOCKED           RO      0           Link locked, section 4.4
 STATUS             3        PATH_MLSE        RO      0           Active path select
 STATUS             4        OWNER            RO      0           Effective shadow bank owner
 STATUS             5        COMMIT_PENDING   RO      0           A commit waits for its boundary
@@ -582,7 +825,8 @@ IRQ_STATUS         2        OUT_DROP         W1C     0           A vector was dr
 IRQ_STATUS         3        COEF_REFUSE      W1C     0           A coefficient request was refused
 IRQ_STATUS         4        COMMIT_DONE      W1C     0           A commit took effect
 IRQ_STATUS         5        LOCK_CHANGE      W1C     0           ``STATUS.LOCKED`` changed
-IRQ_ENABLE         5:0      ENABLE           RW      0           One enable per ``IRQ_STATUS`` bit
+IRQ_STATUS         6        RELOCK           W1C     0           The sequencer started a relock
+IRQ_ENABLE         6:0      ENABLE           RW      0           One enable per ``IRQ_STATUS`` bit
 LOS_THRESH         7:0      LOW              RW      4           Low level, mean ``|c|`` in LSB
 LOS_THRESH         15:8     HIGH             RW      8           High level, mean ``|c|`` in LSB
 LOS_TIME           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` vectors
@@ -618,6 +862,45 @@ SHADOW_COEF        9:0      COEF             RW      0x100/0     Tap ``i``, refu
 STAGING_COEF       9:0      COEF             RW      0x100/0     Tap ``i``
 ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
 PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+CDR_CTRL           0        FREEZE           RW      0           Loop updates stopped
+CDR_CTRL           6:4      UPDATE_LOG2      RW      2           Update every ``2**UPDATE_LOG2`` cycles, 0 to 4
+CDR_CTRL           13:8     MAX_STEP         RW      32          Largest code step per update
+CDR_GAIN           4:0      KP_ACQ           RW      3           Proportional shift, acquisition
+CDR_GAIN           12:8     KI_ACQ           RW      10          Integral shift, acquisition
+CDR_GAIN           20:16    KP_TRK           RW      5           Proportional shift, tracking
+CDR_GAIN           28:24    KI_TRK           RW      13          Integral shift, tracking
+CDR_OFFSET         15:0     OFFSET           RW      0           Signed, added to every detector value
+CDR_FREQ           15:0     FREQ             RO      0           Signed ``F``, 2**-12 code per cycle
+CDR_PHASE          18:0     PHASE            RO      0           ``PH``, code in bits 18:12
+ADAPT_CTRL         0        FREEZE           RW      0           Updates and commits stopped
+ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapts in MLSE mode
+ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
+ADAPT_CTRL         11:8     MU_TARGET        RW      4           Target step ``2**-MU_TARGET``, 0 to 8
+ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15
+ADAPT_INIT         8:0      SCALE            RW      64          Initial ``L``
+ADAPT_INIT         23:16    ALPHA            RW      0           ``alpha`` at MLSE enable, 256 is 1.0
+ADAPT_TARGET       8:0      SCALE            RO      64          ``L``
+ADAPT_TARGET       23:16    ALPHA            RO      0           ``alpha``
+ADAPT_UPDATES      31:0     COUNT            RO      0           Saturating
+SEQ_CTRL           0        AUTO             RW      0           Sequencer runs the lane
+SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
+SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
+SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
+SEQ_LOCK           31:16    THRESH           RW      819         Largest count of a good window
+SEQ_FREQ           15:0     STEP             RW      7046        Bin spacing in ``F`` units
+SEQ_FREQ           19:16    BINS             RW      7           Bins of the search
+SEQ_TIME           7:0      DWELL            RW      8           Windows per bin
+SEQ_TIME           15:8     LOCK_GOOD        RW      2           Good windows in a row for phase lock
+SEQ_TIME           23:16    TRAIN            RW      16          Windows of FFE training
+SEQ_TIME           31:24    MLSE             RW      4           Windows after the path move
+SEQ_LIMIT          7:0      PHASE_TIMEOUT    RW      16          Windows before phase lock times out
+SEQ_LIMIT          15:8     LOL_COUNT        RW      4           Bad windows in a row for loss of lock
+SEQ_STATUS         2:0      STATE            RO      0           Sequencer state, section 4.3
+SEQ_STATUS         6:4      CAUSE            RO      0           Cause of the last relock (below)
+SEQ_STATUS         11:8     BIN              RO      0           Bin of the search, the last one tried
+SEQ_RELOCKS        31:0     COUNT            RO      0           Saturating
+SEQ_CMD            0        RELOCK           WO      0           Start a relock
+SEQ_LOCK_TIME      31:0     CYCLES           RO      0           Saturating
 MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
 MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
 MLSE_CFG           18:16    SHIFT            RW      3           Branch metric right shift, shadowed
@@ -646,6 +929,25 @@ Value  Source
 3      Host
 4      Adaptation engine
 =====  ========================
+
+``SEQ_STATUS.CAUSE`` takes the following values.
+
+=====  ==================================================
+Value  Cause of the last relock
+=====  ==================================================
+0      None since ``rst_n``
+1      Loss of signal
+2      Frequency search found no bin
+3      Timeout of phase lock, FFE training or MLSE enable
+4      Loss of lock
+5      ``SEQ_CMD.RELOCK``
+=====  ==================================================
+
+``STATUS.LOCKED`` is ``LANE_EN`` and ``HOST_LOCK`` while the sequencer is
+disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
+``ADAPT_UPDATES`` and ``CDR_FREQ`` are reset by ``rst_n``. ``CDR_PHASE`` and
+the adaptation target are kept through it, and ``presetn`` resets
+``CDR_PHASE``.
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.
@@ -696,6 +998,16 @@ W1C clear in the cycle of an event                 The bit stays set
 Output enable set while the FIFO drains            Writing starts once the FIFO is empty
 ``rst_n`` with ``m_axis_tready`` low               The FIFO empties, ``m_axis_tvalid`` falls
 ``presetn`` with ``m_axis_tready`` low             ``OUT_EN`` clears, the FIFO drains as the sink accepts
+Sequencer preset load and a commit, one cycle     The preset loads, every other commit is cancelled
+Adaptation commit while the sequencer forbids it   Dropped, ``adapt_cancel``, nothing changes
+Host commit in the cycle a relock starts           Host ownership: cancelled by the preset load
+Host owner change during acquisition               Refused only while a commit is pending
+``SEQ_CMD.RELOCK`` while disabled                  No effect
+``SEQ_CMD.RELOCK`` and loss of signal, one cycle   One relock, cause loss of signal
+Relock and a lock-test window end, one cycle       The relock wins
+``MLSE_CTRL`` or ``PATH_MLSE`` with ``AUTO`` at 1  Written and read back, ignored until ``AUTO`` is 0
+Sequencer and host ``LEVEL_CMD.INIT``, one cycle   The sequencer's scale and alpha are loaded
+``CDR_CTRL`` written between update edges          Acts from the next update edge
 Access in the first cycle after ``presetn``        Completes normally
 Access in the first cycle after ``rst_n``          Completes normally, lane requests accepted
 =================================================  ==================================================================
@@ -723,28 +1035,6 @@ Units not yet built
 The following rules fix how the later units meet this release. Their
 registers go into the ranges kept in the map.
 
-Clock recovery drives ``pi_code`` from a Mueller-Muller detector on target
-levels, ``y[n] d[n-1] - y[n-1] d[n]`` with ``d[n] = L(a[n] + alpha a[n-1])``,
-summed over all positions, through a proportional-integral loop with a
-frequency integrator. The integer code change per update is clamped to
-``MAX_STEP``, at most 63, and computed modulo 128. ``PI_MANUAL`` stays as a
-manual mode.
-
-The adaptation engine runs delayed sign-error LMS on a rotating subset of
-positions. It holds the main tap and the first precursor tap at their
-programmed values, because a held main tap alone lets the taps interpolate a
-phase shift back and drift with the sampling phase. It reloads its
-accumulators from the active set after every commit it did not make, at
-every hand-over to adaptation ownership and at the end of ``rst_n``.
-
-The link sequencer moves through disabled, wait for signal, frequency search,
-phase lock, FFE training, MLSE enable and locked, with a timeout in every
-transient state. A relock loads the preset bank under either ownership, so
-acquisition always starts from the slicer-mode preset. Under host ownership
-the sequencer then commits the shadow bank, which still holds the host's
-last set, in the MLSE enable state. ``STATUS.LOCKED`` then comes from the
-sequencer instead of ``HOST_LOCK``.
-
 TI-ADC calibration estimates offset, gain and skew per slice and drives the
 ingress corrections and ``skew_trim``. The common mode is removed on every
 update over the slices that are updating. While a slice saturates, its own
@@ -752,6 +1042,4 @@ estimates and the skew estimates of its two neighbours are held, and it is
 left out of the all-slice mean.
 
 The monitor follows the architecture and changes no port or register of
-this release. When the sequencer is built, it enables the MLSE, initialises
-the level table and moves the path select by itself, and ``MLSE_CTRL``,
-``LEVEL_CMD`` and ``PATH_MLSE`` stay as a manual mode.
+this release.

@@ -14,6 +14,8 @@ rtl/if/dm_cal_if.sv
 rtl/if/dm_level_if.sv
 rtl/if/dm_level_host_if.sv
 rtl/if/dm_seq_if.sv
+rtl/if/dm_target_if.sv
+rtl/if/dm_loop_csr_if.sv
 rtl/common/dm_ram_1r1w.sv
 rtl/ingress/dm_ingress_correct.sv
 rtl/ingress/dm_ingress_los.sv

@@ -67,6 +67,8 @@ interface dm_csr_if;
 
   modport slicer(input slicer_cfg, input path_mlse);
 
+  modport seq(input lane_en, input los, input prbs_locked);
+
   modport mlse(
       input mlse_cfg,
       input mlse_en,

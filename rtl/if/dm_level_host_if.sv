@@ -19,6 +19,11 @@ interface dm_level_host_if;
   logic [SCALE_W-1:0]                           init_scale;
   logic [ALPHA_W-1:0]                           init_alpha;
 
+  // Sequencer INIT at MLSE enable, wins over a host INIT in the same cycle
+  logic                                         seq_init;
+  logic [SCALE_W-1:0]                           seq_scale;
+  logic [ALPHA_W-1:0]                           seq_alpha;
+
   // Table readback
   logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0]    entry;
 
@@ -45,7 +50,12 @@ interface dm_level_host_if;
       input step,
       input init_scale,
       input init_alpha,
+      input seq_init,
+      input seq_scale,
+      input seq_alpha,
       output entry
   );
+
+  modport seq(output seq_init, output seq_scale, output seq_alpha);
 
 endinterface

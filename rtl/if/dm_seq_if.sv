@@ -6,22 +6,30 @@ interface dm_seq_if;
 
   import dm_pkg::*;
 
-  logic              locked;      // link locked
-  logic              relock;      // pulse, a relock starts
-  logic              late_tap;    // CDR reads the late tap (after MLSE enable)
-  logic              track_gains; // tracking gains instead of acquisition gains
-  logic              adapt_run;   // FFE training or locked
-  logic              mlse_en;     // MLSE clock enabled
-  logic              path_mlse;   // path select request
-  logic              freq_preset; // pulse, load the frequency integrator
-  logic [FREQ_W-1:0] freq_bin;    // signed frequency integrator preset
+  logic               active;       // sequencer not disabled, owns the loops
+  seq_state_e         state;
+  logic               locked;       // link locked
+  logic               acq_start;    // pulse, first cycle of wait for signal
+  logic               cdr_run;      // clock recovery updates allowed
+  logic               cdr_late;     // clock recovery and lock test read the late tap
+  logic               track_gains;  // tracking gains instead of acquisition gains
+  logic               adapt_allow;  // adaptation allowed (also drives adapt_enable)
+  logic               mlse_mode;    // target alpha in use and adapting
+  logic               mlse_en;      // MLSE on
+  logic               path_mlse;    // path select request
+  logic               freq_preset;  // pulse, load the frequency integrator
+  logic [FREQ_W-1:0]  freq_bin;     // signed frequency integrator preset
 
   modport seq(
+      output active,
+      output state,
       output locked,
-      output relock,
-      output late_tap,
+      output acq_start,
+      output cdr_run,
+      output cdr_late,
       output track_gains,
-      output adapt_run,
+      output adapt_allow,
+      output mlse_mode,
       output mlse_en,
       output path_mlse,
       output freq_preset,
@@ -29,11 +37,15 @@ interface dm_seq_if;
   );
 
   modport unit(
+      input active,
+      input state,
       input locked,
-      input relock,
-      input late_tap,
+      input acq_start,
+      input cdr_run,
+      input cdr_late,
       input track_gains,
-      input adapt_run,
+      input adapt_allow,
+      input mlse_mode,
       input mlse_en,
       input path_mlse,
       input freq_preset,

@@ -125,24 +125,31 @@ module dm_level_est
   logic [  SCALE_W+1:0] init_scale3_q;
   logic [PRODUCT_W-1:0] alpha_product_q;
   logic [   TERM_W-1:0] alpha_product3_q;
+  logic                 init_request;
+  logic [  SCALE_W-1:0] request_scale;
+  logic [  ALPHA_W-1:0] request_alpha;
   logic [  ALPHA_W+1:0] alpha3;
 
-  assign alpha3 = (ALPHA_W + 2)'(host.init_alpha) + (ALPHA_W + 2)'({host.init_alpha, 1'b0});
+  // Sequencer INIT wins over a host INIT in the same cycle
+  assign init_request  = host.init | host.seq_init;
+  assign request_scale = host.seq_init ? host.seq_scale : host.init_scale;
+  assign request_alpha = host.seq_init ? host.seq_alpha : host.init_alpha;
+  assign alpha3 = (ALPHA_W + 2)'(request_alpha) + (ALPHA_W + 2)'({request_alpha, 1'b0});
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
       init_load_q <= 1'b0;
     end else begin
-      init_load_q <= host.init;
+      init_load_q <= init_request;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (host.init) begin
-      init_scale_q     <= host.init_scale;
-      init_scale3_q    <= (SCALE_W + 2)'(host.init_scale) + (SCALE_W + 2)'({host.init_scale, 1'b0});
-      alpha_product_q  <= PRODUCT_W'(host.init_scale) * PRODUCT_W'(host.init_alpha);
-      alpha_product3_q <= TERM_W'(host.init_scale) * TERM_W'(alpha3);
+    if (init_request) begin
+      init_scale_q     <= request_scale;
+      init_scale3_q    <= (SCALE_W + 2)'(request_scale) + (SCALE_W + 2)'({request_scale, 1'b0});
+      alpha_product_q  <= PRODUCT_W'(request_scale) * PRODUCT_W'(request_alpha);
+      alpha_product3_q <= TERM_W'(request_scale) * TERM_W'(alpha3);
     end
   end
 

@@ -22,7 +22,7 @@ package dm_pkg;
   localparam int GAIN_UNITY = 512;
   localparam int TRIM_W     = 6;   // signed, 1/1024 UI per step
   localparam int PI_W       = 7;   // 128 codes per UI
-  localparam int FREQ_W     = 16;  // frequency integrator preset, signed
+  localparam int FREQ_W     = 16;  // frequency integrator F, signed, 2**-12 code per cycle
 
   // Loss-of-signal measure (mean absolute sample over one window)
   localparam int LOS_LEVEL_W = 8;
@@ -84,6 +84,105 @@ package dm_pkg;
   localparam int LEVEL_ACC_W   = Y_W + LEVEL_FRAC;
   localparam int LEVEL_STEP_W  = 3;
   localparam int ALPHA_W       = 8;   // target alpha, 256 = 1.0
+
+  // ---------------------------------------------------------------------------
+  // Clock recovery
+  // ---------------------------------------------------------------------------
+  localparam int PHASE_FRAC       = 12;
+  localparam int PHASE_W          = PI_W + PHASE_FRAC;  // phase accumulator PH
+  localparam int CDR_LOG2_W       = 3;
+  localparam int CDR_LOG2_MAX     = 4;                  // update every 16 cycles at most
+  localparam int CDR_UCOUNT_W     = 4;
+  localparam int CDR_STEP_W       = 6;                  // MAX_STEP, at most 63
+  localparam int CDR_GAIN_W       = 5;                  // gains are right shifts
+  localparam int CDR_OFFSET_W     = 16;
+  localparam int CDR_DET_LATENCY  = 6;                  // det(c) joins the sum at edge c + 6
+
+  typedef struct packed {
+    logic                     freeze;
+    logic [CDR_LOG2_W-1:0]    update_log2;
+    logic [CDR_STEP_W-1:0]    max_step;
+    logic [CDR_GAIN_W-1:0]    kp_acq;
+    logic [CDR_GAIN_W-1:0]    ki_acq;
+    logic [CDR_GAIN_W-1:0]    kp_trk;
+    logic [CDR_GAIN_W-1:0]    ki_trk;
+    logic [CDR_OFFSET_W-1:0]  offset;
+  } cdr_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Adaptation
+  // ---------------------------------------------------------------------------
+  localparam int ADAPT_FRAC        = 16;
+  localparam int ADAPT_ACC_W       = COEF_W + ADAPT_FRAC;   // tap accumulator CA[k]
+  localparam int TARGET_FRAC       = 8;
+  localparam int TARGET_SCALE_W    = SCALE_W + TARGET_FRAC; // LA
+  localparam int TARGET_ALPHA_W    = ALPHA_W + TARGET_FRAC; // AA
+  localparam int ADAPT_MU_W        = 4;
+  localparam int ADAPT_LOG2_W      = 4;
+  localparam int ADAPT_COMMIT_MIN  = 6;                     // COMMIT_LOG2 floor
+  localparam int ADAPT_TARGET_MAX  = 8;                     // MU_TARGET ceiling
+  localparam int ADAPT_HOLD        = 64;                    // cycles without updates after a reload
+  localparam int ADAPT_CAPTURE_AT  = 5;                     // window of v taken in cycle v + 5
+  localparam int ADAPT_UPDATE_AT   = 60;                    // update of v in cycle v + 60
+  localparam int ADAPT_WRITE_LAST  = TAPS;                  // m = 32 writes the cursor
+  localparam int ADAPT_COMMIT_AT   = TAPS + 1;              // m = 33 requests the commit
+
+  typedef struct packed {
+    logic                       freeze;
+    logic                       alpha_en;
+    logic [ADAPT_MU_W-1:0]      mu;
+    logic [ADAPT_MU_W-1:0]      mu_target;
+    logic [ADAPT_LOG2_W-1:0]    commit_log2;
+    logic [SCALE_W-1:0]         init_scale;
+    logic [ALPHA_W-1:0]         init_alpha;
+  } adapt_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Link sequencer
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    SEQ_DISABLED    = 3'd0,
+    SEQ_WAIT_SIGNAL = 3'd1,
+    SEQ_FREQ_SEARCH = 3'd2,
+    SEQ_PHASE_LOCK  = 3'd3,
+    SEQ_TRAIN       = 3'd4,
+    SEQ_MLSE_ENABLE = 3'd5,
+    SEQ_LOCKED      = 3'd6
+  } seq_state_e;
+
+  typedef enum logic [2:0] {
+    CAUSE_NONE    = 3'd0,
+    CAUSE_LOS     = 3'd1,
+    CAUSE_SEARCH  = 3'd2,
+    CAUSE_TIMEOUT = 3'd3,
+    CAUSE_LOL     = 3'd4,
+    CAUSE_HOST    = 3'd5
+  } relock_cause_e;
+
+  localparam int SEQ_WIN_W         = 4;
+  localparam int SEQ_WIN_MIN       = 4;    // WIN_LOG2 floor
+  localparam int SEQ_TIMER_W       = 16;
+  localparam int SEQ_THRESH_W      = 16;
+  localparam int SEQ_BINS_W        = 4;
+  localparam int SEQ_WINDOWS_W     = 8;
+  localparam int SEQ_LOCK_POSITIONS = 32;  // positions 0 to 31 feed the lock test
+  localparam int SEQ_MLSE_FILL     = 64;   // cycles from MLSE on to the path move
+
+  typedef struct packed {
+    logic                      auto_en;
+    logic                      mlse;
+    logic                      prbs_lol;
+    logic [SEQ_WIN_W-1:0]      win_log2;
+    logic [SEQ_THRESH_W-1:0]   thresh;
+    logic [FREQ_W-1:0]         freq_step;
+    logic [SEQ_BINS_W-1:0]     bin_count;
+    logic [SEQ_WINDOWS_W-1:0]  dwell;
+    logic [SEQ_WINDOWS_W-1:0]  lock_good;
+    logic [SEQ_WINDOWS_W-1:0]  train;
+    logic [SEQ_WINDOWS_W-1:0]  mlse_windows;
+    logic [SEQ_WINDOWS_W-1:0]  phase_timeout;
+    logic [SEQ_WINDOWS_W-1:0]  lol_count;
+  } seq_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Latency budget in lane cycles (ADC port to output beat)
@@ -210,5 +309,7 @@ package dm_pkg;
   // MLSE merge check: an event when the four end-state tracebacks do not all
   // reach one state at the last decided step.
   // Level update: the sign of 2**LEVEL_FRAC * y - entry, zero when equal.
+  // Adaptation error sign: sign(y - t), zero when equal.
+  // Loop shifts: round(z / 2**k) adds 2**(k-1) and shifts right, k = 0 is z.
 
 endpackage

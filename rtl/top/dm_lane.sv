@@ -77,6 +77,11 @@ module dm_lane
       coef_loops.active
   };
 
+  // Sequencer level table INIT
+  assign level_host.seq_init = 1'b0;
+  assign level_host.seq_scale = '0;
+  assign level_host.seq_alpha = '0;
+
   // Clock recovery
   assign phase.enable = 1'b0;
   assign phase.code = '0;

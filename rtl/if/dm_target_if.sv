@@ -1,0 +1,15 @@
+// =============================================================================
+// dm_target_if.sv : adapted target scale and alpha toward the loops
+// =============================================================================
+
+interface dm_target_if;
+
+  import dm_pkg::*;
+
+  logic [SCALE_W-1:0]  scale;  // L, integer part of LA
+  logic [ALPHA_W-1:0]  alpha;  // integer part of AA, 256 is 1.0
+
+  modport adapt(output scale, output alpha);
+  modport unit(input scale, input alpha);
+
+endinterface

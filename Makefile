@@ -64,7 +64,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mutants clean FORCE
+.PHONY: ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -248,47 +248,122 @@ elab-%: FORCE
 
 # ---- Synthesis ---------------------------------------------------------------
 
-# Both targets run the stock flow's synthesis step and then syn/report.tcl,
+# Every run takes the stock flow's synthesis step and then syn/report.tcl,
 # which prints area and the worst setup path of every unit. The per-module
 # table comes from the flow's own statistics.
-SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth/orfs
-SYN_AREA   = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
-                  /Chip area for module/ { printf "| %s | %d | %.1f |\n", module, cells, $$NF }'
+SYN_THREADS ?= 4
+SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth/orfs
+SYN_AREA     = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
+                    /Chip area for module/ { printf "| %s | %d | %.1f |\n", module, cells, $$NF }'
+SYN_USAGE    = /usr/bin/time -f '%e %M'
+syn_name     = $(1)_w$(2)$(if $(3),_$(3))
 
+# Arguments: top, width, sources, "time" to time it, run tag
 define syn_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
-	@echo "synth $(1): log $(BUILD)/synth/$(1)_w$(2).log"
-	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_SRCS="$(3)" \
-	  $(SYN_FLOW) synth > $(BUILD)/synth/$(1)_w$(2).log 2>&1 \
-	  || { tail -n 30 $(BUILD)/synth/$(1)_w$(2).log; echo "synth $(1): FAILED"; exit 1; }
+	@echo "synth $(call syn_name,$(1),$(2),$(5)): log $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log"
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_SRCS="$(3)" SYN_TAG=$(5) \
+	  $(SYN_USAGE) -o $(BUILD)/synth/usage_$(call syn_name,$(1),$(2),$(5)).txt \
+	  $(SYN_FLOW) synth > $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log; \
+	       echo "synth $(call syn_name,$(1),$(2),$(5)): FAILED"; exit 1; }
 	@echo "Area per module (each module counted once):"
 	@echo "| module | cells | area (um2) |"
 	@echo "|---|---|---|"
-	@$(SYN_AREA) $(BUILD)/synth/orfs/reports/asap7/$(1)_w$(2)/base/synth_stat.txt \
-	  | tee $(BUILD)/synth/area_$(1)_w$(2).md
-	$(if $(4),$(call syn_time,$(1),$(2)))
+	@$(SYN_AREA) $(BUILD)/synth/orfs/reports/asap7/$(call syn_name,$(1),$(2),$(5))/base/synth_stat.txt \
+	  | tee $(BUILD)/synth/area_$(call syn_name,$(1),$(2),$(5)).md
+	$(if $(4),$(call syn_time,$(1),$(2),$(5)))
 endef
 
 define syn_time
 	@echo "Area and worst setup path per unit, slow corner, 2080 ps, data pins only:"
-	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_OUT=$(CURDIR)/$(BUILD)/synth \
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_TAG=$(3) SYN_OUT=$(CURDIR)/$(BUILD)/synth \
+	  $(SYN_USAGE) -o $(BUILD)/synth/usage_report_$(call syn_name,$(1),$(2),$(3)).txt \
 	  timeout $(SYN_STA_TIMEOUT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
-	  > $(BUILD)/synth/report_$(1)_w$(2).log 2>&1 \
-	  || { tail -n 30 $(BUILD)/synth/report_$(1)_w$(2).log; echo "synth $(1): timing FAILED"; exit 1; }
-	@grep -E '^\|' $(BUILD)/synth/report_$(1)_w$(2).log | tee $(BUILD)/synth/timing_$(1)_w$(2).md
+	  > $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log; \
+	       echo "synth $(call syn_name,$(1),$(2),$(3)): timing FAILED"; exit 1; }
+	@grep -E '^\|' $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log \
+	  | tee $(BUILD)/synth/timing_$(call syn_name,$(1),$(2),$(3)).md
 endef
 
 SYN_STA_TIMEOUT ?= 1800
 
-# The full-width netlist (about 5.4 million cells) is too large for one timing
-# run on this machine, so the lane is timed at the layout width, where every
-# per-position path is the same; only the fanout of the shared coefficient
-# multiples grows with the width.
+# ---- Unit by unit ------------------------------------------------------------
+
+# The complete lane at full width is several million cells, too large for one
+# run on this machine, so make synth takes every unit on its own behind a
+# flat-port wrapper and prints one table. A unit is one line below, with its
+# name, wrapper, width, stubs and any sources beyond the lane list. A stub
+# (syn/<module>_stub.sv) stands in for a replicated module, so the run gives
+# the logic the copies share. Units run one at a time, and a unit runs again
+# only when one of its sources changes.
+SYN_ROWS :=
+syn_tag   = $(if $(strip $(1)),shared)
+syn_srcs  = $(filter-out $(foreach m,$(1),%/$(m).sv),$(RTL_SRCS)) \
+            $(filter-out $(RTL_SRCS),$(abspath $(wildcard $(2)))) \
+            $(abspath $(foreach m,$(1),syn/$(m)_stub.sv) syn/$(3).sv)
+
+define syn_unit
+SYN_ROWS += $(BUILD)/synth/unit_$(1).md
+.PHONY: synth-unit-$(1)
+synth-unit-$(1): $(BUILD)/synth/unit_$(1).md
+$(BUILD)/synth/unit_$(1).md: $(wildcard $(RTL_SRCS) $(5)) $(foreach m,$(4),syn/$(m)_stub.sv) \
+                             syn/$(2).sv syn/config.mk syn/report.tcl syn/unit_row.sh
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))
+	$$(call syn_run,$(2),$(3),$$(call syn_srcs,$(4),$(5),$(2)),time,$(call syn_tag,$(4)))
+	@syn/unit_row.sh "$(1)" $(BUILD)/synth/timing_$(call syn_name,$(2),$(3),$(call syn_tag,$(4))).md \
+	  "$(if $(4),shared logic with $(4) stubbed$(comma) )whole unit at width $(3)" > $$@
+endef
+syn_unit_line = $(eval $(call syn_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
+
+# A replicated unit is timed as one slice by synth-ffe or synth-mlse, which
+# are not rerun here, and its row multiplies the figure in the README
+# measured results by the count. The MLSE figure (1,080,583 cells and
+# 128,738 um2) covers one block together with the logic the blocks share at
+# width 32, so that share (10,105 cells and 3,007.2 um2 in a run of
+# dm_mlse_wrap at width 32 with the block stubbed) is taken off first.
+define syn_given
+SYN_ROWS += $(BUILD)/synth/unit_$(1).md
+$(BUILD)/synth/unit_$(1).md: Makefile syn/unit_row.sh
+	@mkdir -p $$(@D)
+	@syn/unit_row.sh "$(1)" - "$(6)" $(2) $(3) $(4) $(5) > $$@
+endef
+syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
+
+comma := ,
+
+#                   name         wrapper              width  stubs          sources beyond the lane list
+$(call syn_unit_line, ingress,     dm_ingress_wrap,     224,   ,              )
+$(call syn_unit_line, ffe_shared,  dm_ffe_wrap,         224,   dm_ffe_slice,  )
+$(call syn_unit_line, slicer,      dm_slicer_wrap,      224,   ,              )
+$(call syn_unit_line, decoder,     dm_decoder_wrap,     224,   ,              )
+$(call syn_unit_line, stream,      dm_stream_out_wrap,  224,   ,              )
+$(call syn_unit_line, regs,        dm_regs_wrap,        224,   ,              )
+$(call syn_unit_line, level,       dm_level_est_wrap,   224,   ,              )
+$(call syn_unit_line, mlse_shared, dm_mlse_wrap,        224,   dm_mlse_block, )
+$(call syn_unit_line, cdr,         dm_cdr_wrap,         224,   ,              )
+$(call syn_unit_line, adapt,       dm_adapt_wrap,       224,   ,              )
+$(call syn_unit_line, seq,         dm_seq_wrap,         224,   ,              )
+$(call syn_unit_line, tical,       dm_tical_wrap,       224,   ,              rtl/tical/*.sv rtl/if/dm_tical_csr_if.sv)
+$(call syn_unit_line, monitor,     dm_monitor_wrap,     224,   ,              rtl/monitor/*.sv rtl/if/dm_monitor_csr_if.sv)
+
+#                    name           count  cells    area (um2)  slack (ps)  how
+$(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
+$(call syn_given_line, mlse_blocks,    7,     1070478, 125730.8,   271,        one block from synth-mlse less its shared logic times 7)
+
 synth: FORCE
-	$(call syn_run,dm_lane,224,$(RTL_SRCS))
-	$(call syn_run,dm_lane,32,$(RTL_SRCS),time)
+	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS)
+	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
+	@echo "| unit | cells | area (um2) | worst slack (ps) | how |"
+	@echo "|---|---|---|---|---|"
+	@cat $(SYN_ROWS) | tee $(BUILD)/synth/units.md
+	@awk -F'|' '{ cells += $$3; area += $$4; gsub(/ /, "", $$5); \
+	              if ($$5 != "-" && (worst == "" || $$5 + 0 < worst + 0)) worst = $$5 } \
+	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' \
+	  $(BUILD)/synth/units.md
 
 synth-acs: FORCE
 		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)
@@ -322,6 +397,16 @@ $(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
 
 snr-points: $(BUILD)/model/gen_snr_points
 	$< dv/tests/cases/snr_points.txt
+
+# Closed-loop acquisition of the bit-true model on the channel model, at full
+# width, for the nine corners of profile and offset. Outside CI.
+$(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+acq-model: $(BUILD)/model/run_loops
+	@for profile in 0 1 2; do for ppm in -150 0 150; do \
+	  echo "profile $$profile ppm $$ppm: $$($< --profile $$profile --ppm $$ppm --phase 0.37 | tail -n 1)"; \
+	done; done
 
 # ---- Mutants -----------------------------------------------------------------
 

@@ -433,9 +433,9 @@ Loops
 
 Clock recovery, adaptation and the link sequencer close the loops of the
 lane. The sequencer runs them while ``SEQ_CTRL.AUTO`` and ``CTRL.LANE_EN``
-are both 1 and ``rst_n`` is high. Otherwise it is disabled, the lane keeps
-the manual mode of the data path sections above, and ``pi_code`` follows
-``PI_MANUAL``.
+are both 1 and ``rst_n`` is high. Otherwise it is disabled, and the lane
+keeps the manual mode of the data path sections above. While ``AUTO`` is 0,
+``pi_code`` follows ``PI_MANUAL``.
 
 Two taps feed the loops. The early tap is the slicer output, 10 cycles after
 the ADC port. The late tap is the path select output, 60 cycles after it.
@@ -454,8 +454,10 @@ and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 
 - ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
   acquisition start.
-- ``AA`` is 0 while the lane is in slicer mode. In the first cycle of MLSE
-  mode it is loaded with ``256 * ADAPT_INIT.ALPHA``.
+- ``AA`` is cleared at every edge ending a cycle in slicer mode, and loaded
+  with ``256 * ADAPT_INIT.ALPHA`` at the edge ending the first cycle of MLSE
+  mode. The loops use the register values, so ``alpha`` is 0 in that first
+  cycle. A cycle with ``rst_n`` low counts as slicer mode.
 - The lane is in MLSE mode while the sequencer is in MLSE enable or in
   locked after MLSE enable, and, with the sequencer disabled, while
   ``MLSE_CTRL.ENABLE`` is 1.
@@ -475,11 +477,13 @@ outputs and ``a[p]`` its symbol values::
     B = sum over p of  y[p] a[p-2] - y[p-1] a[p-1]
     det(c) = A + round(alpha * B / 256) + CDR_OFFSET
 
-Indices below 0 take the last values of the previous valid vector on the
-selected tap. They are 0 after ``rst_n``. Since ``a`` is odd and small, ``A``
+Indices below 0 take the carried values, one set for both taps, which every
+valid vector on the selected tap replaces with its last values. They are 0
+after ``rst_n``. Since ``a`` is odd and small, ``A``
 and ``B`` need no multiplier, and the target detector
 ``y[n] t[n-1] - y[n-1] t[n]`` equals ``L (A + alpha B / 256)``. The scale
-``L`` is left in the loop gain. ``alpha`` is taken in cycle ``c``, and
+``L`` is left in the loop gain. ``alpha`` and ``CDR_OFFSET`` are taken in
+cycle ``c``, and
 ``det(c)`` is 0 for a cycle without a valid vector. ``CDR_OFFSET`` moves the
 lock point and is added also in cycles without a valid vector.
 
@@ -487,9 +491,11 @@ The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
 ``2**-12`` code per cycle. A 4-bit update counter ``u`` is 0 in the first
 cycle after ``rst_n`` and counts up by one in every cycle. With
-``N = 2**UPDATE_LOG2`` an update edge is the edge ending a cycle with
-``u mod N = N - 1``. At that edge the loop takes the sum ``S`` of
-``det(c - 6)`` over the ``N`` cycles ``c`` ending with this one, and::
+``N = 2**UPDATE_LOG2`` of that cycle, an update edge is the edge ending a
+cycle with ``u mod N = N - 1``. ``MAX_STEP`` and ``FREEZE`` are also
+taken in that cycle, and the gains in the cycle before it. At that edge the loop takes the sum ``S`` of
+``det(c - 6)`` over the cycles ``c`` since the previous update edge,
+including this one, and::
 
     P  = round(S / 2**KP)
     I  = round(S / 2**KI)
@@ -498,11 +504,14 @@ cycle after ``rst_n`` and counts up by one in every cycle. With
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
 signed 16-bit range. ``KP`` and ``KI`` are the acquisition gains of
-``CDR_GAIN`` in frequency search and phase lock, and the tracking gains in
-the later states. The code is the integer part of ``PH``, so a step never
+``CDR_GAIN`` when the sequencer was in frequency search, phase lock, wait
+for signal or disabled in the cycle before the edge, and the tracking gains
+otherwise. The code is the integer part of ``PH``, so a step never
 moves it by more than ``MAX_STEP``, and a wrap across the UI boundary is an
-ordinary step. ``pi_code`` in cycle ``c + 2`` is the integer part of ``PH``
-after the edge ending cycle ``c``.
+ordinary step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2``
+is the integer part of ``PH`` after the edge ending cycle ``c``. The
+sequencer's lock test sees ``P``, limited to the range ``-2**19`` to
+``2**19 - 1``, of every update made.
 
 Updates are made in frequency search, phase lock, FFE training, MLSE enable
 and locked, while ``CDR_CTRL.FREEZE`` is 0. At an update edge without an
@@ -512,8 +521,9 @@ update, ``F`` and ``PH`` hold and the sum restarts. Outside update edges:
   ``F`` takes the bin's preset and ``PH`` holds. When that edge is an update
   edge, the preset replaces the update and the sum restarts.
 - At the edge ending the first cycle of an acquisition, ``F`` is cleared.
-- In every cycle in which the sequencer is disabled, ``PH`` is loaded with
-  ``PI_MANUAL`` and a zero fraction, and ``F`` is cleared.
+- At the edge ending every cycle in which the sequencer is disabled, ``PH``
+  is loaded with ``PI_MANUAL`` of that cycle and a zero fraction, and ``F``
+  is cleared.
 
 ``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline and the carried
 values. ``PH`` is kept, and ``presetn`` clears it.
@@ -524,8 +534,8 @@ Adaptation
 The adaptation engine runs sign-error LMS on one position of every vector.
 It holds 32 tap accumulators ``CA[k]`` of 10 integer and 16 fraction bits and
 a cursor ``C``. In the cycle after every commit not made by the engine, at
-every hand-over to adaptation ownership and in the first cycle after
-``rst_n`` (the reload pulse of the coefficient banks), it loads
+every hand-over to adaptation ownership and in the second cycle with
+``rst_n`` high (the reload pulse of the coefficient banks), it loads
 ``CA[k] = 65536 * active[k]`` and ``C`` from the active set.
 
 Vector ``v`` accepted by the lane is assigned position ``p(v)``, which steps
@@ -550,7 +560,9 @@ pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
     LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
     AA = clamp(AA + s sign(a') 2**(8 - MU_TARGET))        in MLSE mode only
 
-``L`` and ``alpha`` are the values in cycle ``c``. ``sat`` limits ``CA[k]``
+``L``, ``alpha`` and the ``ADAPT_CTRL`` fields are the values in cycle
+``c``. A load of ``LA`` or ``AA`` wins over an update at the same edge, and
+``ADAPT_UPDATES`` counts updates with ``s = 0`` too. ``sat`` limits ``CA[k]``
 to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``. ``LA`` is
 limited to 0 to ``2**17 - 1`` and ``AA`` to 0 to ``2**16 - 1``. ``AA`` moves
 only while ``ADAPT_CTRL.ALPHA_EN`` is 1. The main tap ``C`` and the first
@@ -586,16 +598,20 @@ The sequencer states follow.
 6    Locked           ``STATUS.LOCKED`` set, loss-of-lock watch
 ===  ===============  ==============================================================
 
-The lock test counts, in every cycle ``c``, the positions 0 to 31 of the
-tap that clock recovery selected in cycle ``c - 1`` that carry a valid vector
-with the reliability flag at 0. A timer counts the cycles of the current
+The lock test counts, in every cycle ``c``, the positions 0 to 31 that carried
+a valid vector with the reliability flag at 0 in cycle ``c - 1`` on the tap
+that clock recovery selected in that cycle. It also sums the ``P`` of the
+updates made at the edges ending the cycles of a window into ``D``. A timer counts the cycles of the current
 state from 0, and restarts at every bin of the frequency search and at the
 path move in MLSE enable. A window ends in every cycle in which the low
 ``SEQ_LOCK.WIN_LOG2`` bits of the timer are all 1, and its count covers the
 cycles since the timer restarted or the last window ended, including this
-one. A window is good when its count is at most ``SEQ_LOCK.THRESH``. Counts
-of 0 in the fields of ``SEQ_TIME`` and ``SEQ_LIMIT``, and a ``BINS`` of 0,
-act as 1.
+one. A window is good when its count is at most ``SEQ_LOCK.THRESH`` and
+``|D|`` is at most ``4096 * SEQ_LOCK.DRIFT``. A slipping phase can leave the
+eye open most of the time, so ``D`` rather than the count detects a false
+lock. Counts of 0 in the fields of ``SEQ_TIME`` and ``SEQ_LIMIT``, and a
+``BINS`` of 0, act as 1. The reset values of the lock test and the search
+suit a slicer margin (``SLICER_CFG.MARGIN``) of about 3/8 of ``L``.
 
 The transitions are taken at the edge ending the cycle named.
 
@@ -652,8 +668,9 @@ locked. The path request of cycle ``c`` applies to vector ``c + 1`` and later.
 The level table ``INIT`` of the sequencer acts like a host ``INIT`` in the
 same cycle, and wins over one. While the sequencer is not disabled,
 ``MLSE_CTRL.ENABLE`` and ``DP_CTRL.PATH_MLSE`` are ignored, and
-``STATUS.LOCKED`` is 1 exactly in locked. ``SEQ_LOCK_TIME`` holds the
-cycles from the last acquisition start to the last entry into locked.
+``STATUS.LOCKED`` is 1 exactly in locked. ``SEQ_LOCK_TIME`` holds the first
+cycle in locked minus the first cycle of wait for signal, for the last
+acquisition that reached locked.
 
 Resets
 ======
@@ -865,15 +882,15 @@ PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
 CDR_CTRL           0        FREEZE           RW      0           Loop updates stopped
 CDR_CTRL           6:4      UPDATE_LOG2      RW      2           Update every ``2**UPDATE_LOG2`` cycles, 0 to 4
 CDR_CTRL           13:8     MAX_STEP         RW      32          Largest code step per update
-CDR_GAIN           4:0      KP_ACQ           RW      3           Proportional shift, acquisition
-CDR_GAIN           12:8     KI_ACQ           RW      10          Integral shift, acquisition
+CDR_GAIN           4:0      KP_ACQ           RW      2           Proportional shift, acquisition
+CDR_GAIN           12:8     KI_ACQ           RW      9           Integral shift, acquisition
 CDR_GAIN           20:16    KP_TRK           RW      5           Proportional shift, tracking
 CDR_GAIN           28:24    KI_TRK           RW      13          Integral shift, tracking
 CDR_OFFSET         15:0     OFFSET           RW      0           Signed, added to every detector value
 CDR_FREQ           15:0     FREQ             RO      0           Signed ``F``, 2**-12 code per cycle
 CDR_PHASE          18:0     PHASE            RO      0           ``PH``, code in bits 18:12
 ADAPT_CTRL         0        FREEZE           RW      0           Updates and commits stopped
-ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapts in MLSE mode
+ADAPT_CTRL         1        ALPHA_EN         RW      0           ``alpha`` adapts in MLSE mode
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
 ADAPT_CTRL         11:8     MU_TARGET        RW      4           Target step ``2**-MU_TARGET``, 0 to 8
 ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15
@@ -886,9 +903,10 @@ SEQ_CTRL           0        AUTO             RW      0           Sequencer runs 
 SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
 SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
 SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
+SEQ_LOCK           15:8     DRIFT            RW      16          Largest ``|D|`` of a good window, in codes
 SEQ_LOCK           31:16    THRESH           RW      819         Largest count of a good window
-SEQ_FREQ           15:0     STEP             RW      7046        Bin spacing in ``F`` units
-SEQ_FREQ           19:16    BINS             RW      7           Bins of the search
+SEQ_FREQ           15:0     STEP             RW      3500        Bin spacing in ``F`` units
+SEQ_FREQ           19:16    BINS             RW      11          Bins of the search
 SEQ_TIME           7:0      DWELL            RW      8           Windows per bin
 SEQ_TIME           15:8     LOCK_GOOD        RW      2           Good windows in a row for phase lock
 SEQ_TIME           23:16    TRAIN            RW      16          Windows of FFE training
@@ -945,9 +963,8 @@ Value  Cause of the last relock
 
 ``STATUS.LOCKED`` is ``LANE_EN`` and ``HOST_LOCK`` while the sequencer is
 disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
-``ADAPT_UPDATES`` and ``CDR_FREQ`` are reset by ``rst_n``. ``CDR_PHASE`` and
-the adaptation target are kept through it, and ``presetn`` resets
-``CDR_PHASE``.
+``ADAPT_UPDATES``, ``ADAPT_TARGET`` and ``CDR_FREQ`` are reset by
+``rst_n``. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.

@@ -29,6 +29,15 @@ rtl/ffe/dm_ffe_window.sv
 rtl/ffe/dm_ffe_coef.sv
 rtl/ffe/dm_ffe.sv
 rtl/level/dm_level_est.sv
+rtl/cdr/dm_cdr_tree.sv
+rtl/cdr/dm_cdr.sv
+rtl/adapt/dm_adapt_window.sv
+rtl/adapt/dm_adapt_error.sv
+rtl/adapt/dm_adapt_target.sv
+rtl/adapt/dm_adapt_taps.sv
+rtl/adapt/dm_adapt.sv
+rtl/seq/dm_seq_lock.sv
+rtl/seq/dm_seq.sv
 rtl/mlse/dm_mlse_bm.sv
 rtl/mlse/dm_mlse_acs.sv
 rtl/mlse/dm_mlse_traceback.sv
@@ -45,5 +54,6 @@ rtl/stream/dm_stream_out.sv
 rtl/regs/dm_regs_pkg.sv
 rtl/regs/dm_regs_apb.sv
 rtl/regs/dm_regs_irq.sv
+rtl/regs/dm_regs_loops.sv
 rtl/regs/dm_regs.sv
 rtl/top/dm_lane.sv

@@ -11,6 +11,12 @@ rtl/checkers/dm_mlse_checker.sv
 rtl/checkers/dm_mlse_bind.sv
 rtl/checkers/dm_level_checker.sv
 rtl/checkers/dm_level_bind.sv
+rtl/checkers/dm_cdr_checker.sv
+rtl/checkers/dm_cdr_bind.sv
+rtl/checkers/dm_adapt_checker.sv
+rtl/checkers/dm_adapt_bind.sv
+rtl/checkers/dm_seq_checker.sv
+rtl/checkers/dm_seq_bind.sv
 rtl/checkers/dm_regs_checker.sv
 rtl/checkers/dm_regs_bind.sv
 rtl/checkers/dm_lane_checker.sv

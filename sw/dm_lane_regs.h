@@ -38,6 +38,24 @@
 #define DM_STAGING_CURSOR           0x07Cu
 #define DM_ACTIVE_CURSOR            0x080u
 #define DM_PRESET_CURSOR            0x084u
+#define DM_CDR_CTRL                 0x400u
+#define DM_CDR_GAIN                 0x404u
+#define DM_CDR_OFFSET               0x408u
+#define DM_CDR_FREQ                 0x40Cu
+#define DM_CDR_PHASE                0x410u
+#define DM_ADAPT_CTRL               0x500u
+#define DM_ADAPT_INIT               0x504u
+#define DM_ADAPT_TARGET             0x508u
+#define DM_ADAPT_UPDATES            0x50Cu
+#define DM_SEQ_CTRL                 0x600u
+#define DM_SEQ_LOCK                 0x604u
+#define DM_SEQ_FREQ                 0x608u
+#define DM_SEQ_TIME                 0x60Cu
+#define DM_SEQ_LIMIT                0x610u
+#define DM_SEQ_STATUS               0x614u
+#define DM_SEQ_RELOCKS              0x618u
+#define DM_SEQ_CMD                  0x61Cu
+#define DM_SEQ_LOCK_TIME            0x620u
 #define DM_MLSE_CTRL                0x700u
 #define DM_MLSE_CFG                 0x704u
 #define DM_MLSE_MERGES              0x708u
@@ -61,12 +79,10 @@
 #define DM_TAPS                     32u
 
 /* Ranges kept for later units, accesses complete with PSLVERR. Addresses
- * of the MLSE and level range (0x700 to 0x7FC) that name no register do the
- * same. */
-#define DM_KEPT_CDR_BASE            0x400u
-#define DM_KEPT_ADAPT_BASE          0x500u
-#define DM_KEPT_SEQ_BASE            0x600u
-#define DM_KEPT_SEQ_END             0x700u
+ * of the loop range (0x400 to 0x6FC) and of the MLSE and level range (0x700
+ * to 0x7FC) that name no register do the same. */
+#define DM_LOOP_RANGE_BASE          0x400u
+#define DM_LOOP_RANGE_END           0x700u
 #define DM_MLSE_RANGE_BASE          0x700u
 #define DM_MLSE_RANGE_END           0x800u
 #define DM_KEPT_CAL_BASE            0x800u
@@ -107,7 +123,8 @@
 #define DM_IRQ_COEF_REFUSE          (1u << 3)
 #define DM_IRQ_COMMIT_DONE          (1u << 4)
 #define DM_IRQ_LOCK_CHANGE          (1u << 5)
-#define DM_IRQ_MASK                 0x0000003Fu
+#define DM_IRQ_RELOCK               (1u << 6)
+#define DM_IRQ_MASK                 0x0000007Fu
 
 #define DM_LOS_THRESH_LOW_LSB       0
 #define DM_LOS_THRESH_LOW_MASK      0x000000FFu
@@ -180,6 +197,111 @@
 #define DM_COEF_BITS                10
 #define DM_COEF_UNITY               0x100u
 
+#define DM_CDR_CTRL_FREEZE          (1u << 0)
+#define DM_CDR_CTRL_UPDATE_LSB      4
+#define DM_CDR_CTRL_UPDATE_MASK     0x00000070u
+#define DM_CDR_CTRL_MAX_STEP_LSB    8
+#define DM_CDR_CTRL_MAX_STEP_MASK   0x00003F00u
+#define DM_CDR_CTRL_MASK            0x00003F71u
+
+#define DM_CDR_GAIN_KP_ACQ_LSB      0
+#define DM_CDR_GAIN_KP_ACQ_MASK     0x0000001Fu
+#define DM_CDR_GAIN_KI_ACQ_LSB      8
+#define DM_CDR_GAIN_KI_ACQ_MASK     0x00001F00u
+#define DM_CDR_GAIN_KP_TRK_LSB      16
+#define DM_CDR_GAIN_KP_TRK_MASK     0x001F0000u
+#define DM_CDR_GAIN_KI_TRK_LSB      24
+#define DM_CDR_GAIN_KI_TRK_MASK     0x1F000000u
+#define DM_CDR_GAIN_MASK            0x1F1F1F1Fu
+
+/* Offset and frequency are signed 16-bit and read back without extension */
+#define DM_CDR_OFFSET_LSB           0
+#define DM_CDR_OFFSET_MASK          0x0000FFFFu
+#define DM_CDR_FREQ_LSB             0
+#define DM_CDR_FREQ_MASK            0x0000FFFFu
+#define DM_CDR_FREQ_BITS            16
+
+/* Phase accumulator, code in bits 18:12 */
+#define DM_CDR_PHASE_LSB            0
+#define DM_CDR_PHASE_MASK           0x0007FFFFu
+#define DM_CDR_PHASE_CODE_LSB       12
+#define DM_CDR_PHASE_CODE_MASK      0x0007F000u
+
+#define DM_ADAPT_CTRL_FREEZE        (1u << 0)
+#define DM_ADAPT_CTRL_ALPHA_EN      (1u << 1)
+#define DM_ADAPT_CTRL_MU_LSB        4
+#define DM_ADAPT_CTRL_MU_MASK       0x000000F0u
+#define DM_ADAPT_CTRL_TARGET_LSB    8
+#define DM_ADAPT_CTRL_TARGET_MASK   0x00000F00u
+#define DM_ADAPT_CTRL_COMMIT_LSB    12
+#define DM_ADAPT_CTRL_COMMIT_MASK   0x0000F000u
+#define DM_ADAPT_CTRL_MASK          0x0000FFF3u
+
+/* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0 */
+#define DM_ADAPT_SCALE_LSB          0
+#define DM_ADAPT_SCALE_MASK         0x000001FFu
+#define DM_ADAPT_ALPHA_LSB          16
+#define DM_ADAPT_ALPHA_MASK         0x00FF0000u
+#define DM_ADAPT_INIT_MASK          0x00FF01FFu
+
+#define DM_SEQ_CTRL_AUTO            (1u << 0)
+#define DM_SEQ_CTRL_MLSE            (1u << 1)
+#define DM_SEQ_CTRL_PRBS_LOL        (1u << 2)
+#define DM_SEQ_CTRL_MASK            0x00000007u
+
+#define DM_SEQ_LOCK_WIN_LOG2_LSB    0
+#define DM_SEQ_LOCK_WIN_LOG2_MASK   0x0000000Fu
+#define DM_SEQ_LOCK_DRIFT_LSB       8
+#define DM_SEQ_LOCK_DRIFT_MASK      0x0000FF00u
+#define DM_SEQ_LOCK_THRESH_LSB      16
+#define DM_SEQ_LOCK_THRESH_MASK     0xFFFF0000u
+
+#define DM_SEQ_FREQ_STEP_LSB        0
+#define DM_SEQ_FREQ_STEP_MASK       0x0000FFFFu
+#define DM_SEQ_FREQ_BINS_LSB        16
+#define DM_SEQ_FREQ_BINS_MASK       0x000F0000u
+
+#define DM_SEQ_TIME_DWELL_LSB       0
+#define DM_SEQ_TIME_DWELL_MASK      0x000000FFu
+#define DM_SEQ_TIME_LOCK_GOOD_LSB   8
+#define DM_SEQ_TIME_LOCK_GOOD_MASK  0x0000FF00u
+#define DM_SEQ_TIME_TRAIN_LSB       16
+#define DM_SEQ_TIME_TRAIN_MASK      0x00FF0000u
+#define DM_SEQ_TIME_MLSE_LSB        24
+#define DM_SEQ_TIME_MLSE_MASK       0xFF000000u
+
+#define DM_SEQ_LIMIT_TIMEOUT_LSB    0
+#define DM_SEQ_LIMIT_TIMEOUT_MASK   0x000000FFu
+#define DM_SEQ_LIMIT_LOL_LSB        8
+#define DM_SEQ_LIMIT_LOL_MASK       0x0000FF00u
+#define DM_SEQ_LIMIT_MASK           0x0000FFFFu
+
+#define DM_SEQ_STATUS_STATE_LSB     0
+#define DM_SEQ_STATUS_STATE_MASK    0x00000007u
+#define DM_SEQ_STATUS_CAUSE_LSB     4
+#define DM_SEQ_STATUS_CAUSE_MASK    0x00000070u
+#define DM_SEQ_STATUS_BIN_LSB       8
+#define DM_SEQ_STATUS_BIN_MASK      0x00000F00u
+
+/* Values of SEQ_STATUS.STATE */
+#define DM_STATE_DISABLED           0u
+#define DM_STATE_WAIT_SIGNAL        1u
+#define DM_STATE_FREQ_SEARCH        2u
+#define DM_STATE_PHASE_LOCK         3u
+#define DM_STATE_TRAIN              4u
+#define DM_STATE_MLSE_ENABLE        5u
+#define DM_STATE_LOCKED             6u
+
+/* Values of SEQ_STATUS.CAUSE */
+#define DM_CAUSE_NONE               0u
+#define DM_CAUSE_LOS                1u
+#define DM_CAUSE_SEARCH             2u
+#define DM_CAUSE_TIMEOUT            3u
+#define DM_CAUSE_LOL                4u
+#define DM_CAUSE_HOST               5u
+
+#define DM_SEQ_CMD_RELOCK           (1u << 0)
+
 #define DM_MLSE_CTRL_ENABLE         (1u << 0)
 #define DM_MLSE_CTRL_MASK           0x00000001u
 
@@ -243,6 +365,23 @@
 #define DM_MLSE_VECTORS_RESET       0x00000000u
 #define DM_LEVEL_CTRL_RESET         0x00000021u
 #define DM_LEVEL_INIT_RESET         0x00000040u
+#define DM_CDR_CTRL_RESET           0x00002020u
+#define DM_CDR_GAIN_RESET           0x0D050902u
+#define DM_CDR_OFFSET_RESET         0x00000000u
+#define DM_CDR_FREQ_RESET           0x00000000u
+#define DM_CDR_PHASE_RESET          0x00000000u
+#define DM_ADAPT_CTRL_RESET         0x000084C0u
+#define DM_ADAPT_INIT_RESET         0x00000040u
+#define DM_ADAPT_TARGET_RESET       0x00000040u
+#define DM_ADAPT_UPDATES_RESET      0x00000000u
+#define DM_SEQ_CTRL_RESET           0x00000002u
+#define DM_SEQ_LOCK_RESET           0x03331008u
+#define DM_SEQ_FREQ_RESET           0x000B0DACu
+#define DM_SEQ_TIME_RESET           0x04100208u
+#define DM_SEQ_LIMIT_RESET          0x00000410u
+#define DM_SEQ_STATUS_RESET         0x00000000u
+#define DM_SEQ_RELOCKS_RESET        0x00000000u
+#define DM_SEQ_LOCK_TIME_RESET      0x00000000u
 /* LEVEL_TABLE entry i resets to 4096 times the level -3, -1, +1, +3 of its
  * current symbol i / 4 (SCALE 64, ALPHA 0) */
 #define DM_LEVEL_TABLE_RESET(i)     ((unsigned)(4096 * (2 * ((int)(i) >> 2) - 3)))

@@ -2,7 +2,8 @@
 # config.mk : OpenROAD flow settings for the lane on ASAP7
 # =============================================================================
 
-# The top Makefile passes SYN_TOP, SYN_WIDTH and SYN_SRCS in the environment.
+# The top Makefile passes SYN_TOP, SYN_WIDTH and SYN_SRCS in the environment,
+# and SYN_BLACKBOXES and SYN_TAG for a run that leaves modules out.
 SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
@@ -10,12 +11,18 @@ RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 export PLATFORM           = asap7
 export DESIGN_NAME        = $(SYN_TOP)
-export DESIGN_NICKNAME    = $(SYN_TOP)_w$(SYN_WIDTH)
+export DESIGN_NICKNAME    = $(SYN_TOP)_w$(SYN_WIDTH)$(if $(SYN_TAG),_$(SYN_TAG))
 export VERILOG_FILES      = $(SYN_SRCS)
 export VERILOG_DEFINES    = -D DM_ASAP7_MACROS
 export SDC_FILE           = $(abspath $(SYN_DIR)/constraint.sdc)
+export SYNTH_BLACKBOXES   = $(SYN_BLACKBOXES)
+
+# The wrappers take the width as LANES. A top without that parameter, such as
+# the one-position FFE wrapper, ignores it.
 ifeq ($(SYN_TOP),dm_lane)
 export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)
+else
+export VERILOG_TOP_PARAMS = LANES $(SYN_WIDTH)
 endif
 
 # ---- Synthesis ---------------------------------------------------------------
@@ -34,6 +41,11 @@ export CORNERS            = WC BC
 
 # Design edits ahead of synthesis
 export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/canonicalize.tcl)
+
+# The MLSE output delay is a flop array that synthesis reads as a memory of
+# 10,800 bits at full width and maps to flops, as the RTL intends. The limit
+# is raised above that, so the check still stops a larger array.
+export SYNTH_MEMORY_MAX_BITS  = 16384
 
 # ---- RAM macros --------------------------------------------------------------
 

@@ -7,36 +7,39 @@ module dm_level_est_wrap
 #(
     parameter int LANES = MLSE_BLOCK
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              presetn,
-    input  logic                                              late_valid,
-    input  logic                                              late_mlse,
-    input  logic      [        LANES-1:0][          Y_W-1:0]  late_y,
-    input  logic      [        LANES-1:0][        SYM_W-1:0]  late_sym,
-    input  logic      [        LANES-1:0]                     late_rel,
-    input  logic                                              wr,
-    input  logic      [LEVEL_INDEX_W-1:0]                     wr_index,
-    input  logic      [  LEVEL_ACC_W-1:0]                     wr_data,
-    input  logic      [              1:0]                     wr_bytes,
-    input  logic                                              init,
-    input  logic                                              freeze,
-    input  logic      [ LEVEL_STEP_W-1:0]                     step,
-    input  logic      [      SCALE_W-1:0]                     init_scale,
-    input  logic      [      ALPHA_W-1:0]                     init_alpha,
-    output logic      [LEVEL_ENTRIES-1:0][  LEVEL_ACC_W-1:0]  entry,
-    output logic      [LEVEL_ENTRIES-1:0][          Y_W-1:0]  table_y
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      presetn,
+    input  logic                                      late_valid,
+    input  logic                                      late_mlse,
+    input  logic [        LANES-1:0][        Y_W-1:0] late_y,
+    input  logic [        LANES-1:0][      SYM_W-1:0] late_sym,
+    input  logic [        LANES-1:0]                  late_rel,
+    input  logic                                      wr,
+    input  logic [LEVEL_INDEX_W-1:0]                  wr_index,
+    input  logic [  LEVEL_ACC_W-1:0]                  wr_data,
+    input  logic [              1:0]                  wr_bytes,
+    input  logic                                      init,
+    input  logic                                      freeze,
+    input  logic [ LEVEL_STEP_W-1:0]                  step,
+    input  logic [      SCALE_W-1:0]                  init_scale,
+    input  logic [      ALPHA_W-1:0]                  init_alpha,
+    input  logic                                      seq_init,
+    input  logic [      SCALE_W-1:0]                  seq_scale,
+    input  logic [      ALPHA_W-1:0]                  seq_alpha,
+    output logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0] entry,
+    output logic [LEVEL_ENTRIES-1:0][        Y_W-1:0] table_y
 );
 
   dm_decision_if #(.LANES(LANES)) late_tap ();
   dm_level_host_if host ();
   dm_level_if level ();
 
-  assign late_tap.valid = late_valid;
-  assign late_tap.mlse  = late_mlse;
-  assign late_tap.y     = late_y;
-  assign late_tap.sym   = late_sym;
-  assign late_tap.rel   = late_rel;
+  assign late_tap.valid  = late_valid;
+  assign late_tap.mlse   = late_mlse;
+  assign late_tap.y      = late_y;
+  assign late_tap.sym    = late_sym;
+  assign late_tap.rel    = late_rel;
 
   assign host.wr         = wr;
   assign host.wr_index   = wr_index;
@@ -47,6 +50,9 @@ module dm_level_est_wrap
   assign host.step       = step;
   assign host.init_scale = init_scale;
   assign host.init_alpha = init_alpha;
+  assign host.seq_init   = seq_init;
+  assign host.seq_scale  = seq_scale;
+  assign host.seq_alpha  = seq_alpha;
 
   dm_level_est #(
       .LANES(LANES)

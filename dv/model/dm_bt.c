@@ -128,6 +128,9 @@ dm_bt_t *dm_bt_create(int lanes) {
   coef_reset(m);
   prbs_reset(m);
   bt_level_reset(m);
+  bt_loops_create(m);
+  bt_tical_create(m);
+  bt_monitor_create(m);
   m->level_position = 1;
   for (int i = 0; i < HIST_RING; i++) bt_level_table(m, m->table_hist[i]);
   m->last_commit_req = -1000;
@@ -149,6 +152,8 @@ dm_bt_t *dm_bt_create(int lanes) {
 
 void dm_bt_free(dm_bt_t *m) {
   if (!m) return;
+  bt_tical_free(m);
+  bt_monitor_free(m);
   free(m->vec);
   free(m);
 }
@@ -164,14 +169,15 @@ int64_t dm_bt_cycle(const dm_bt_t *m) { return m->cycle; }
 // -----------------------------------------------------------------------------
 static void image_capture(dm_bt_t *m) {
   bt_img_t *im = &m->img[m->cycle & IMG_MASK];
-  int locked = (m->ctrl_seen & DM_CTRL_LANE_EN) && (m->ctrl_seen & DM_CTRL_HOST_LOCK);
+  int locked = m->loop.locked;
+  int path = m->loop.active ? m->loop.path : (m->act_dp_ctrl & DM_DP_CTRL_PATH_MLSE) != 0;
   int pending = 0;
   for (int s = 1; s <= 4; s++) pending |= m->pend[s];
   im->cycle = m->cycle;
   im->status = (m->los ? DM_STATUS_LOS : 0) |
                (m->prbs_lock_reg ? DM_STATUS_PRBS_LOCK : 0) |
                (locked ? DM_STATUS_LOCKED : 0) |
-               ((m->act_dp_ctrl & DM_DP_CTRL_PATH_MLSE) ? DM_STATUS_PATH_MLSE : 0) |
+               (path ? DM_STATUS_PATH_MLSE : 0) |
                (m->owner_eff ? DM_STATUS_OWNER : 0) |
                (pending ? DM_STATUS_COMMIT_PENDING : 0) |
                (m->rst_n ? 0 : DM_STATUS_LANE_RESET) |
@@ -188,6 +194,7 @@ static void image_capture(dm_bt_t *m) {
                     ((uint32_t)(m->commit_count & 0xFFFF) << DM_COEF_STATUS_COUNT_LSB);
   im->active = m->active;
   im->preset = m->preset;
+  bt_loops_image(m, im);
 }
 
 static const bt_img_t *image_now(const dm_bt_t *m) {
@@ -370,8 +377,9 @@ static void decide_vector(dm_bt_t *m, int64_t v) {
                last_low_at(m, v + AT_MLSE_DECIDE) < v - 1;
   if (enabled && inputs) mlse_vector(m, e, prev, next);
 
-  // path select
-  e->mlse = cfg->path_mlse && e->mlse_ran;
+  // path select, from the sequencer's request of cycle v - 1 while it runs
+  int path = m->path_hist[(v - 1) & HIST_MASK];
+  e->mlse = (path < 0 ? cfg->path_mlse : path) && e->mlse_ran;
   memcpy(e->sym, e->mlse ? e->mlse_sym : e->slicer_sym, (size_t)lanes);
   memcpy(e->rel, e->mlse ? e->mlse_rel : e->slicer_rel, (size_t)lanes);
 
@@ -413,6 +421,8 @@ static void bank_write(bt_set_t *s, int index, int data) {
   else if (index >= 0 && index < DM_BT_TAPS) s->coef[index] = (int16_t)bt_sext((uint32_t)data, 10);
 }
 
+void bt_shadow_write(dm_bt_t *m, int index, int data) { bank_write(&m->shadow, index, data); }
+
 void dm_bt_host_port(dm_bt_t *m, int wr_shadow, int wr_staging, int wr_index,
                      int wr_data, int commit, int publish, int owner_wr,
                      int owner_req) {
@@ -430,6 +440,7 @@ void dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index, int adapt_data,
                      int adapt_commit, int adapt_enable, int seq_preset,
                      int seq_shadow) {
   int adapt_owner = m->owner_eff == 1;
+  m->loop.external = 1;
   m->adapt_enable = adapt_enable != 0;
   int wr_ok = adapt_owner && (adapt_enable || (m->options & DM_BT_OPT_ADAPT_WR_FREE));
   if (adapt_wr && wr_ok) bank_write(&m->shadow, adapt_index, adapt_data);
@@ -507,6 +518,7 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
   m->shadow_start = m->shadow;
   m->staging_start = m->staging;
   m->adapt_enable = 0;
+  bt_loops_begin(m);
 
   // loss of signal for the vector leaving the ingress now
   int64_t v = m->cycle - DM_BT_AT_INGRESS;
@@ -532,11 +544,12 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
                (m->writing_prev || m->fifo_count == 0);
 
   // MLSE enable and level table of this cycle, then the vector they complete
-  m->enable_hist[m->cycle & HIST_MASK] = (m->mlse_ctrl_seen & DM_MLSE_CTRL_ENABLE) != 0;
   bt_level_table(m, m->table_hist[m->cycle & HIST_MASK]);
   decide_vector(m, m->cycle - AT_MLSE_DECIDE);
 
   image_capture(m);
+  bt_tical_begin(m);
+  bt_monitor_begin(m);
   m->irq_events = 0;
   m->irq_clear = 0;
 }
@@ -551,6 +564,7 @@ void dm_bt_sample(dm_bt_t *m, const int8_t *sample) {
   e->set = m->set_ring[v & 3];
   m->sampled = 1;
   if (m->rst_n) ingress_vector(m, e);
+  bt_loops_sample(m);
 
   bt_vec_t *prev = vec_at(m, v - 1);
   if (prev && m->last_low[(v - 1) & CYC_MASK] != v - 1 && !prev->computed)
@@ -578,7 +592,8 @@ static void stream_edge(dm_bt_t *m, int tready) {
     if (e && m->fifo_count < FIFO_BEATS) {
       bt_beat_t *b = &m->fifo[(m->fifo_head + m->fifo_count) % FIFO_BEATS];
       uint32_t ctrl = (m->options & DM_BT_OPT_STREAM_LATE) ? m->ctrl_seen_prev : m->ctrl_seen;
-      int lock = (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_HOST_LOCK);
+      int lock = m->loop.active ? m->loop.locked
+                                : (ctrl & DM_CTRL_LANE_EN) && (ctrl & DM_CTRL_HOST_LOCK);
       b->vector = v;
       b->status = (lock ? DM_BT_BEAT_LOCK : 0) | (e->mlse ? DM_BT_BEAT_MLSE : 0) |
                   (m->gap_pending ? DM_BT_BEAT_GAP : 0);
@@ -673,10 +688,13 @@ void dm_bt_end(dm_bt_t *m, int tready) {
 
   stream_edge(m, tready);
   prbs_edge(m);
+  bt_loops_edge(m);
   coef_edge(m);
   if (m->took_last) m->irq_events |= DM_IRQ_COMMIT_DONE;
   mlse_count_edge(m);
   bt_level_edge(m, point(m, DM_BT_AT_LATE_TAP, NULL));
+  bt_tical_edge(m);
+  bt_monitor_edge(m);
 
   // status changes seen in this cycle set their interrupt bits next cycle
   const bt_img_t *now = image_now(m);
@@ -713,9 +731,13 @@ void dm_bt_end(dm_bt_t *m, int tready) {
   m->set_ring[(m->cycle + 2) & 3] = m->active;
 
   // register outputs follow two cycles after a write
-  m->pi_hist[(m->cycle + 2) & CYC_MASK] = (uint8_t)(m->pi_manual & 0x7F);
+  bt_loops_after(m);
   for (int s = 0; s < DM_BT_SLICES; s++)
     m->trim_hist[(m->cycle + 2) & 3][s] = (int8_t)bt_sext(m->skew[s], 6);
+
+  // calibration takes over the corrections and trims while enabled
+  bt_tical_after(m, cfg);
+  bt_monitor_after(m);
 }
 
 // -----------------------------------------------------------------------------
@@ -730,6 +752,10 @@ static const bt_vec_t *point(const dm_bt_t *m, int d, int64_t *vector) {
   if (vector) *vector = v;
   return e;
 }
+
+const bt_vec_t *bt_point(const dm_bt_t *m, int d) { return point(m, d, NULL); }
+
+const bt_vec_t *bt_vector(const dm_bt_t *m, int64_t v) { return vec_at(m, v); }
 
 int dm_bt_ffe_out(const dm_bt_t *m, int64_t *vector, int16_t *y) {
   const bt_vec_t *e = point(m, DM_BT_AT_FFE_OUT, vector);

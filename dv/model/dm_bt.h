@@ -52,6 +52,130 @@ extern "C" {
 #define DM_BT_OPT_COPY_SAME_CYCLE        0x10 // a commit copies a shadow write of
                                               // its own cycle
 
+// Units that the lane may not contain yet. Without these bits their register
+// ranges complete with PSLVERR like the kept ranges, and the calibration can
+// never be enabled, so the lane behaves as without the units.
+#define DM_BT_OPT_TICAL                  0x20 // calibration registers mapped
+#define DM_BT_OPT_MONITOR                0x40 // monitor registers mapped
+
+// Monitor counters, in snapshot order
+#define DM_BT_MON_VECTORS       0
+#define DM_BT_MON_LOW_REL       1
+#define DM_BT_MON_MLSE_VECTORS  2
+#define DM_BT_MON_DISAGREE      3
+#define DM_BT_MON_KNOWN_VECTORS 4
+#define DM_BT_MON_SYMBOL_ERRORS 5
+#define DM_BT_MON_MERGES        6
+#define DM_BT_MON_RELOCKS       7
+#define DM_BT_MON_LOS_EVENTS    8
+#define DM_BT_MON_COUNTERS      9
+
+// Histogram states, as in HIST_STATUS.STATE
+#define DM_HIST_IDLE            0
+#define DM_HIST_CLEAR           1
+#define DM_HIST_COLLECT         2
+#define DM_HIST_FLUSH           3
+#define DM_HIST_DONE            4
+
+// -----------------------------------------------------------------------------
+// Calibration and monitor registers, while the register header lacks them
+// -----------------------------------------------------------------------------
+#include "../../sw/dm_lane_regs.h"
+
+#ifndef DM_CAL_CTRL
+#define DM_CAL_RANGE_BASE             0x800u
+#define DM_CAL_RANGE_END              0xA00u
+#define DM_CAL_CTRL                   0x800u
+#define DM_CAL_SAT                    0x804u
+#define DM_CAL_STATUS                 0x808u
+#define DM_CAL_SATURATED              0x80Cu
+#define DM_CAL_UPDATES                0x810u
+#define DM_CAL_SLICE(i)               (0x880u + 4u * (unsigned)(i))
+#define DM_CAL_VALUE(i)               (0x900u + 4u * (unsigned)(i))
+
+#define DM_CAL_CTRL_ENABLE            (1u << 0)
+#define DM_CAL_CTRL_FREEZE            (1u << 1)
+#define DM_CAL_CTRL_OFFSET_EN         (1u << 4)
+#define DM_CAL_CTRL_GAIN_EN           (1u << 5)
+#define DM_CAL_CTRL_SKEW_EN           (1u << 6)
+#define DM_CAL_CTRL_DECIDED           (1u << 7)
+#define DM_CAL_CTRL_WIN_LOG2_LSB      8
+#define DM_CAL_CTRL_WIN_LOG2_MASK     0x00000F00u
+#define DM_CAL_CTRL_OFFSET_STEP_LSB   16
+#define DM_CAL_CTRL_OFFSET_STEP_MASK  0x00070000u
+#define DM_CAL_CTRL_GAIN_STEP_LSB     20
+#define DM_CAL_CTRL_GAIN_STEP_MASK    0x00700000u
+#define DM_CAL_CTRL_TRIM_STEP_LSB     24
+#define DM_CAL_CTRL_TRIM_STEP_MASK    0x07000000u
+#define DM_CAL_CTRL_MASK              0x07770FF3u
+#define DM_CAL_CTRL_RESET             0x02220CF0u
+#define DM_CAL_SAT_LEVEL_LSB          0
+#define DM_CAL_SAT_LEVEL_MASK         0x000000FFu
+#define DM_CAL_SAT_COUNT_LSB          16
+#define DM_CAL_SAT_COUNT_MASK         0xFFFF0000u
+#define DM_CAL_SAT_MASK               0xFFFF00FFu
+#define DM_CAL_SAT_RESET              0x01000078u
+#define DM_CAL_STATUS_LEVEL_MASK      0x0000007Fu
+#define DM_CAL_SLICE_OFFSET_MASK      0x000000FFu
+#define DM_CAL_SLICE_TRIM_LSB         8
+#define DM_CAL_SLICE_TRIM_MASK        0x00003F00u
+#define DM_CAL_SLICE_GAIN_LSB         16
+#define DM_CAL_SLICE_GAIN_MASK        0x03FF0000u
+#define DM_CAL_SLICE_MANUAL           (1u << 31)
+#define DM_CAL_SLICE_MASK             0x83FF3FFFu
+#define DM_CAL_SLICE_RESET            0x02000000u
+#define DM_CAL_VALUE_RESET            0x02000000u
+
+#define DM_MON_RANGE_BASE             0xA00u
+#define DM_MON_RANGE_END              0xC00u
+#define DM_MON_CMD                    0xA00u
+#define DM_HIST_CFG                   0xA04u
+#define DM_HIST_POS                   0xA08u
+#define DM_HIST_STATUS                0xA0Cu
+#define DM_HIST_INDEX                 0xA10u
+#define DM_HIST_DATA                  0xA14u
+#define DM_SNR_CFG                    0xA20u
+#define DM_MON_VECTORS                0xA40u
+#define DM_MON_LOW_REL                0xA44u
+#define DM_MON_MLSE_VECTORS           0xA48u
+#define DM_MON_DISAGREE               0xA4Cu
+#define DM_MON_KNOWN_VECTORS          0xA50u
+#define DM_MON_SYMBOL_ERRORS          0xA54u
+#define DM_MON_MERGES                 0xA58u
+#define DM_MON_RELOCKS                0xA5Cu
+#define DM_MON_LOS_EVENTS             0xA60u
+#define DM_SNR_SIGNAL_LO              0xA64u
+#define DM_SNR_SIGNAL_HI              0xA68u
+#define DM_SNR_ERROR_LO               0xA6Cu
+#define DM_SNR_ERROR_HI               0xA70u
+#define DM_SNR_RESULT                 0xA74u
+
+#define DM_MON_CMD_SNAPSHOT           (1u << 0)
+#define DM_MON_CMD_CLEAR              (1u << 1)
+#define DM_MON_CMD_HIST_START         (1u << 2)
+#define DM_HIST_CFG_BASE_LSB          0
+#define DM_HIST_CFG_BASE_MASK         0x000003FFu
+#define DM_HIST_CFG_SHIFT_LSB         12
+#define DM_HIST_CFG_SHIFT_MASK        0x00007000u
+#define DM_HIST_CFG_LOG2_LSB          16
+#define DM_HIST_CFG_LOG2_MASK         0x001F0000u
+#define DM_HIST_CFG_MASK              0x001F73FFu
+#define DM_HIST_CFG_RESET             0x00102200u
+#define DM_HIST_POS_FIRST_LSB         0
+#define DM_HIST_POS_FIRST_MASK        0x000000FFu
+#define DM_HIST_POS_LAST_LSB          8
+#define DM_HIST_POS_LAST_MASK         0x0000FF00u
+#define DM_HIST_POS_STRIDE_LSB        16
+#define DM_HIST_POS_STRIDE_MASK       0x00FF0000u
+#define DM_HIST_POS_MASK              0x00FFFFFFu
+#define DM_HIST_POS_RESET             0x0001FF00u
+#define DM_HIST_INDEX_MASK            0x000000FFu
+#define DM_SNR_CFG_LOG2_LSB           0
+#define DM_SNR_CFG_LOG2_MASK          0x0000001Fu
+#define DM_SNR_CFG_MASK               0x0000001Fu
+#define DM_SNR_CFG_RESET              0x00000010u
+#endif
+
 typedef struct dm_bt dm_bt_t;
 
 // -----------------------------------------------------------------------------
@@ -70,7 +194,7 @@ void     dm_bt_set_options(dm_bt_t *m, uint32_t options);
 // Every clock cycle t, in this order:
 //   dm_bt_begin       rst_n and presetn as sampled at the end of cycle t
 //   dm_bt_apb         the APB access whose access phase is in cycle t, if any
-//   dm_bt_coef_port   adaptation and sequencer requests of cycle t, if any
+//   dm_bt_coef_port   FFE unit testbench only, bank port requests of cycle t
 //   dm_bt_sample      the ADC vector of cycle t (vector number t)
 //   queries           expected outputs of cycle t (port, taps, status)
 //   dm_bt_end         m_axis_tready of cycle t, then the clock edge
@@ -111,10 +235,12 @@ int      dm_bt_pi_code(const dm_bt_t *m);
 int      dm_bt_skew_trim(const dm_bt_t *m, int slice);
 
 // -----------------------------------------------------------------------------
-// Coefficient bank ports (FFE unit testbench; the lane ties them off)
+// Coefficient bank ports (FFE unit testbench)
 // -----------------------------------------------------------------------------
 // Requests of the current cycle on dm_coef_if. adapt_index 0..31 is a tap,
-// 32 the cursor. adapt_enable is the level of that signal in this cycle.
+// 32 the cursor. adapt_enable is the level of that signal in this cycle. The
+// model's own adaptation engine and sequencer drive these ports otherwise,
+// and stop doing so once a caller uses them.
 void     dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index,
                          int adapt_data, int adapt_commit, int adapt_enable,
                          int seq_preset, int seq_shadow);
@@ -199,6 +325,58 @@ uint32_t dm_bt_mlse_vectors(const dm_bt_t *m);
 int      dm_bt_level_entry(const dm_bt_t *m, int index);   // accumulator E[i]
 
 // -----------------------------------------------------------------------------
+// Loops, current cycle
+// -----------------------------------------------------------------------------
+// Sequencer state and last relock cause as in SEQ_STATUS, clock recovery
+// phase PH (19 bits) and signed frequency F, target L and alpha, adaptation
+// accumulator CA[k] and cursor. lock_count is the lock-test count of the
+// last cycle, before it joins its window. window_count and window_drift are
+// the count and D of the last window ended.
+int      dm_bt_seq_state(const dm_bt_t *m);
+int      dm_bt_seq_cause(const dm_bt_t *m);
+int      dm_bt_seq_bin(const dm_bt_t *m);
+uint32_t dm_bt_seq_relocks(const dm_bt_t *m);
+uint32_t dm_bt_seq_lock_time(const dm_bt_t *m);
+int      dm_bt_seq_lock_count(const dm_bt_t *m);
+int64_t  dm_bt_seq_window_count(const dm_bt_t *m);
+int64_t  dm_bt_seq_window_drift(const dm_bt_t *m);
+int      dm_bt_cdr_phase(const dm_bt_t *m);
+int      dm_bt_cdr_freq(const dm_bt_t *m);
+int      dm_bt_target_scale(const dm_bt_t *m);
+int      dm_bt_target_alpha(const dm_bt_t *m);
+uint32_t dm_bt_adapt_updates(const dm_bt_t *m);
+int32_t  dm_bt_adapt_acc(const dm_bt_t *m, int tap);
+int      dm_bt_adapt_cursor(const dm_bt_t *m);
+
+// -----------------------------------------------------------------------------
+// TI-ADC calibration and monitor, current cycle
+// -----------------------------------------------------------------------------
+// Calibration port values per slice (offset, gain, trim), saturation status,
+// decision level L, updates made and the period counter t. The monitor gives
+// its live counters (DM_BT_MON_*), the snapshot copies, the result set of the
+// SNR estimate with its nominal dB value, and the histogram.
+int      dm_bt_cal_offset(const dm_bt_t *m, int slice);
+int      dm_bt_cal_gain(const dm_bt_t *m, int slice);
+int      dm_bt_cal_trim(const dm_bt_t *m, int slice);
+int      dm_bt_cal_saturated(const dm_bt_t *m, int slice);
+int      dm_bt_cal_level(const dm_bt_t *m);
+uint32_t dm_bt_cal_updates(const dm_bt_t *m);
+int      dm_bt_cal_period(const dm_bt_t *m);
+uint32_t dm_bt_mon_counter(const dm_bt_t *m, int index);
+uint32_t dm_bt_mon_snapshot(const dm_bt_t *m, int index);
+int      dm_bt_mon_snr_db(const dm_bt_t *m);
+uint64_t dm_bt_mon_snr_signal(const dm_bt_t *m);
+uint64_t dm_bt_mon_snr_error(const dm_bt_t *m);
+uint32_t dm_bt_mon_snr_windows(const dm_bt_t *m);
+uint32_t dm_bt_mon_hist(const dm_bt_t *m, int bin);
+int      dm_bt_mon_hist_state(const dm_bt_t *m);
+
+// Sent symbols for the late tap of the current cycle (known_valid and
+// known_sym), call between dm_bt_begin and dm_bt_end. The lane ties
+// known_valid to 0, which is the default.
+void     dm_bt_mon_known(dm_bt_t *m, const uint8_t *sym);
+
+// -----------------------------------------------------------------------------
 // Arithmetic kernels (also used by the self-test)
 // -----------------------------------------------------------------------------
 int      dm_bt_correct(int x, int offset, int gain);
@@ -223,6 +401,28 @@ void     dm_bt_mlse_block(const int16_t y[64], const int16_t table[16], int shif
                           int margin, uint8_t sym[32], uint8_t rel[32],
                           int *merge_event);
 int      dm_bt_mlse_deficit(const int16_t y[64], const int16_t table[16], int shift);
+
+// Loops. round_shift is round(z / 2**k). The detector takes carry as y[-1],
+// a[-1] and a[-2] (symbol values -3..3) and leaves the vector's own there.
+// cdr_update applies one update edge to F and PH. The adaptation kernels give
+// the target t, one tap accumulator step and the coefficient written.
+int64_t  dm_bt_round_shift(int64_t value, int shift);
+int64_t  dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes, int carry[3],
+                          int alpha, int offset);
+void     dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step,
+                          int *freq, int32_t *phase);
+int      dm_bt_freq_preset(int bin, int step);
+int      dm_bt_adapt_target(int scale, int alpha, int sym, int sym_prev);
+int32_t  dm_bt_adapt_step(int32_t acc, int sign, int sample, int mu);
+int      dm_bt_adapt_coef(int32_t acc);
+
+// Monitor. mon_target is t = round(L (256 a + alpha a') / 256) from symbols
+// 0..3, mon_bin the histogram bin of y, mon_db the nominal SNR in 1/256 dB,
+// and mon_db_ok whether a dB value is within 0.01 dB of the exact ratio.
+int      dm_bt_mon_target(int scale, int alpha, int sym, int sym_prev);
+int      dm_bt_mon_bin(int y, int base, int shift);
+int      dm_bt_mon_db(uint64_t signal, uint64_t error);
+int      dm_bt_mon_db_ok(uint64_t signal, uint64_t error, int db);
 
 // Full-length run over n symbols on exact metrics, all 0 at the start, with
 // the traceback from the best end state

@@ -8,6 +8,58 @@
 #include "../../sw/dm_lane_regs.h"
 
 // -----------------------------------------------------------------------------
+// Loop register fields, as (lsb, mask) for bt_field
+// -----------------------------------------------------------------------------
+#define BT_CDR_FREEZE          0, DM_CDR_CTRL_FREEZE
+#define BT_CDR_UPDATE_LOG2     DM_CDR_CTRL_UPDATE_LSB, DM_CDR_CTRL_UPDATE_MASK
+#define BT_CDR_MAX_STEP        DM_CDR_CTRL_MAX_STEP_LSB, DM_CDR_CTRL_MAX_STEP_MASK
+#define BT_CDR_KP_ACQ          DM_CDR_GAIN_KP_ACQ_LSB, DM_CDR_GAIN_KP_ACQ_MASK
+#define BT_CDR_KI_ACQ          DM_CDR_GAIN_KI_ACQ_LSB, DM_CDR_GAIN_KI_ACQ_MASK
+#define BT_CDR_KP_TRK          DM_CDR_GAIN_KP_TRK_LSB, DM_CDR_GAIN_KP_TRK_MASK
+#define BT_CDR_KI_TRK          DM_CDR_GAIN_KI_TRK_LSB, DM_CDR_GAIN_KI_TRK_MASK
+#define BT_ADAPT_FREEZE        0, DM_ADAPT_CTRL_FREEZE
+#define BT_ADAPT_ALPHA_EN      1, DM_ADAPT_CTRL_ALPHA_EN
+#define BT_ADAPT_MU            DM_ADAPT_CTRL_MU_LSB, DM_ADAPT_CTRL_MU_MASK
+#define BT_ADAPT_MU_TARGET     DM_ADAPT_CTRL_TARGET_LSB, DM_ADAPT_CTRL_TARGET_MASK
+#define BT_ADAPT_COMMIT_LOG2   DM_ADAPT_CTRL_COMMIT_LSB, DM_ADAPT_CTRL_COMMIT_MASK
+#define BT_INIT_SCALE          DM_ADAPT_SCALE_LSB, DM_ADAPT_SCALE_MASK
+#define BT_INIT_ALPHA          DM_ADAPT_ALPHA_LSB, DM_ADAPT_ALPHA_MASK
+#define BT_SEQ_AUTO            0, DM_SEQ_CTRL_AUTO
+#define BT_SEQ_MLSE            1, DM_SEQ_CTRL_MLSE
+#define BT_SEQ_PRBS_LOL        2, DM_SEQ_CTRL_PRBS_LOL
+#define BT_SEQ_WIN_LOG2        DM_SEQ_LOCK_WIN_LOG2_LSB, DM_SEQ_LOCK_WIN_LOG2_MASK
+#define BT_SEQ_DRIFT           BT_SEQ_LOCK_DRIFT_LSB, BT_SEQ_LOCK_DRIFT_MASK
+#define BT_SEQ_THRESH          DM_SEQ_LOCK_THRESH_LSB, DM_SEQ_LOCK_THRESH_MASK
+#define BT_SEQ_STEP            DM_SEQ_FREQ_STEP_LSB, DM_SEQ_FREQ_STEP_MASK
+#define BT_SEQ_BINS            DM_SEQ_FREQ_BINS_LSB, DM_SEQ_FREQ_BINS_MASK
+#define BT_SEQ_DWELL           DM_SEQ_TIME_DWELL_LSB, DM_SEQ_TIME_DWELL_MASK
+#define BT_SEQ_LOCK_GOOD       DM_SEQ_TIME_LOCK_GOOD_LSB, DM_SEQ_TIME_LOCK_GOOD_MASK
+#define BT_SEQ_TRAIN           DM_SEQ_TIME_TRAIN_LSB, DM_SEQ_TIME_TRAIN_MASK
+#define BT_SEQ_MLSE_WINDOWS    DM_SEQ_TIME_MLSE_LSB, DM_SEQ_TIME_MLSE_MASK
+#define BT_SEQ_PHASE_TIMEOUT   DM_SEQ_LIMIT_TIMEOUT_LSB, DM_SEQ_LIMIT_TIMEOUT_MASK
+#define BT_SEQ_LOL_COUNT       DM_SEQ_LIMIT_LOL_LSB, DM_SEQ_LIMIT_LOL_MASK
+#define BT_FIELD(word, field)  bt_field((word), field)
+
+// SEQ_LOCK.DRIFT, with its reset of 16 codes while the register header lacks it
+#define BT_SEQ_LOCK_DRIFT_LSB  8
+#define BT_SEQ_LOCK_DRIFT_MASK 0x0000FF00u
+#ifdef DM_SEQ_LOCK_DRIFT_MASK
+#define BT_SEQ_LOCK_RESET      DM_SEQ_LOCK_RESET
+#else
+#define BT_SEQ_LOCK_RESET      (DM_SEQ_LOCK_RESET | 16u << BT_SEQ_LOCK_DRIFT_LSB)
+#endif
+
+// Bits that hold state in the registers without a mask in the header
+#define BT_SEQ_LOCK_MASK       (DM_SEQ_LOCK_WIN_LOG2_MASK | BT_SEQ_LOCK_DRIFT_MASK | \
+                                DM_SEQ_LOCK_THRESH_MASK)
+#define BT_SEQ_FREQ_MASK       (DM_SEQ_FREQ_STEP_MASK | DM_SEQ_FREQ_BINS_MASK)
+#define BT_SEQ_TIME_MASK       (DM_SEQ_TIME_DWELL_MASK | DM_SEQ_TIME_LOCK_GOOD_MASK | \
+                                DM_SEQ_TIME_TRAIN_MASK | DM_SEQ_TIME_MLSE_MASK)
+#define BT_SEQ_STATUS_MASK     (DM_SEQ_STATUS_STATE_MASK | DM_SEQ_STATUS_CAUSE_MASK | \
+                                DM_SEQ_STATUS_BIN_MASK)
+#define BT_ADAPT_TARGET_MASK   (DM_ADAPT_SCALE_MASK | DM_ADAPT_ALPHA_MASK)
+
+// -----------------------------------------------------------------------------
 // Sizes
 // -----------------------------------------------------------------------------
 #define VEC_RING       256
@@ -30,6 +82,15 @@
 #define MLSE_STEPS     64
 #define MLSE_WARMUP    16
 #define AT_MLSE_DECIDE 10                    // the model runs the MLSE of v here
+
+#define LOOP_RING      128                   // held adaptation windows
+#define LOOP_MASK      (LOOP_RING - 1)
+#define DET_RING       32                    // delay plus the longest update period
+#define DET_MASK       (DET_RING - 1)
+#define DET_DELAY      6                     // det(c) joins the sum at edge c + 6
+#define DRIFT_LIMIT    (1 << 19)             // P is limited to +-2**19 for the lock test
+#define ADAPT_HOLD     64                    // cycles without updates after a reload
+#define MLSE_FILL      64                    // cycles from MLSE on to the path move
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -109,6 +170,13 @@ typedef struct {
   uint32_t coef_status;
   bt_set_t active;
   bt_set_t preset;
+  uint32_t cdr_freq;
+  uint32_t cdr_phase;
+  uint32_t adapt_target;
+  uint32_t adapt_updates;
+  uint32_t seq_status;
+  uint32_t seq_relocks;
+  uint32_t seq_lock_time;
 } bt_img_t;
 
 // -----------------------------------------------------------------------------
@@ -120,6 +188,95 @@ typedef struct {
   uint32_t tdata[DM_BT_TDATA_WORDS];
   uint32_t tuser[DM_BT_TUSER_WORDS];
 } bt_beat_t;
+
+// -----------------------------------------------------------------------------
+// Loop units
+// -----------------------------------------------------------------------------
+typedef struct {
+  uint32_t cdr_ctrl;
+  uint32_t cdr_gain;
+  uint32_t cdr_offset;
+  uint32_t adapt_ctrl;
+  uint32_t adapt_init;
+  uint32_t seq_ctrl;
+  uint32_t seq_lock;
+  uint32_t seq_freq;
+  uint32_t seq_time;
+  uint32_t seq_limit;
+  uint32_t pi_manual;
+} bt_loop_regs_t;
+
+typedef struct {
+  int      y;                       // last FFE output of the previous vector
+  int      a1;                      // its last symbol value, a[-1]
+  int      a2;                      // the one before, a[-2]
+} bt_carry_t;
+
+typedef struct {
+  bt_loop_regs_t reg;               // written values
+  bt_loop_regs_t seen;              // as the units see them this cycle
+  int      relock_cmd;              // SEQ_CMD.RELOCK written this cycle
+  int      external;                // the caller drives the bank ports
+
+  // signals of the current cycle, from the state registers
+  int      active;                  // sequencer not disabled
+  int      mlse_mode;
+  int      mlse_mode_prev;
+  int      path;                    // path request on the MLSE
+  int      late;                    // clock recovery on the late tap
+  int      locked;
+  int      allow;                   // adaptation allowed
+  int      reload;                  // reload pulse of the banks
+  int      rst_prev;
+  int      owner_prev;
+  int      count;                   // lock-test count of this cycle
+  int      count_next;              // flags of this cycle, counted in the next
+  int64_t  step_p;                  // limited P of the update at this edge
+
+  // link sequencer
+  int      state;
+  int      first;                   // first cycle of the state
+  int      bin_first;               // first cycle of a search bin
+  int      moved;                   // path moved in MLSE enable
+  int      via_mlse;                // locked after MLSE enable
+  int      timer;
+  int64_t  window_sum;
+  int64_t  drift_sum;               // D of the open window
+  int64_t  last_count;              // count and D of the last window ended
+  int64_t  last_drift;
+  int      windows;
+  int      good_run;
+  int      bad_run;
+  int      bin;
+  int      cause;
+  uint32_t relocks;
+  uint32_t acq_cycles;
+  uint32_t lock_time;
+  int      relock_irq;
+
+  // clock recovery
+  int32_t  phase;                   // PH, 7.12 bits
+  int      freq;                    // F
+  int      update_count;            // u
+  int64_t  det[DET_RING];
+  int64_t  det_sum;                 // since the last update edge
+  int      kp_next;                 // gains picked for the next cycle
+  int      ki_next;
+  bt_carry_t carry;                 // one set for both taps
+
+  // adaptation
+  int32_t  acc[DM_BT_TAPS];         // CA[k]
+  int      cursor;
+  int32_t  scale_acc;               // LA
+  int32_t  alpha_acc;               // AA
+  uint32_t updates;
+  int      position;
+  uint8_t  position_of[LOOP_RING];
+  int8_t   window[LOOP_RING][DM_BT_TAPS];
+  int      commit_count;            // m, before the COMMIT_LOG2 mask
+  int      sequence;                // a write sequence is open
+  int64_t  last_reload;
+} bt_loops_t;
 
 // -----------------------------------------------------------------------------
 // Model
@@ -240,8 +397,10 @@ struct dm_bt {
   int      writing_prev;
   int      gap_pending;
 
-  // MLSE enable and rounded level table per cycle, index cycle
+  // MLSE enable, sequencer path request (-1 when disabled) and rounded level
+  // table per cycle, index cycle
   int      enable_hist[HIST_RING];
+  int      path_hist[HIST_RING];
   int16_t  table_hist[HIST_RING][DM_LEVEL_ENTRIES];
 
   // level estimator
@@ -266,6 +425,12 @@ struct dm_bt {
 
   // readable images
   bt_img_t img[IMG_RING];
+
+  bt_loops_t loop;
+
+  // TI-ADC calibration and monitor, private to their files
+  struct bt_tical   *tical;
+  struct bt_monitor *monitor;
 };
 
 // -----------------------------------------------------------------------------
@@ -282,11 +447,48 @@ void     bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg);
 uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg);
 int      bt_valid_at(const dm_bt_t *m, int64_t v, int d);
 
+const bt_vec_t *bt_point(const dm_bt_t *m, int d);
+const bt_vec_t *bt_vector(const dm_bt_t *m, int64_t v);
+void     bt_shadow_write(dm_bt_t *m, int index, int data);
+
 void     bt_level_reset(dm_bt_t *m);
 void     bt_level_table(const dm_bt_t *m, int16_t *table);
 void     bt_level_host_write(dm_bt_t *m, int index, uint32_t wdata, uint32_t strb);
 void     bt_level_init_request(dm_bt_t *m);
 void     bt_level_edge(dm_bt_t *m, const bt_vec_t *late);
+void     bt_level_init_from(dm_bt_t *m, int scale, int alpha);
+
+void     bt_loops_create(dm_bt_t *m);
+void     bt_loops_regs_reset(dm_bt_t *m);
+void     bt_loops_begin(dm_bt_t *m);
+void     bt_loops_sample(dm_bt_t *m);
+void     bt_loops_edge(dm_bt_t *m);
+void     bt_loops_after(dm_bt_t *m);
+void     bt_loops_image(const dm_bt_t *m, bt_img_t *im);
+uint32_t bt_loops_read(const dm_bt_t *m, uint32_t addr);
+int      bt_loops_write(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb);
+
+void     bt_tical_create(dm_bt_t *m);
+void     bt_tical_free(dm_bt_t *m);
+void     bt_tical_begin(dm_bt_t *m);
+void     bt_tical_edge(dm_bt_t *m);
+void     bt_tical_after(dm_bt_t *m, bt_cfg_t *cfg);
+int      bt_tical_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata, uint32_t strb,
+                      uint32_t *rdata, uint32_t *rmask, int *err);
+int      bt_tical_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen, int *ok);
+
+void     bt_monitor_create(dm_bt_t *m);
+void     bt_monitor_free(dm_bt_t *m);
+void     bt_monitor_begin(dm_bt_t *m);
+void     bt_monitor_edge(dm_bt_t *m);
+void     bt_monitor_after(dm_bt_t *m);
+int      bt_monitor_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata, uint32_t strb,
+                        uint32_t *rdata, uint32_t *rmask, int *err);
+int      bt_monitor_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen, int *ok);
+
+static inline int bt_field(uint32_t word, int lsb, uint32_t mask) {
+  return (int)((word & mask) >> lsb);
+}
 
 #ifdef __cplusplus
 }

@@ -65,12 +65,17 @@ void bt_level_host_write(dm_bt_t *m, int index, uint32_t wdata, uint32_t strb) {
   m->level_wr.strb = strb & 3;
 }
 
-void bt_level_init_request(dm_bt_t *m) {
-  int scale = (int)((m->level_init & DM_LEVEL_INIT_SCALE_MASK) >> DM_LEVEL_INIT_SCALE_LSB);
-  int alpha = (int)((m->level_init & DM_LEVEL_INIT_ALPHA_MASK) >> DM_LEVEL_INIT_ALPHA_LSB);
+void bt_level_init_from(dm_bt_t *m, int scale, int alpha) {
   for (int i = 0; i < DM_LEVEL_ENTRIES; i++)
     m->level_init_next[i] = dm_bt_level_init_entry(scale, alpha, i);
   m->level_init_req = 1;
+}
+
+// The sequencer's INIT of the same cycle is issued later and replaces this one
+void bt_level_init_request(dm_bt_t *m) {
+  int scale = (int)((m->level_init & DM_LEVEL_INIT_SCALE_MASK) >> DM_LEVEL_INIT_SCALE_LSB);
+  int alpha = (int)((m->level_init & DM_LEVEL_INIT_ALPHA_MASK) >> DM_LEVEL_INIT_ALPHA_LSB);
+  bt_level_init_from(m, scale, alpha);
 }
 
 // -----------------------------------------------------------------------------

@@ -30,6 +30,7 @@ void bt_regs_reset(dm_bt_t *m) {
   m->level_ctrl = DM_LEVEL_CTRL_RESET;
   m->level_init = DM_LEVEL_INIT_RESET;
   m->mlse_clear_req = 0;
+  bt_loops_regs_reset(m);
   m->act_mlse_cfg = m->mlse_cfg;
   m->act_dp_ctrl = m->dp_ctrl;
   memcpy(m->act_thr, m->thr, sizeof(m->thr));
@@ -104,13 +105,31 @@ static int kind_of(uint32_t addr) {
     case DM_LEVEL_CTRL:     return KIND_RW;
     case DM_LEVEL_INIT:     return KIND_RW;
     case DM_LEVEL_CMD:      return KIND_WO;
+    case DM_CDR_CTRL:       return KIND_RW;
+    case DM_CDR_GAIN:       return KIND_RW;
+    case DM_CDR_OFFSET:     return KIND_RW;
+    case DM_CDR_FREQ:       return KIND_RO;
+    case DM_CDR_PHASE:      return KIND_RO;
+    case DM_ADAPT_CTRL:     return KIND_RW;
+    case DM_ADAPT_INIT:     return KIND_RW;
+    case DM_ADAPT_TARGET:   return KIND_RO;
+    case DM_ADAPT_UPDATES:  return KIND_RO;
+    case DM_SEQ_CTRL:       return KIND_RW;
+    case DM_SEQ_LOCK:       return KIND_RW;
+    case DM_SEQ_FREQ:       return KIND_RW;
+    case DM_SEQ_TIME:       return KIND_RW;
+    case DM_SEQ_LIMIT:      return KIND_RW;
+    case DM_SEQ_STATUS:     return KIND_RO;
+    case DM_SEQ_RELOCKS:    return KIND_RO;
+    case DM_SEQ_CMD:        return KIND_WO;
+    case DM_SEQ_LOCK_TIME:  return KIND_RO;
     default:                break;
   }
   if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) return KIND_RW;
   if (addr >= 0x100 && addr < 0x200) return KIND_RW;
   if (addr >= 0x200 && addr < 0x300) return KIND_RW;
   if (addr >= 0x300 && addr < 0x400) return KIND_RO;
-  if (addr >= DM_KEPT_CDR_BASE && addr < DM_KEPT_END) return KIND_KEPT;
+  if (addr >= DM_KEPT_CAL_BASE && addr < DM_KEPT_END) return KIND_KEPT;
   return KIND_NONE;
 }
 
@@ -144,6 +163,13 @@ uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg) {
     case DM_COEF_STATUS:   return img->coef_status;
     case DM_ACTIVE_CURSOR: return (uint32_t)img->active.cursor;
     case DM_PRESET_CURSOR: return (uint32_t)img->preset.cursor;
+    case DM_CDR_FREQ:      return img->cdr_freq;
+    case DM_CDR_PHASE:     return img->cdr_phase;
+    case DM_ADAPT_TARGET:  return img->adapt_target;
+    case DM_ADAPT_UPDATES: return img->adapt_updates;
+    case DM_SEQ_STATUS:    return img->seq_status;
+    case DM_SEQ_RELOCKS:   return img->seq_relocks;
+    case DM_SEQ_LOCK_TIME: return img->seq_lock_time;
     default:               break;
   }
   if (addr >= 0x300 && addr < 0x380) return set_word(&img->active, (int)(addr - 0x300) / 4);
@@ -178,6 +204,7 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
   }
   if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES))
     return (uint32_t)m->level_e[(addr - DM_LEVEL_TABLE(0)) / 4];
+  if (addr >= DM_LOOP_RANGE_BASE && addr < DM_LOOP_RANGE_END) return bt_loops_read(m, addr);
   if (addr >= 0x100 && addr < 0x180) return m->slice[(addr - 0x100) / 4];
   if (addr >= 0x180 && addr < 0x200) return m->skew[(addr - 0x180) / 4];
   if (addr >= 0x200 && addr < 0x280) return set_word(&m->shadow, (int)(addr - 0x200) / 4);
@@ -191,6 +218,12 @@ static uint32_t exact_bits(uint32_t addr) {
     case DM_STATUS:      return DM_STATUS_LOS | DM_STATUS_PRBS_LOCK;
     case DM_PRBS_ERRORS: return 0xFFFFFFFFu;
     case DM_PRBS_BEATS:  return 0xFFFFFFFFu;
+
+    // loop state in the cycle of the read
+    case DM_CDR_FREQ:     return 0xFFFFFFFFu;
+    case DM_CDR_PHASE:    return 0xFFFFFFFFu;
+    case DM_ADAPT_TARGET: return 0xFFFFFFFFu;
+    case DM_SEQ_STATUS:   return 0xFFFFFFFFu;
     default:             return 0;
   }
 }
@@ -338,6 +371,7 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     dm_bt_host_port(m, 0, 1, i, (int)value, 0, 0, 0, 0);
     return 0;
   }
+  if (addr >= DM_LOOP_RANGE_BASE && addr < DM_LOOP_RANGE_END) return bt_loops_write(m, addr, wdata, strb);
   return 1;
 }
 
@@ -360,6 +394,16 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
 
   addr &= 0xFFCu;
   strb &= 0xFu;
+  if (((m->options & DM_BT_OPT_TICAL) &&
+       bt_tical_apb(m, write, addr, wdata, strb, &rdata, &mask, &err)) ||
+      ((m->options & DM_BT_OPT_MONITOR) &&
+       bt_monitor_apb(m, write, addr, wdata, strb, &rdata, &mask, &err))) {
+    if (prdata) *prdata = rdata;
+    if (prdata_mask) *prdata_mask = mask;
+    if (pslverr) *pslverr = err;
+    if (pslverr_known) *pslverr_known = known;
+    return 1;
+  }
   int kind = kind_of(addr);
 
   if (kind == KIND_NONE || kind == KIND_KEPT) {
@@ -397,6 +441,9 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
 
 int dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen) {
   addr &= 0xFFCu;
+  int ok;
+  if ((m->options & DM_BT_OPT_TICAL) && bt_tical_read_ok(m, addr, seen, &ok)) return ok;
+  if ((m->options & DM_BT_OPT_MONITOR) && bt_monitor_read_ok(m, addr, seen, &ok)) return ok;
   int kind = kind_of(addr);
   if (kind == KIND_NONE || kind == KIND_KEPT) return seen == 0;
   int vol;

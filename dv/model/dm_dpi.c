@@ -9,9 +9,9 @@
 #include "svdpi.h"
 
 #include "dm_bt.h"
+#include "dm_bt_int.h"
 #include "dm_chan.h"
 #include "dm_dpi.h"
-#include "dm_lane_regs.h"
 
 // -----------------------------------------------------------------------------
 // Bit vector helpers
@@ -290,6 +290,33 @@ int tb_bt_active_coef(int tap) {
   return coef[tap & (DM_BT_TAPS - 1)];
 }
 
+int tb_bt_active_tap(int tap) { return tb_bt_active_coef(tap); }
+
+// Loops
+int tb_bt_seq_state(void) { return dm_bt_seq_state(model); }
+int tb_bt_seq_cause(void) { return dm_bt_seq_cause(model); }
+int tb_bt_seq_bin(void) { return dm_bt_seq_bin(model); }
+int tb_bt_seq_relocks(void) { return (int)dm_bt_seq_relocks(model); }
+int tb_bt_seq_lock_time(void) { return (int)dm_bt_seq_lock_time(model); }
+int tb_bt_seq_lock_count(void) { return dm_bt_seq_lock_count(model); }
+int tb_bt_cdr_phase(void) { return dm_bt_cdr_phase(model); }
+int tb_bt_cdr_freq(void) { return dm_bt_cdr_freq(model); }
+int tb_bt_target_scale(void) { return dm_bt_target_scale(model); }
+int tb_bt_target_alpha(void) { return dm_bt_target_alpha(model); }
+int tb_bt_adapt_updates(void) { return (int)dm_bt_adapt_updates(model); }
+
+// TI-ADC calibration ports and status, monitor counters, SNR and histogram
+int      tb_bt_cal_offset(int slice) { return dm_bt_cal_offset(model, slice); }
+int      tb_bt_cal_gain(int slice) { return dm_bt_cal_gain(model, slice); }
+int      tb_bt_cal_trim(int slice) { return dm_bt_cal_trim(model, slice); }
+int      tb_bt_cal_saturated(int slice) { return dm_bt_cal_saturated(model, slice); }
+int      tb_bt_cal_level(void) { return dm_bt_cal_level(model); }
+unsigned tb_bt_cal_updates(void) { return dm_bt_cal_updates(model); }
+unsigned tb_bt_mon_counter(int index) { return dm_bt_mon_counter(model, index); }
+int      tb_bt_mon_snr_db(void) { return dm_bt_mon_snr_db(model); }
+unsigned tb_bt_mon_hist(int bin) { return dm_bt_mon_hist(model, bin); }
+int      tb_bt_mon_hist_state(void) { return dm_bt_mon_hist_state(model); }
+
 // -----------------------------------------------------------------------------
 // Register header
 // -----------------------------------------------------------------------------
@@ -367,6 +394,24 @@ static const reg_entry_t regs[] = {
   {"LEVEL_CMD",      DM_LEVEL_CMD,        1,         ACC_WO,  DM_LEVEL_CMD_INIT, 0,                 0, 0},
   {"LEVEL_TABLE",    DM_LEVEL_TABLE(0),   DM_LEVEL_ENTRIES, ACC_RW, DM_LEVEL_TABLE_MASK, DM_LEVEL_TABLE_RESET(0),
    DM_LEVEL_TABLE_RESET(1), DM_LEVEL_TABLE_BITS},
+  {"CDR_CTRL",       DM_CDR_CTRL,         1,         ACC_RW,  DM_CDR_CTRL_MASK, DM_CDR_CTRL_RESET,   0, 0},
+  {"CDR_GAIN",       DM_CDR_GAIN,         1,         ACC_RW,  DM_CDR_GAIN_MASK, DM_CDR_GAIN_RESET,   0, 0},
+  {"CDR_OFFSET",     DM_CDR_OFFSET,       1,         ACC_RW,  DM_CDR_OFFSET_MASK, DM_CDR_OFFSET_RESET, 0, 0},
+  {"CDR_FREQ",       DM_CDR_FREQ,         1,         ACC_RO,  DM_CDR_FREQ_MASK, DM_CDR_FREQ_RESET,   0, 0},
+  {"CDR_PHASE",      DM_CDR_PHASE,        1,         ACC_RO,  DM_CDR_PHASE_MASK, DM_CDR_PHASE_RESET, 0, 0},
+  {"ADAPT_CTRL",     DM_ADAPT_CTRL,       1,         ACC_RW,  DM_ADAPT_CTRL_MASK, DM_ADAPT_CTRL_RESET, 0, 0},
+  {"ADAPT_INIT",     DM_ADAPT_INIT,       1,         ACC_RW,  DM_ADAPT_INIT_MASK, DM_ADAPT_INIT_RESET, 0, 0},
+  {"ADAPT_TARGET",   DM_ADAPT_TARGET,     1,         ACC_RO,  BT_ADAPT_TARGET_MASK, DM_ADAPT_TARGET_RESET, 0, 0},
+  {"ADAPT_UPDATES",  DM_ADAPT_UPDATES,    1,         ACC_RO,  0xFFFFFFFFu, DM_ADAPT_UPDATES_RESET,  0, 0},
+  {"SEQ_CTRL",       DM_SEQ_CTRL,         1,         ACC_RW,  DM_SEQ_CTRL_MASK, DM_SEQ_CTRL_RESET,   0, 0},
+  {"SEQ_LOCK",       DM_SEQ_LOCK,         1,         ACC_RW,  BT_SEQ_LOCK_MASK, BT_SEQ_LOCK_RESET,   0, 0},
+  {"SEQ_FREQ",       DM_SEQ_FREQ,         1,         ACC_RW,  BT_SEQ_FREQ_MASK, DM_SEQ_FREQ_RESET,   0, 0},
+  {"SEQ_TIME",       DM_SEQ_TIME,         1,         ACC_RW,  BT_SEQ_TIME_MASK, DM_SEQ_TIME_RESET,   0, 0},
+  {"SEQ_LIMIT",      DM_SEQ_LIMIT,        1,         ACC_RW,  DM_SEQ_LIMIT_MASK, DM_SEQ_LIMIT_RESET, 0, 0},
+  {"SEQ_STATUS",     DM_SEQ_STATUS,       1,         ACC_RO,  BT_SEQ_STATUS_MASK, DM_SEQ_STATUS_RESET, 0, 0},
+  {"SEQ_RELOCKS",    DM_SEQ_RELOCKS,      1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_RELOCKS_RESET,    0, 0},
+  {"SEQ_CMD",        DM_SEQ_CMD,          1,         ACC_WO,  DM_SEQ_CMD_RELOCK, 0,                 0, 0},
+  {"SEQ_LOCK_TIME",  DM_SEQ_LOCK_TIME,    1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_LOCK_TIME_RESET,  0, 0},
 };
 
 #define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
@@ -434,6 +479,46 @@ static const field_entry_t fields[] = {
   {"LEVEL_INIT.ALPHA",          DM_LEVEL_INIT_ALPHA_MASK},
   {"LEVEL_CMD.INIT",            DM_LEVEL_CMD_INIT},
   {"LEVEL_TABLE.ENTRY",         DM_LEVEL_TABLE_MASK},
+  {"IRQ.RELOCK",                 DM_IRQ_RELOCK},
+  {"CDR_CTRL.FREEZE",            DM_CDR_CTRL_FREEZE},
+  {"CDR_CTRL.UPDATE_LOG2",       DM_CDR_CTRL_UPDATE_MASK},
+  {"CDR_CTRL.MAX_STEP",          DM_CDR_CTRL_MAX_STEP_MASK},
+  {"CDR_GAIN.KP_ACQ",            DM_CDR_GAIN_KP_ACQ_MASK},
+  {"CDR_GAIN.KI_ACQ",            DM_CDR_GAIN_KI_ACQ_MASK},
+  {"CDR_GAIN.KP_TRK",            DM_CDR_GAIN_KP_TRK_MASK},
+  {"CDR_GAIN.KI_TRK",            DM_CDR_GAIN_KI_TRK_MASK},
+  {"CDR_OFFSET.OFFSET",          DM_CDR_OFFSET_MASK},
+  {"CDR_FREQ.FREQ",              DM_CDR_FREQ_MASK},
+  {"CDR_PHASE.PHASE",            DM_CDR_PHASE_MASK},
+  {"ADAPT_CTRL.FREEZE",          DM_ADAPT_CTRL_FREEZE},
+  {"ADAPT_CTRL.ALPHA_EN",        DM_ADAPT_CTRL_ALPHA_EN},
+  {"ADAPT_CTRL.MU",              DM_ADAPT_CTRL_MU_MASK},
+  {"ADAPT_CTRL.MU_TARGET",       DM_ADAPT_CTRL_TARGET_MASK},
+  {"ADAPT_CTRL.COMMIT_LOG2",     DM_ADAPT_CTRL_COMMIT_MASK},
+  {"ADAPT_INIT.SCALE",           DM_ADAPT_SCALE_MASK},
+  {"ADAPT_INIT.ALPHA",           DM_ADAPT_ALPHA_MASK},
+  {"ADAPT_TARGET.SCALE",         DM_ADAPT_SCALE_MASK},
+  {"ADAPT_TARGET.ALPHA",         DM_ADAPT_ALPHA_MASK},
+  {"ADAPT_UPDATES.COUNT",        0xFFFFFFFFu},
+  {"SEQ_CTRL.AUTO",              DM_SEQ_CTRL_AUTO},
+  {"SEQ_CTRL.MLSE",              DM_SEQ_CTRL_MLSE},
+  {"SEQ_CTRL.PRBS_LOL",          DM_SEQ_CTRL_PRBS_LOL},
+  {"SEQ_LOCK.WIN_LOG2",          DM_SEQ_LOCK_WIN_LOG2_MASK},
+  {"SEQ_LOCK.THRESH",            DM_SEQ_LOCK_THRESH_MASK},
+  {"SEQ_FREQ.STEP",              DM_SEQ_FREQ_STEP_MASK},
+  {"SEQ_FREQ.BINS",              DM_SEQ_FREQ_BINS_MASK},
+  {"SEQ_TIME.DWELL",             DM_SEQ_TIME_DWELL_MASK},
+  {"SEQ_TIME.LOCK_GOOD",         DM_SEQ_TIME_LOCK_GOOD_MASK},
+  {"SEQ_TIME.TRAIN",             DM_SEQ_TIME_TRAIN_MASK},
+  {"SEQ_TIME.MLSE",              DM_SEQ_TIME_MLSE_MASK},
+  {"SEQ_LIMIT.PHASE_TIMEOUT",    DM_SEQ_LIMIT_TIMEOUT_MASK},
+  {"SEQ_LIMIT.LOL_COUNT",        DM_SEQ_LIMIT_LOL_MASK},
+  {"SEQ_STATUS.STATE",           DM_SEQ_STATUS_STATE_MASK},
+  {"SEQ_STATUS.CAUSE",           DM_SEQ_STATUS_CAUSE_MASK},
+  {"SEQ_STATUS.BIN",             DM_SEQ_STATUS_BIN_MASK},
+  {"SEQ_RELOCKS.COUNT",          0xFFFFFFFFu},
+  {"SEQ_CMD.RELOCK",             DM_SEQ_CMD_RELOCK},
+  {"SEQ_LOCK_TIME.CYCLES",       0xFFFFFFFFu},
 };
 
 #define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
@@ -487,7 +572,7 @@ int tb_reg_sign_bits(const char *name) {
 }
 
 int tb_reg_map_size(void) { return (int)DM_MAP_SIZE; }
-int tb_reg_kept_base(void) { return (int)DM_KEPT_CDR_BASE; }
+int tb_reg_kept_base(void) { return (int)DM_KEPT_CAL_BASE; }
 int tb_reg_kept_end(void) { return (int)DM_KEPT_END; }
 
 int tb_reg_mapped(int addr) {

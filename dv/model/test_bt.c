@@ -2,8 +2,10 @@
 // test_bt.c : self-test of the bit-true lane model
 // =============================================================================
 #include "dm_bt.h"
+#include "dm_chan.h"
 #include "../../sw/dm_lane_regs.h"
 
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -763,7 +765,7 @@ static void test_regs(void) {
   // unmapped, kept, read-only
   rig_read(&r, NULL, 0x01C, &err);
   CHECK(err, "gap address errs");
-  CHECK(rig_read(&r, NULL, 0x400, &err) == 0 && err, "kept range errs");
+  CHECK(rig_read(&r, NULL, 0x800, &err) == 0 && err, "kept range errs");
   CHECK(rig_read(&r, NULL, 0xFFC, &err) == 0 && err, "top of map errs");
   CHECK(rig_write(&r, NULL, DM_STATUS, 0xFF), "RO write errs");
   CHECK(rig_read(&r, NULL, DM_UPDATE, &err) == 0 && !err, "WO reads 0");
@@ -1406,6 +1408,1301 @@ static void test_regs_mlse(void) {
   dm_bt_free(r.m);
 }
 
+// -----------------------------------------------------------------------------
+// Loop arithmetic
+// -----------------------------------------------------------------------------
+static void test_loop_arithmetic(void) {
+  // rounding, ties toward plus infinity
+  CHECK(dm_bt_round_shift(5, 1) == 3, "2.5 to 3");
+  CHECK(dm_bt_round_shift(-5, 1) == -2, "-2.5 to -2");
+  CHECK(dm_bt_round_shift(-6, 2) == -1, "-1.5 to -1");
+  CHECK(dm_bt_round_shift(-7, 2) == -2, "-1.75 to -2");
+  CHECK(dm_bt_round_shift(-7, 0) == -7, "k = 0 keeps z");
+
+  // detector on a hand-made vector, A = 85 and B = -345
+  static const int16_t y[4] = {10, -30, 50, 20};
+  static const uint8_t sym[4] = {2, 0, 3, 1};
+  int carry[3] = {-5, 3, -1};
+  int64_t det = dm_bt_cdr_detect(y, sym, 4, carry, 64, 3);
+  CHECK(det == 85 - 86 + 3, "detector %lld", (long long)det);
+  CHECK(carry[0] == 20 && carry[1] == -1 && carry[2] == 3, "carried values");
+  int zero[3] = {0, 0, 0};
+  CHECK(dm_bt_cdr_detect(y, sym, 4, zero, 0, 0) == 50, "detector after rst_n");
+
+  // update edge: clamp, no clamp, wrap both ways, frequency saturation
+  int freq = 0;
+  int32_t phase = 0;
+  dm_bt_cdr_update(1 << 20, 3, 10, 4, 32, &freq, &phase);
+  CHECK(freq == 1024 && phase == 32 * 4096, "clamped step, F %d PH %d", freq, phase);
+  dm_bt_cdr_update(1000, 3, 10, 4, 32, &freq, &phase);
+  CHECK(freq == 1025 && phase == 32 * 4096 + 125 + 4 * 1025, "P 125 plus 4 F, PH %d", phase);
+  freq = 0;
+  phase = 0x7FFFF - 99;
+  dm_bt_cdr_update(300, 0, 31, 1, 32, &freq, &phase);
+  CHECK(freq == 0 && phase == 200, "wrap upward, PH %d", phase);
+  phase = 50;
+  dm_bt_cdr_update(-300, 0, 31, 1, 32, &freq, &phase);
+  CHECK(phase == 0x80000 - 250, "wrap downward, PH %d", phase);
+  phase = 10000;
+  dm_bt_cdr_update(-(1 << 24), 0, 31, 2, 2, &freq, &phase);
+  CHECK(phase == 10000 - 2 * 4096, "negative clamp, PH %d", phase);
+  freq = 32000;
+  phase = 7;
+  dm_bt_cdr_update(1 << 20, 31, 5, 1, 0, &freq, &phase);
+  CHECK(freq == 32767 && phase == 7, "F saturates, MAX_STEP 0 holds PH");
+
+  // search bins
+  CHECK(dm_bt_freq_preset(0, 100) == 0 && dm_bt_freq_preset(1, 100) == 100 &&
+        dm_bt_freq_preset(2, 100) == -100 && dm_bt_freq_preset(3, 100) == 200 &&
+        dm_bt_freq_preset(4, 100) == -200, "bin presets");
+  CHECK(dm_bt_freq_preset(13, 7046) == 32767 && dm_bt_freq_preset(14, 7046) == -32768,
+        "presets saturate");
+
+  // adaptation target, step and coefficient
+  CHECK(dm_bt_adapt_target(64, 0, 3, 0) == 192, "t = 3L");
+  CHECK(dm_bt_adapt_target(100, 128, 2, 0) == -50, "t = L (1 - 1.5)");
+  CHECK(dm_bt_adapt_target(1, 128, 2, 1) == 1, "+0.5 rounds up");
+  CHECK(dm_bt_adapt_target(1, 128, 1, 2) == 0, "-0.5 rounds up");
+  CHECK(dm_bt_adapt_step(0, 1, 10, 12) == -160, "tap step");
+  CHECK(dm_bt_adapt_step((1 << 25) - 10, -1, 127, 0) == (1 << 25) - 1, "tap saturates high");
+  CHECK(dm_bt_adapt_step(-(1 << 25) + 10, 1, 127, 0) == -(1 << 25), "tap saturates low");
+  CHECK(dm_bt_adapt_coef(3 * 65536 + 32768) == 4, "3.5 to 4");
+  CHECK(dm_bt_adapt_coef(-32768) == 0, "-0.5 to 0");
+  CHECK(dm_bt_adapt_coef(600 * 65536) == 511 && dm_bt_adapt_coef(-600 * 65536) == -512,
+        "coefficient saturates");
+}
+
+// -----------------------------------------------------------------------------
+// Loops on the lane
+// -----------------------------------------------------------------------------
+// Clean symbols through the identity FFE give y = 64 a, so the slicer and the
+// MLSE decide right with full margin and the detector sum A is 0.
+static const int8_t clean_sample[4] = {-48, -16, 16, 48};
+static int8_t fed[128][DM_BT_LANES_MAX];
+
+static uint32_t loop_access(rig_t *r, int write, uint32_t addr, uint32_t wdata) {
+  uint32_t value = 0;
+  int8_t *s = fed[(dm_bt_cycle(r->m) + 1) & 127];
+  for (int p = 0; p < r->lanes; p++) s[p] = clean_sample[rng() & 3];
+  rig_cycle(r, s, write, addr ? 1 : -1, addr, wdata, &value);
+  return value;
+}
+
+static void loop_cycle(rig_t *r, uint32_t addr, uint32_t wdata) { loop_access(r, 1, addr, wdata); }
+
+static uint32_t loop_read(rig_t *r, uint32_t addr) { return loop_access(r, 0, addr, 0); }
+
+static void loop_quiet(rig_t *r, uint32_t addr, uint32_t wdata) {
+  int8_t s[DM_BT_LANES_MAX];
+  memset(s, 0, sizeof(s));
+  rig_cycle(r, s, 1, addr ? 1 : -1, addr, wdata, NULL);
+}
+
+// Cycles until the state after an edge differs from the one before it
+static int loop_until_change(rig_t *r, int limit) {
+  int state = dm_bt_seq_state(r->m);
+  for (int i = 1; i <= limit; i++) {
+    loop_cycle(r, 0, 0);
+    if (dm_bt_seq_state(r->m) != state) return i;
+  }
+  return -1;
+}
+
+// 16-cycle lock-test windows with a drift of one code, 4-vector LOS windows,
+// short dwell and training
+static void loop_setup(rig_t *r, uint32_t seq_ctrl) {
+  loop_cycle(r, DM_LOS_TIME, 0x010102);
+  loop_cycle(r, DM_SEQ_LOCK, (100u << 16) | (1u << 8) | 4u);
+  loop_cycle(r, DM_SEQ_TIME, (2u << 24) | (3u << 16) | (2u << 8) | 2u);
+  loop_cycle(r, DM_SEQ_FREQ, (3u << 16) | 100u);
+  loop_cycle(r, DM_SEQ_LIMIT, (2u << 8) | 4u);
+  loop_cycle(r, DM_DP_CTRL, DM_DP_CTRL_THR_DERIVED);
+  loop_cycle(r, DM_UPDATE, DM_UPDATE_APPLY);
+  loop_cycle(r, DM_SEQ_CTRL, seq_ctrl);
+}
+
+static void set_margin(rig_t *r, int margin) {
+  loop_cycle(r, DM_SLICER_CFG, 64u | (uint32_t)margin << 16);
+  loop_cycle(r, DM_UPDATE, DM_UPDATE_APPLY);
+}
+
+static void test_seq_acquisition(void) {
+  rig_t r;
+  int16_t coef[32];
+  rig_open(&r, 32);
+  loop_setup(&r, 3);
+  loop_cycle(&r, DM_ADAPT_INIT, 64u | 32u << 16);
+  loop_cycle(&r, DM_STAGING_COEF(0), 200);
+  loop_cycle(&r, DM_SHADOW_COEF(0), 256);
+  loop_cycle(&r, DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
+
+  // LANE_EN is seen in the next cycle, which moves to wait at its edge
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  CHECK(dm_bt_seq_state(r.m) == 0, "disabled in the cycle after the write");
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 1, "wait for signal");
+  loop_cycle(&r, 0, 0);
+  dm_bt_bank(r.m, 0, coef);
+  CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET && coef[0] == 200, "preset load");
+
+  // states last their window counts
+  if (dm_bt_seq_state(r.m) == 1) loop_until_change(&r, 3000);
+  CHECK(dm_bt_seq_state(r.m) == 2, "search once LOS clears");
+  int n = loop_until_change(&r, 1000);
+  CHECK(n == 32 && dm_bt_seq_state(r.m) == 3, "search for 2 windows, %d cycles", n);
+  n = loop_until_change(&r, 1000);
+  CHECK(n == 32 && dm_bt_seq_state(r.m) == 4, "phase lock for 2 good windows, %d cycles", n);
+  n = loop_until_change(&r, 1000);
+  CHECK(n == 48 && dm_bt_seq_state(r.m) == 5, "training for 3 windows, %d cycles", n);
+
+  // MLSE enable: shadow commit, table INIT from L and ADAPT_INIT.ALPHA, path
+  // moved after 64 cycles
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_SHADOW, "shadow commit at MLSE enable");
+  loop_cycle(&r, 0, 0);
+  int table = 1;
+  for (int i = 0; i < 16; i++) table &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(64, 32, i);
+  CHECK(table, "level table INIT with L 64 and alpha 32");
+  CHECK(dm_bt_target_alpha(r.m) == 32, "alpha loaded in MLSE mode, got %d", dm_bt_target_alpha(r.m));
+  for (int i = 0; i < 61; i++) loop_cycle(&r, 0, 0);
+  CHECK(!(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE), "path on the slicer in cycle 63");
+  CHECK(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE, "path moved in cycle 64");
+  n = loop_until_change(&r, 1000);
+  CHECK(n == 31 && dm_bt_seq_state(r.m) == 6, "locked 2 windows after the move, %d cycles", n);
+
+  CHECK(loop_read(&r, DM_STATUS) & DM_STATUS_LOCKED, "STATUS.LOCKED");
+  for (int i = 0; i < 40; i++) loop_cycle(&r, 0, 0);
+  int64_t v;
+  int mlse = 0;
+  CHECK(dm_bt_late_tap(r.m, &v, NULL, NULL, NULL, &mlse) && mlse, "late tap from the MLSE");
+  uint32_t lock_time = loop_read(&r, DM_SEQ_LOCK_TIME);
+  CHECK(lock_time > 200 && lock_time < 4000, "SEQ_LOCK_TIME %u", lock_time);
+
+  // host relock: one count, cause 5, interrupt bit 6
+  loop_cycle(&r, DM_SEQ_CMD, 1);
+  CHECK(dm_bt_seq_state(r.m) == 1, "relock to wait");
+  uint32_t status = loop_read(&r, DM_SEQ_STATUS);
+  CHECK(status == (1u | 5u << 4), "SEQ_STATUS 0x%x", status);
+  CHECK(loop_read(&r, DM_SEQ_RELOCKS) == 1, "one relock");
+  CHECK(loop_read(&r, DM_IRQ_STATUS) & DM_IRQ_RELOCK, "RELOCK interrupt");
+  CHECK(dm_bt_target_alpha(r.m) == 0, "alpha 0 in slicer mode");
+
+  // AUTO cleared: disabled in the cycle after it is seen
+  loop_cycle(&r, DM_SEQ_CTRL, 2);
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 0, "disabled");
+  CHECK(!(loop_read(&r, DM_STATUS) & DM_STATUS_LOCKED), "not locked");
+  dm_bt_free(r.m);
+}
+
+static void test_seq_causes(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  loop_setup(&r, 1);
+  loop_cycle(&r, DM_CDR_CTRL, 32u << 8);
+  set_margin(&r, 200);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  CHECK(loop_until_change(&r, 10) == 1, "to wait");
+
+  // every window bad: each bin presets F at the edge ending its first cycle,
+  // PH steps by F at every other edge (N = 1, S = 0), and the search fails
+  int state = 1, bin = 0, bins_seen = 0, ok = 1, last_state = 1, last_bin = 0;
+  for (int i = 0; i < 3000 && !(state == 1 && dm_bt_seq_cause(r.m) == 2); i++) {
+    int freq = dm_bt_cdr_freq(r.m), phase = dm_bt_cdr_phase(r.m);
+    int first = state == 2 && (last_state != 2 || bin != last_bin);
+    int entered = state;
+    last_state = state;
+    last_bin = bin;
+    loop_cycle(&r, 0, 0);
+    if (entered == 2 && first) {
+      bins_seen++;
+      ok &= dm_bt_cdr_freq(r.m) == dm_bt_freq_preset(bin, 100) && dm_bt_cdr_phase(r.m) == phase;
+    } else if (entered == 2) {
+      ok &= dm_bt_cdr_freq(r.m) == freq && dm_bt_cdr_phase(r.m) == ((phase + freq) & 0x7FFFF);
+    }
+    bin = dm_bt_seq_bin(r.m);
+    state = dm_bt_seq_state(r.m);
+  }
+  CHECK(ok, "bin presets and phase steps");
+  CHECK(dm_bt_seq_cause(r.m) == 2 && bins_seen == 3, "search failed after 3 bins (%d)", bins_seen);
+  CHECK(dm_bt_seq_bin(r.m) == 2, "last bin tried");
+
+  // loss of signal relocks from search, and wait holds while it lasts
+  set_margin(&r, 16);
+  CHECK(dm_bt_seq_state(r.m) == 2, "searching again");
+  int n = 0;
+  for (n = 0; n < 200 && dm_bt_seq_state(r.m) != 1; n++) loop_quiet(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 1 && dm_bt_seq_cause(r.m) == 1, "LOS relock, cause %d",
+        dm_bt_seq_cause(r.m));
+  for (int i = 0; i < 50; i++) loop_quiet(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 1, "wait holds during LOS");
+  CHECK(dm_bt_seq_relocks(r.m) == 2, "two relocks");
+
+  // phase lock times out when LOCK_GOOD is beyond PHASE_TIMEOUT
+  loop_cycle(&r, DM_SEQ_TIME, (2u << 24) | (3u << 16) | (9u << 8) | 2u);
+  while (dm_bt_seq_state(r.m) != 3 && dm_bt_cycle(r.m) < 20000) loop_cycle(&r, 0, 0);
+  n = loop_until_change(&r, 1000);
+  CHECK(n == 64 && dm_bt_seq_cause(r.m) == 3, "phase lock timeout after 4 windows, %d", n);
+
+  // loss of lock in slicer mode after 2 bad windows in a row
+  loop_cycle(&r, DM_SEQ_TIME, (2u << 24) | (3u << 16) | (2u << 8) | 2u);
+  while (dm_bt_seq_state(r.m) != 6 && dm_bt_cycle(r.m) < 20000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 6 && dm_bt_target_alpha(r.m) == 0, "locked from training");
+  set_margin(&r, 200);
+  n = loop_until_change(&r, 1000);
+  CHECK(dm_bt_seq_cause(r.m) == 4 && n <= 48 && n > 16, "loss of lock, %d cycles", n);
+
+  // rst_n clears the sequencer status
+  r.rst_n = 0;
+  loop_cycle(&r, 0, 0);
+  r.rst_n = 1;
+  CHECK(dm_bt_seq_state(r.m) == 0 && dm_bt_seq_cause(r.m) == 0 && dm_bt_seq_relocks(r.m) == 0,
+        "rst_n clears SEQ_STATUS and SEQ_RELOCKS");
+  dm_bt_free(r.m);
+}
+
+// CDR_OFFSET alone drives the loop. With N = 4 and KP_ACQ 3 an OFFSET of 2048
+// gives P = 1024 at every update, so D = 4096 in every 16-cycle window.
+static void test_lock_drift(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  loop_setup(&r, 1);
+  loop_cycle(&r, DM_CDR_GAIN, (13u << 24) | (5u << 16) | (10u << 8) | 3u);
+  loop_cycle(&r, DM_CDR_OFFSET, 2048);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  while (dm_bt_seq_state(r.m) != 3 && dm_bt_cycle(r.m) < 5000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 3 && dm_bt_seq_bin(r.m) == 0 && dm_bt_seq_relocks(r.m) == 0,
+        "|D| of 4096 DRIFT is good");
+
+  // one more unit of offset makes P 1025, and phase lock times out
+  loop_cycle(&r, DM_CDR_OFFSET, 2049);
+  int n = loop_until_change(&r, 1000);
+  CHECK(dm_bt_seq_state(r.m) == 1 && dm_bt_seq_cause(r.m) == 3, "D of 4100 is bad, cause %d",
+        dm_bt_seq_cause(r.m));
+  CHECK(n > 48 && n <= 64, "timeout after 4 windows, %d cycles", n);
+
+  // the bound holds on the negative side, P = -1024
+  loop_cycle(&r, DM_CDR_OFFSET, 0xFFFFu & (uint32_t)-2049);
+  while (dm_bt_seq_state(r.m) != 4 && dm_bt_cycle(r.m) < 8000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 4, "D of -4096 is good");
+
+  // DRIFT at 0 rejects every window with an update
+  loop_cycle(&r, DM_SEQ_LOCK, (100u << 16) | 4u);
+  loop_cycle(&r, DM_SEQ_CMD, 1);
+  while (dm_bt_seq_state(r.m) != 3 && dm_bt_seq_relocks(r.m) < 3 && dm_bt_cycle(r.m) < 12000)
+    loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_cause(r.m) == 2 && dm_bt_seq_state(r.m) != 3, "search fails with DRIFT 0");
+  dm_bt_free(r.m);
+}
+
+// CDR_OFFSET alone drives the loop, det = OFFSET in every cycle, N = 1
+static void test_cdr_lane(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  loop_setup(&r, 1);
+  loop_cycle(&r, DM_SEQ_TIME, (2u << 24) | (200u << 16) | (2u << 8) | 2u);
+  loop_cycle(&r, DM_CDR_GAIN, (2u << 24) | (5u << 16) | (10u << 8) | 3u);
+  loop_cycle(&r, DM_CDR_OFFSET, 1000);
+  loop_cycle(&r, DM_CDR_CTRL, 1u << 8);
+  // AUTO without LANE_EN: PH takes PI_MANUAL at the edge ending the cycle
+  // after the write, and pi_code shows PH in cycle t + 3
+  loop_cycle(&r, DM_PI_MANUAL, 77);
+  int codes_seen[3];
+  for (int i = 0; i < 3; i++) {
+    loop_cycle(&r, 0, 0);
+    codes_seen[i] = dm_bt_pi_code(r.m);
+  }
+  CHECK(dm_bt_cdr_phase(r.m) == 77 << 12, "PH follows PI_MANUAL");
+  CHECK(codes_seen[0] == 0 && codes_seen[1] == 0 && codes_seen[2] == 77,
+        "pi_code from PH, got %d %d %d", codes_seen[0], codes_seen[1], codes_seen[2]);
+
+  // AUTO at 0: pi_code follows PI_MANUAL in cycle t + 2
+  loop_cycle(&r, DM_SEQ_CTRL, 0);
+  loop_cycle(&r, DM_PI_MANUAL, 40);
+  for (int i = 0; i < 3; i++) {
+    loop_cycle(&r, 0, 0);
+    codes_seen[i] = dm_bt_pi_code(r.m);
+  }
+  CHECK(codes_seen[0] == 77 && codes_seen[1] == 40, "pi_code from PI_MANUAL, got %d %d",
+        codes_seen[0], codes_seen[1]);
+  loop_cycle(&r, DM_SEQ_CTRL, 1);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  while (dm_bt_seq_state(r.m) != 4 && dm_bt_cycle(r.m) < 5000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == 4, "training");
+
+  // The tracking gains act from the edge after the first training cycle
+  loop_cycle(&r, 0, 0);
+  int ok = 1, clamped = 0, wrapped = 0, code_ok = 1;
+  int codes[600];
+  for (int i = 0; i < 600; i++) {
+    int freq = dm_bt_cdr_freq(r.m), phase = dm_bt_cdr_phase(r.m);
+    loop_cycle(&r, 0, 0);
+    if (i >= 2) code_ok &= dm_bt_pi_code(r.m) == codes[i - 2];
+    int want_freq = freq + 250 > 32767 ? 32767 : freq + 250;
+    int step = 31 + want_freq > 4096 ? 4096 : 31 + want_freq;
+    clamped |= step == 4096;
+    wrapped |= phase + step >= 0x80000;
+    ok &= dm_bt_cdr_freq(r.m) == want_freq && dm_bt_cdr_phase(r.m) == ((phase + step) & 0x7FFFF);
+    codes[i] = dm_bt_cdr_phase(r.m) >> 12;
+  }
+  CHECK(ok && clamped && wrapped, "tracking updates with clamp and wrap");
+  CHECK(code_ok, "pi_code two cycles after the edge");
+
+  // FREEZE stops the updates, and CDR_FREQ and CDR_PHASE read the state
+  loop_cycle(&r, DM_CDR_CTRL, (1u << 8) | 1u);
+  loop_cycle(&r, 0, 0);
+  int freq = dm_bt_cdr_freq(r.m), phase = dm_bt_cdr_phase(r.m);
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_cdr_freq(r.m) == freq && dm_bt_cdr_phase(r.m) == phase, "frozen");
+  CHECK(loop_read(&r, DM_CDR_PHASE) == (uint32_t)phase, "CDR_PHASE");
+  CHECK(loop_read(&r, DM_CDR_FREQ) == ((uint32_t)freq & 0xFFFF), "CDR_FREQ");
+
+  // N taken in every cycle: after a switch from N = 1 to N = 4 the sum runs
+  // from the last update edge, so every update after the first sums 4 cycles,
+  // S = 4000 and P = 125, with I held at 0 by KI_TRK 20
+  loop_cycle(&r, DM_CTRL, 0);
+  loop_cycle(&r, DM_CDR_CTRL, 1u << 8);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  while (dm_bt_seq_state(r.m) != 4 && dm_bt_cycle(r.m) < 12000) loop_cycle(&r, 0, 0);
+  loop_cycle(&r, DM_CDR_GAIN, (20u << 24) | (5u << 16) | (10u << 8) | 3u);
+  loop_cycle(&r, 0, 0);
+  loop_cycle(&r, DM_CDR_CTRL, (32u << 8) | (2u << 4));
+  freq = dm_bt_cdr_freq(r.m);
+  int updates = 0, step_ok = 1, last_update = -1, spacing_ok = 1;
+  for (int i = 0; i < 13; i++) {
+    phase = dm_bt_cdr_phase(r.m);
+    loop_cycle(&r, 0, 0);
+    int moved = (dm_bt_cdr_phase(r.m) - phase) & 0x7FFFF;
+    if (moved) {
+      if (updates > 0) step_ok &= moved == 125 + 4 * freq;
+      spacing_ok &= last_update < 0 || i - last_update == 4;
+      last_update = i;
+      updates++;
+    }
+  }
+  CHECK(dm_bt_seq_state(r.m) == 4 && dm_bt_cdr_freq(r.m) == freq, "training, F held at %d", freq);
+  CHECK(updates >= 3 && spacing_ok, "updates every 4 cycles, %d seen", updates);
+  CHECK(step_ok, "each later update steps by 125 + 4 F");
+  dm_bt_free(r.m);
+}
+
+// Adaptation with the sequencer disabled: targets L = 60 against y = 64 a
+static void test_adaptation(void) {
+  rig_t r;
+  int16_t coef[32];
+  rig_open(&r, 32);
+  loop_cycle(&r, DM_ADAPT_INIT, 60);
+  loop_cycle(&r, DM_ADAPT_CTRL, (6u << 12) | (4u << 8) | (12u << 4) | 2u);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_COEF_OWNER);
+  r.rst_n = 0;
+  loop_cycle(&r, 0, 0);
+  loop_cycle(&r, 0, 0);
+  r.rst_n = 1;
+  int64_t first = dm_bt_cycle(r.m) + 1;
+  CHECK(dm_bt_target_scale(r.m) == 60, "LA loaded by rst_n");
+
+  int32_t acc[32] = {0};
+  int32_t scale_acc = 60 * 256;
+  uint32_t updates = 0;
+  int acc_ok = 1, scale_ok = 1, count_ok = 1, write_ok = 1;
+  for (int64_t c = first; c < first + 159; c++) {
+    int step = (int)((c - first) & 63);
+    int written = step ? dm_bt_adapt_coef(acc[step & 31]) : 256;
+    if (c - first >= 64) {
+      int64_t v = c - 60;
+      int p = 1 + (int)((v - first) % 31);
+      int level = fed[v & 127][p] / 16;
+      int error = (64 - (scale_acc >> 8)) * level;
+      int s = error > 0 ? 1 : (error < 0 ? -1 : 0);
+      for (int k = 1; k < 32; k++) {
+        int q = p - k;
+        int w = q >= 0 ? fed[v & 127][q] : (v - 1 >= first ? fed[(v - 1) & 127][q + 32] : 0);
+        acc[k] -= s * w * 16;
+      }
+      scale_acc += s * (level > 0 ? 1 : -1) * 16;
+      updates++;
+    }
+    loop_cycle(&r, 0, 0);
+    for (int k = 1; k < 32; k++) acc_ok &= dm_bt_adapt_acc(r.m, k) == acc[k];
+    scale_ok &= dm_bt_target_scale(r.m) == scale_acc >> 8;
+    count_ok &= dm_bt_adapt_updates(r.m) == updates;
+    if (c - first >= 64 && step < 32) {
+      dm_bt_bank(r.m, 1, coef);
+      write_ok &= coef[step] == written;
+    }
+    if (c - first == 97) {
+      CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_ADAPT && dm_bt_commit_count(r.m) == 1,
+            "adaptation commit at m = 33");
+    }
+    if (c - first == 96) CHECK(dm_bt_commit_count(r.m) == 0, "no commit before m = 33");
+  }
+  CHECK(updates == 95 && scale_acc == 64 * 256, "reference ran to L 64");
+  CHECK(acc_ok, "tap accumulators");
+  CHECK(scale_ok, "target scale");
+  CHECK(count_ok, "ADAPT_UPDATES");
+  CHECK(write_ok, "shadow taps written one per cycle");
+  CHECK(rig_read(&r, NULL, DM_ADAPT_UPDATES, NULL) >= 95, "ADAPT_UPDATES reads");
+
+  // a host commit is refused, FREEZE stops the updates
+  CHECK(rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_COMMIT), "host commit refused");
+  loop_cycle(&r, DM_ADAPT_CTRL, (6u << 12) | (4u << 8) | (12u << 4) | 3u);
+  uint32_t frozen = dm_bt_adapt_updates(r.m);
+  for (int i = 0; i < 100; i++) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_adapt_updates(r.m) == frozen, "frozen");
+  dm_bt_free(r.m);
+}
+
+static void test_regs_loops(void) {
+  rig_t r;
+  int err;
+  rig_open(&r, 32);
+  static const struct {
+    uint32_t addr;
+    uint32_t reset;
+    uint32_t mask;
+  } rw[] = {
+    {DM_CDR_CTRL, 0x00002020u, 0x00003F71u},   {DM_CDR_GAIN, 0x0D050902u, 0x1F1F1F1Fu},
+    {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x000084C0u, 0x0000FFF3u},
+    {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x00000002u, 0x00000007u},
+    {DM_SEQ_LOCK, 0x03331008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
+    {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},
+  };
+  for (unsigned i = 0; i < sizeof(rw) / sizeof(rw[0]); i++) {
+    CHECK(rig_read(&r, NULL, rw[i].addr, &err) == rw[i].reset && !err, "reset of 0x%03x", rw[i].addr);
+    rig_write(&r, NULL, rw[i].addr, 0xFFFFFFFFu);
+    CHECK(rig_read(&r, NULL, rw[i].addr, NULL) == rw[i].mask, "bits of 0x%03x", rw[i].addr);
+  }
+  static const uint32_t ro[] = {DM_CDR_FREQ, DM_CDR_PHASE, DM_ADAPT_TARGET, DM_ADAPT_UPDATES,
+                                DM_SEQ_STATUS, DM_SEQ_RELOCKS, DM_SEQ_LOCK_TIME};
+  for (unsigned i = 0; i < sizeof(ro) / sizeof(ro[0]); i++)
+    CHECK(rig_write(&r, NULL, ro[i], 1), "0x%03x is read-only", ro[i]);
+  CHECK(rig_read(&r, NULL, DM_ADAPT_TARGET, NULL) == 0x40, "ADAPT_TARGET reset");
+  CHECK(!rig_write(&r, NULL, DM_SEQ_CMD, 1) && rig_read(&r, NULL, DM_SEQ_CMD, NULL) == 0,
+        "relock while disabled is no error and no relock");
+  CHECK(dm_bt_seq_relocks(r.m) == 0, "no relock while disabled");
+  static const uint32_t holes[] = {0x414, 0x4FC, 0x510, 0x5FC, 0x624, 0x6FC};
+  for (unsigned i = 0; i < sizeof(holes) / sizeof(holes[0]); i++) {
+    CHECK(rig_read(&r, NULL, holes[i], &err) == 0 && err, "read 0x%03x errs", holes[i]);
+    CHECK(rig_write(&r, NULL, holes[i], 1), "write 0x%03x errs", holes[i]);
+  }
+  rig_write(&r, NULL, DM_IRQ_ENABLE, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_IRQ_ENABLE, NULL) == 0x7F, "IRQ_ENABLE 6:0");
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
+// TI-ADC calibration and monitor registers
+// -----------------------------------------------------------------------------
+#define UNITS               (DM_BT_OPT_TICAL | DM_BT_OPT_MONITOR)
+#define CAL_WIN(w)          ((uint32_t)(w) << DM_CAL_CTRL_WIN_LOG2_LSB)
+#define CAL_STEPS(o, g, t)  ((uint32_t)(o) << 16 | (uint32_t)(g) << 20 | (uint32_t)(t) << 24)
+#define CAL_ALL_EN          (DM_CAL_CTRL_OFFSET_EN | DM_CAL_CTRL_GAIN_EN | DM_CAL_CTRL_SKEW_EN)
+#define CAL_PROCESS         72
+
+static void test_regs_units(void) {
+  rig_t r;
+  int err;
+  rig_open(&r, 32);
+  static const struct {
+    uint32_t addr;
+    uint32_t reset;
+    uint32_t mask;
+  } rw[] = {
+    {DM_CAL_CTRL, 0x02220CF0u, 0x07770FF3u},   {DM_CAL_SAT, 0x01000078u, 0xFFFF00FFu},
+    {DM_CAL_SLICE(0), 0x02000000u, 0x83FF3FFFu}, {DM_CAL_SLICE(31), 0x02000000u, 0x83FF3FFFu},
+    {DM_HIST_CFG, 0x00102200u, 0x001F73FFu},   {DM_HIST_POS, 0x0001FF00u, 0x00FFFFFFu},
+    {DM_SNR_CFG, 0x00000010u, 0x0000001Fu},    {DM_HIST_INDEX, 0, 0x000000FFu},
+  };
+  static const uint32_t ro[] = {DM_CAL_STATUS, DM_CAL_SATURATED, DM_CAL_UPDATES, DM_CAL_VALUE(0),
+                                DM_CAL_VALUE(31), DM_HIST_STATUS, DM_HIST_DATA, DM_MON_VECTORS,
+                                DM_MON_LOS_EVENTS, DM_SNR_SIGNAL_LO, DM_SNR_ERROR_HI, DM_SNR_RESULT};
+  static const uint32_t holes[] = {0x814, 0x87C, 0x980, 0x9FC, 0xA18, 0xA1C, 0xA24,
+                                   0xA3C, 0xA78, 0xBFC};
+
+  // kept ranges until the units are in the lane
+  CHECK(rig_read(&r, NULL, DM_CAL_CTRL, &err) == 0 && err, "calibration range kept");
+  CHECK(rig_read(&r, NULL, DM_HIST_CFG, &err) == 0 && err, "monitor range kept");
+  dm_bt_set_options(r.m, UNITS);
+
+  for (unsigned i = 0; i < sizeof(rw) / sizeof(rw[0]); i++) {
+    CHECK(rig_read(&r, NULL, rw[i].addr, &err) == rw[i].reset && !err, "reset of 0x%03x", rw[i].addr);
+    CHECK(!rig_write(&r, NULL, rw[i].addr, 0xFFFFFFFFu), "write 0x%03x", rw[i].addr);
+    CHECK(rig_read(&r, NULL, rw[i].addr, NULL) == rw[i].mask, "bits of 0x%03x", rw[i].addr);
+  }
+  CHECK(rig_read(&r, NULL, DM_CAL_VALUE(5), &err) == DM_CAL_VALUE_RESET && !err, "CAL_VALUE reset");
+  CHECK(rig_read(&r, NULL, DM_CAL_STATUS, &err) == 0 && !err, "CAL_STATUS reset");
+  CHECK(rig_read(&r, NULL, DM_HIST_STATUS, &err) == DM_HIST_IDLE && !err, "histogram idle");
+  CHECK(rig_read(&r, NULL, DM_MON_CMD, &err) == 0 && !err, "MON_CMD reads 0");
+  for (unsigned i = 0; i < sizeof(ro) / sizeof(ro[0]); i++)
+    CHECK(rig_write(&r, NULL, ro[i], 1), "0x%03x is read-only", ro[i]);
+  for (unsigned i = 0; i < sizeof(holes) / sizeof(holes[0]); i++) {
+    CHECK(rig_read(&r, NULL, holes[i], &err) == 0 && err, "read 0x%03x errs", holes[i]);
+    CHECK(rig_write(&r, NULL, holes[i], 1), "write 0x%03x errs", holes[i]);
+  }
+
+  // CAL_VALUE reads the trim sign-extended within its byte
+  rig_write(&r, NULL, DM_CAL_CTRL, DM_CAL_CTRL_RESET);
+  rig_write(&r, NULL, DM_CAL_SLICE(3), 300u << 16 | 0x3Bu << 8 | 0xFDu);
+  rig_idle(&r, NULL, 2);
+  CHECK(rig_read(&r, NULL, DM_CAL_VALUE(3), NULL) == (300u << 16 | 0xFBu << 8 | 0xFDu),
+        "CAL_VALUE of offset -3, trim -5, gain 300");
+  CHECK(rig_read(&r, NULL, DM_CAL_SLICE(3), NULL) == (300u << 16 | 0x3Bu << 8 | 0xFDu),
+        "CAL_SLICE reads the trim unextended");
+  CHECK(dm_bt_cal_offset(r.m, 3) == -3 && dm_bt_cal_trim(r.m, 3) == -5 &&
+        dm_bt_cal_gain(r.m, 3) == 300, "ports load from CAL_SLICE while disabled");
+  CHECK(dm_bt_skew_trim(r.m, 3) == 0, "skew_trim follows SKEW_TRIM while disabled");
+
+  // rst_n keeps the settings and clears HIST_INDEX, presetn restores them
+  rig_write(&r, NULL, DM_HIST_INDEX, 77);
+  r.rst_n = 0;
+  rig_idle(&r, NULL, 1);
+  r.rst_n = 1;
+  CHECK(rig_read(&r, NULL, DM_HIST_INDEX, NULL) == 0, "HIST_INDEX cleared by rst_n");
+  CHECK(rig_read(&r, NULL, DM_HIST_CFG, NULL) == 0x001F73FFu, "HIST_CFG kept through rst_n");
+  CHECK(rig_read(&r, NULL, DM_CAL_SLICE(3), NULL) != DM_CAL_SLICE_RESET, "CAL_SLICE kept");
+  r.presetn = 0;
+  rig_idle(&r, NULL, 1);
+  r.presetn = 1;
+  CHECK(rig_read(&r, NULL, DM_HIST_CFG, NULL) == DM_HIST_CFG_RESET, "HIST_CFG reset by presetn");
+  CHECK(rig_read(&r, NULL, DM_CAL_CTRL, NULL) == DM_CAL_CTRL_RESET, "CAL_CTRL reset by presetn");
+  rig_idle(&r, NULL, 1);
+  CHECK(dm_bt_cal_offset(r.m, 3) == 0 && dm_bt_cal_gain(r.m, 3) == 512, "slice loads its reset");
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
+// TI-ADC calibration rules
+// -----------------------------------------------------------------------------
+typedef struct {
+  int offset[32];
+  int gain[32];
+  int trim[32];
+} cal_state_t;
+
+typedef struct {
+  int64_t error[32];
+  int64_t mag[32];
+  int64_t skew[32];
+  int64_t hits[32];
+} cal_sums_t;
+
+static int8_t cal_fed[256][DM_BT_LANES_MAX];
+
+static int cal_port(int state) { return (state + 8) >> 4; }
+
+static int cal_sign(int64_t value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+static int cal_clamp(int value, int lo, int hi) { return value < lo ? lo : (value > hi ? hi : value); }
+
+static void cal_load(cal_state_t *st, int s, uint32_t word) {
+  st->offset[s] = 16 * (int)(int8_t)(word & 0xFF);
+  st->trim[s] = 16 * (((int)(word >> 8 & 0x3F) ^ 0x20) - 0x20);
+  st->gain[s] = 16 * (int)(word >> 16 & 0x3FF);
+}
+
+// Slice 7 near full scale, the others at amplitudes that differ per slice
+static void cal_cycle(rig_t *r, int write, uint32_t addr, uint32_t wdata) {
+  int8_t *s = cal_fed[(dm_bt_cycle(r->m) + 1) & 255];
+  for (int p = 0; p < r->lanes; p++) {
+    int x = ((int)(rng() % 161) - 80) * (20 + (p & 31) % 5) / 24;
+    if ((p & 31) == 7) x = (rng() & 1) ? 112 + (int)(rng() % 16) : -112 - (int)(rng() % 17);
+    s[p] = (int8_t)x;
+  }
+  rig_cycle(r, s, write, addr ? 1 : -1, addr, wdata, NULL);
+}
+
+// Runs until cycle last has ended and reports whether LOS was 1 in any
+// cycle from first on
+static int cal_run(rig_t *r, int64_t first, int64_t last) {
+  int los = 0;
+  while (dm_bt_cycle(r->m) < last) {
+    cal_cycle(r, 0, 0, 0);
+    if (dm_bt_cycle(r->m) >= first) los |= dm_bt_los(r->m);
+  }
+  return los;
+}
+
+// Sums of the terms of cycles start to start + length - 1, from the ingress
+// output of the model
+static void cal_sums(const dm_bt_t *m, int64_t start, int length, int64_t first_valid, int level,
+                     int hit_level, cal_sums_t *sum) {
+  int lanes = dm_bt_lanes(m);
+  int8_t before[DM_BT_LANES_MAX], now[DM_BT_LANES_MAX], after[DM_BT_LANES_MAX];
+  memset(sum, 0, sizeof(*sum));
+  for (int64_t t = start; t < start + length; t++) {
+    if (t < first_valid) continue;
+    dm_bt_vector_ingress(m, t - 6, before);
+    dm_bt_vector_ingress(m, t - 5, now);
+    dm_bt_vector_ingress(m, t - 4, after);
+    for (int s = 0; s < 32; s++) {
+      int x = now[s];
+      int prev = s ? now[s - 1] : before[lanes - 1];
+      int next = s + 1 < lanes ? now[s + 1] : after[0];
+      int a = x >= 2 * level ? 3 : x >= 0 ? 1 : x >= -2 * level ? -1 : -3;
+      int e = x - level * a;
+      sum->error[s] += e;
+      sum->mag[s] += abs(x);
+      sum->skew[s] += (next >= 0 && prev < 0) ? e : (next < 0 && prev >= 0) ? -e : 0;
+      sum->hits[s] += abs(x) >= hit_level;
+    }
+  }
+}
+
+static int cal_level(const cal_sums_t *sum, int win_log2) {
+  int64_t total = 0;
+  for (int s = 0; s < 32; s++) total += sum->mag[s];
+  total >>= win_log2 + 6;
+  return total > 127 ? 127 : (int)total;
+}
+
+// Expected update of one period, returns the saturated slices
+static uint32_t cal_update(cal_state_t *st, const cal_sums_t *sum, uint32_t ctrl, int count,
+                           uint32_t manual) {
+  uint32_t sat = 0;
+  for (int s = 0; s < 32; s++)
+    if (sum->hits[s] > count) sat |= 1u << s;
+  int offset_step = 1 << (ctrl >> 16 & 7), gain_step = 1 << (ctrl >> 20 & 7);
+  int trim_step = 1 << (ctrl >> 24 & 7);
+  int gain_on[32], trim_on[32], gain_next[32], trim_next[32];
+  int gains = 0, trims = 0;
+  int64_t mag_total = 0, skew_total = 0, gain_common = 0, trim_common = 0;
+
+  for (int s = 0; s < 32; s++) {
+    int free_slice = !(sat >> s & 1) && !(manual >> s & 1);
+    int neighbours = !(sat >> ((s + 31) & 31) & 1) && !(sat >> ((s + 1) & 31) & 1);
+    gain_on[s] = free_slice && (ctrl & DM_CAL_CTRL_GAIN_EN);
+    trim_on[s] = free_slice && neighbours && (ctrl & DM_CAL_CTRL_SKEW_EN);
+    if (free_slice && (ctrl & DM_CAL_CTRL_OFFSET_EN))
+      st->offset[s] = cal_clamp(st->offset[s] - cal_sign(sum->error[s]) * offset_step, -2048, 2032);
+    gains += gain_on[s];
+    trims += trim_on[s];
+    mag_total += gain_on[s] ? sum->mag[s] : 0;
+    skew_total += trim_on[s] ? sum->skew[s] : 0;
+  }
+  for (int s = 0; s < 32; s++) {
+    gain_next[s] = st->gain[s] - cal_sign(gains * sum->mag[s] - mag_total) * gain_step;
+    trim_next[s] = st->trim[s] - cal_sign(trims * sum->skew[s] - skew_total) * trim_step;
+    if (gain_on[s]) gain_common += gain_next[s] - 8192;
+    if (trim_on[s]) trim_common += trim_next[s];
+  }
+  int64_t gain_shift = gains ? (gain_common * (int64_t)floor(4096.0 / gains + 0.5) + 2048) >> 12 : 0;
+  int64_t trim_shift = trims ? (trim_common * (int64_t)floor(4096.0 / trims + 0.5) + 2048) >> 12 : 0;
+  for (int s = 0; s < 32; s++) {
+    if (gain_on[s]) st->gain[s] = cal_clamp(gain_next[s] - (int)gain_shift, 0, 16368);
+    if (trim_on[s]) st->trim[s] = cal_clamp(trim_next[s] - (int)trim_shift, -512, 496);
+  }
+  return sat;
+}
+
+static int cal_ports_match(const dm_bt_t *m, const cal_state_t *st) {
+  int bad = 0;
+  for (int s = 0; s < 32; s++)
+    bad |= dm_bt_cal_offset(m, s) != cal_port(st->offset[s]) ||
+           dm_bt_cal_gain(m, s) != cal_port(st->gain[s]) ||
+           dm_bt_cal_trim(m, s) != cal_port(st->trim[s]);
+  return !bad;
+}
+
+static void test_cal_update(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  dm_bt_set_options(r.m, UNITS);
+  const int win = 4, length = 16, period = 16 + CAL_PROCESS, count = 3, hit_level = 110;
+  const uint32_t manual_word = DM_CAL_SLICE_MANUAL | 520u << 16 | 3u << 8 | 6u;
+  const uint32_t ctrl = DM_CAL_CTRL_ENABLE | CAL_ALL_EN | CAL_WIN(win) | CAL_STEPS(4, 5, 4);
+
+  // one-vector LOS windows, so LOS releases a few cycles after rst_n
+  cal_cycle(&r, 1, DM_LOS_TIME, 1u << 16 | 1u << 8);
+  cal_cycle(&r, 1, DM_CAL_SAT, (uint32_t)count << 16 | (uint32_t)hit_level);
+  cal_cycle(&r, 1, DM_CAL_SLICE(12), manual_word);
+  cal_cycle(&r, 1, DM_CAL_CTRL, ctrl);
+  r.rst_n = 0;
+  cal_cycle(&r, 0, 0, 0);
+  r.rst_n = 1;
+  int64_t start = dm_bt_cycle(r.m) + 1;
+  CHECK(dm_bt_cal_period(r.m) == 0, "period restarts after rst_n");
+
+  cal_state_t st;
+  for (int s = 0; s < 32; s++) cal_load(&st, s, DM_CAL_SLICE_RESET);
+  cal_load(&st, 12, manual_word);
+  CHECK(cal_ports_match(r.m, &st), "ports at the start");
+
+  // first period: LOS from rst_n, status and level taken, no update
+  cal_sums_t sum;
+  int los = cal_run(&r, start, start + length - 1);
+  CHECK(los, "LOS in the first accumulation");
+  cal_sums(r.m, start, length, start + 6, 0, hit_level, &sum);
+  cal_run(&r, 0, start + period - 2);
+  CHECK(dm_bt_cal_level(r.m) == 0 && dm_bt_cal_saturated(r.m, 7) == 0, "status before the edge");
+  cal_run(&r, 0, start + period - 1);
+  int level = cal_level(&sum, win);
+  CHECK(dm_bt_cal_updates(r.m) == 0, "no update after LOS");
+  CHECK(dm_bt_cal_level(r.m) == level && level > 0, "level %d, expected %d",
+        dm_bt_cal_level(r.m), level);
+  CHECK(dm_bt_cal_saturated(r.m, 7) && !dm_bt_cal_saturated(r.m, 6), "slice 7 saturated");
+  CHECK(cal_ports_match(r.m, &st), "ports unchanged");
+
+  // ingress of the manual slice comes from the calibration while enabled
+  int64_t v = start + 20;
+  int8_t c[DM_BT_LANES_MAX];
+  dm_bt_vector_ingress(r.m, v, c);
+  CHECK(c[12] == dm_bt_correct(cal_fed[v & 255][12], 6, 520) && c[11] == cal_fed[v & 255][11],
+        "manual slice corrected by its CAL_SLICE values");
+
+  // second period: an update without DECIDED, then DECIDED for the third
+  start += period;
+  los = cal_run(&r, start, start + length - 1);
+  CHECK(!los, "no LOS in the second accumulation");
+  cal_sums(r.m, start, length, 0, 0, hit_level, &sum);
+  cal_run(&r, 0, start + 20);
+  cal_cycle(&r, 1, DM_CAL_CTRL, ctrl | DM_CAL_CTRL_DECIDED);
+  cal_run(&r, 0, start + period - 2);
+  CHECK(cal_ports_match(r.m, &st), "ports hold until the update edge");
+  cal_state_t before = st;
+  uint32_t sat = cal_update(&st, &sum, ctrl, count, 1u << 12);
+  level = cal_level(&sum, win);
+  cal_run(&r, 0, start + period - 1);
+  CHECK(dm_bt_cal_updates(r.m) == 1, "one update");
+  CHECK(cal_ports_match(r.m, &st), "ports after the update");
+  CHECK(sat == 1u << 7 && dm_bt_cal_saturated(r.m, 7), "saturation 0x%08x", sat);
+  CHECK(st.trim[6] == before.trim[6] && st.trim[8] == before.trim[8] &&
+        st.offset[7] == before.offset[7] && st.gain[7] == before.gain[7],
+        "saturated slice and the trims of its neighbours hold");
+  int moved = 0;
+  for (int s = 0; s < 32; s++) moved += st.offset[s] != before.offset[s];
+  CHECK(moved > 20, "offsets moved on %d slices", moved);
+
+  // the corrections apply to vector c + 2 for an update at the edge ending c
+  int64_t edge = start + period - 1;
+  int8_t trim_old = (int8_t)dm_bt_skew_trim(r.m, 0);
+  cal_run(&r, 0, edge + 1);
+  CHECK(dm_bt_skew_trim(r.m, 0) == trim_old, "skew_trim one cycle after the edge");
+  cal_run(&r, 0, edge + 2);
+  int trims_ok = 1;
+  for (int s = 0; s < 32; s++) trims_ok &= dm_bt_skew_trim(r.m, s) == cal_port(st.trim[s]);
+  CHECK(trims_ok, "skew_trim from the calibration in cycle c + 2");
+  cal_run(&r, 0, edge + 4);
+  int new_ok = 1, old_ok = 1;
+  int8_t next[DM_BT_LANES_MAX];
+  dm_bt_vector_ingress(r.m, edge + 1, c);
+  dm_bt_vector_ingress(r.m, edge + 2, next);
+  for (int s = 0; s < 32; s++) {
+    old_ok &= c[s] == dm_bt_correct(cal_fed[(edge + 1) & 255][s], cal_port(before.offset[s]),
+                                    cal_port(before.gain[s]));
+    new_ok &= next[s] == dm_bt_correct(cal_fed[(edge + 2) & 255][s], cal_port(st.offset[s]),
+                                       cal_port(st.gain[s]));
+  }
+  CHECK(old_ok, "vector c + 1 with the old corrections");
+  CHECK(new_ok, "vector c + 2 with the new corrections");
+
+  // third period: decided errors against the level of the second
+  start += period;
+  cal_run(&r, 0, start + length - 1);
+  CHECK(dm_bt_cal_level(r.m) == level, "level from the second period");
+  cal_sums(r.m, start, length, 0, level, hit_level, &sum);
+  cal_update(&st, &sum, ctrl | DM_CAL_CTRL_DECIDED, count, 1u << 12);
+  cal_run(&r, 0, start + period - 1);
+  CHECK(dm_bt_cal_updates(r.m) == 2, "two updates");
+  CHECK(cal_ports_match(r.m, &st), "ports after the decided update");
+
+  // status registers through the tolerant read
+  uint32_t seen = rig_read(&r, NULL, DM_CAL_VALUE(4), NULL);
+  uint32_t expect = (uint32_t)(cal_port(st.offset[4]) & 0xFF) |
+                    (uint32_t)(cal_port(st.trim[4]) & 0xFF) << 8 | (uint32_t)cal_port(st.gain[4]) << 16;
+  CHECK(seen == expect && dm_bt_read_ok(r.m, DM_CAL_VALUE(4), seen), "CAL_VALUE 0x%08x", seen);
+  CHECK(rig_read(&r, NULL, DM_CAL_SATURATED, NULL) == 1u << 7, "CAL_SATURATED");
+  CHECK(rig_read(&r, NULL, DM_CAL_UPDATES, NULL) == 2, "CAL_UPDATES");
+  dm_bt_free(r.m);
+}
+
+// Rows of the requests that meet, one period after LOS has released
+static void cal_settle(rig_t *r, uint32_t ctrl, int64_t *start) {
+  dm_bt_set_options(r->m, UNITS);
+  cal_cycle(r, 1, DM_LOS_TIME, 1u << 16 | 1u << 8);
+  cal_cycle(r, 1, DM_CAL_SAT, 200u << 16 | 110u);
+  cal_cycle(r, 1, DM_CAL_CTRL, ctrl);
+  r->rst_n = 0;
+  cal_cycle(r, 0, 0, 0);
+  r->rst_n = 1;
+  *start = dm_bt_cycle(r->m) + 1 + 16 + CAL_PROCESS;
+  cal_run(r, 0, *start - 1);
+}
+
+static void test_cal_meet(void) {
+  rig_t r;
+  int64_t start;
+  const int period = 16 + CAL_PROCESS;
+  const uint32_t ctrl = DM_CAL_CTRL_ENABLE | CAL_ALL_EN | CAL_WIN(4) | CAL_STEPS(4, 4, 4);
+
+  // MANUAL set in processing loads at the update edge, over the update
+  rig_open(&r, 32);
+  cal_settle(&r, ctrl, &start);
+  cal_run(&r, 0, start + 30);
+  cal_cycle(&r, 1, DM_CAL_SLICE(3), DM_CAL_SLICE_MANUAL | 600u << 16 | 20u);
+  int offset = dm_bt_cal_offset(r.m, 3);
+  cal_run(&r, 0, start + period - 2);
+  CHECK(dm_bt_cal_offset(r.m, 3) == offset, "manual waits for the update edge");
+  cal_run(&r, 0, start + period - 1);
+  CHECK(dm_bt_cal_offset(r.m, 3) == 20 && dm_bt_cal_gain(r.m, 3) == 600 &&
+        dm_bt_cal_trim(r.m, 3) == 0, "manual loads at the update edge");
+  CHECK(dm_bt_cal_updates(r.m) == 1, "the others updated");
+  cal_run(&r, 0, start + 2 * period - 1);
+  CHECK(dm_bt_cal_offset(r.m, 3) == 20 && dm_bt_cal_gain(r.m, 3) == 600, "manual slice holds");
+
+  // ENABLE cleared in processing: the update is counted, the load wins, and
+  // the ingress returns to INGRESS_SLICE at vector t + 2
+  start += 2 * period;
+  cal_run(&r, 0, start + 40);
+  int64_t write = dm_bt_cycle(r.m) + 1;
+  cal_cycle(&r, 1, DM_CAL_CTRL, ctrl & ~DM_CAL_CTRL_ENABLE);
+  cal_run(&r, 0, write + 3);
+  int8_t c[DM_BT_LANES_MAX];
+  dm_bt_vector_ingress(r.m, write + 1, c);
+  CHECK(c[3] == dm_bt_correct(cal_fed[(write + 1) & 255][3], 20, 600), "vector t + 1 calibrated");
+  dm_bt_vector_ingress(r.m, write + 2, c);
+  CHECK(c[3] == cal_fed[(write + 2) & 255][3] && c[9] == cal_fed[(write + 2) & 255][9],
+        "vector t + 2 from INGRESS_SLICE");
+  cal_run(&r, 0, start + period - 1);
+  CHECK(dm_bt_cal_updates(r.m) == 3, "update made with the ENABLE taken at t = N");
+  int loaded = 1;
+  for (int s = 0; s < 32; s++)
+    loaded &= dm_bt_cal_gain(r.m, s) == (s == 3 ? 600 : 512) && dm_bt_cal_trim(r.m, s) == 0;
+  CHECK(loaded, "every slice loads CAL_SLICE");
+  dm_bt_free(r.m);
+
+  // rst_n in processing drops the update and keeps the corrections
+  rig_open(&r, 32);
+  cal_settle(&r, ctrl, &start);
+  cal_run(&r, 0, start + period - 1);
+  CHECK(dm_bt_cal_updates(r.m) == 1, "first update");
+  cal_run(&r, 0, start + period + 16 + 30);
+  cal_state_t kept;
+  for (int s = 0; s < 32; s++) {
+    kept.offset[s] = dm_bt_cal_offset(r.m, s);
+    kept.gain[s] = dm_bt_cal_gain(r.m, s);
+    kept.trim[s] = dm_bt_cal_trim(r.m, s);
+  }
+  r.rst_n = 0;
+  cal_cycle(&r, 0, 0, 0);
+  r.rst_n = 1;
+  int same = 1;
+  for (int s = 0; s < 32; s++)
+    same &= kept.offset[s] == dm_bt_cal_offset(r.m, s) && kept.gain[s] == dm_bt_cal_gain(r.m, s) &&
+            kept.trim[s] == dm_bt_cal_trim(r.m, s);
+  CHECK(same, "corrections kept through rst_n");
+  CHECK(dm_bt_cal_updates(r.m) == 0 && dm_bt_cal_level(r.m) == 0 && dm_bt_cal_period(r.m) == 0,
+        "status cleared and the period restarted");
+
+  // WIN_LOG2 written during a period applies from the next, FREEZE stops
+  // the update while the level is still taken
+  int64_t zero = dm_bt_cycle(r.m) + 1;
+  cal_run(&r, 0, zero + 3);
+  cal_cycle(&r, 1, DM_CAL_CTRL, (ctrl & ~DM_CAL_CTRL_WIN_LOG2_MASK) | CAL_WIN(5) | DM_CAL_CTRL_FREEZE);
+  int lengths[3] = {0, 0, 0}, found = 0;
+  for (int i = 0; i < 400 && found < 3; i++) {
+    cal_cycle(&r, 0, 0, 0);
+    if (dm_bt_cal_period(r.m) != 0) continue;
+    lengths[found++] = (int)(dm_bt_cycle(r.m) + 1 - zero);
+    zero = dm_bt_cycle(r.m) + 1;
+  }
+  CHECK(lengths[0] == period && lengths[1] == 32 + CAL_PROCESS && lengths[2] == 32 + CAL_PROCESS,
+        "periods of %d, %d and %d cycles", lengths[0], lengths[1], lengths[2]);
+  CHECK(dm_bt_cal_updates(r.m) == 0 && dm_bt_cal_level(r.m) > 0, "frozen, level taken");
+  dm_bt_free(r.m);
+}
+
+// Closed loop through the short channel from random slice mismatches. The
+// residuals against the channel's own mismatches must meet the limits of the
+// calibration datasheet: 1 LSB of offset, 1 % of gain and 4/1024 UI of skew.
+static void test_cal_channel(void) {
+  const int lanes = 32;
+  const int64_t cycles = 292000;
+  dm_chan_t *chan = dm_chan_create(DM_CHAN_SHORT, 5, lanes);
+  dm_bt_t *m = dm_bt_create(lanes);
+  dm_bt_set_options(m, DM_BT_OPT_TICAL);
+  double offset[32], gain[32], skew[32];
+  for (int s = 0; s < 32; s++) {
+    offset[s] = ((int)(rng() % 601) - 300) / 100.0;
+    gain[s] = 1.0 + ((int)(rng() % 801) - 400) / 10000.0;
+    skew[s] = ((int)(rng() % 401) - 200) / 10000.0;
+    dm_chan_set_slice_offset(chan, s, offset[s]);
+    dm_chan_set_slice_gain(chan, s, gain[s]);
+    dm_chan_set_slice_skew(chan, s, skew[s]);
+  }
+
+  // steps of one port LSB, then 1/8 LSB for the last two thirds
+  uint32_t ctrl = DM_CAL_CTRL_ENABLE | CAL_ALL_EN | DM_CAL_CTRL_DECIDED | CAL_WIN(12);
+  uint32_t prdata, mask;
+  int err, known, trim[32];
+  int8_t sample[DM_BT_LANES_MAX];
+  for (int64_t c = 0; c < cycles; c++) {
+    dm_bt_begin(m, 1, 1);
+    if (c == 1)
+      dm_bt_apb(m, 1, DM_CAL_CTRL, ctrl | CAL_STEPS(4, 4, 4), 0xF, &prdata, &mask, &err, &known);
+    if (c == cycles / 3)
+      dm_bt_apb(m, 1, DM_CAL_CTRL, ctrl | CAL_STEPS(1, 1, 1), 0xF, &prdata, &mask, &err, &known);
+    for (int s = 0; s < 32; s++) trim[s] = dm_bt_skew_trim(m, s);
+    dm_chan_step(chan, dm_bt_pi_code(m), trim, sample);
+    dm_bt_sample(m, sample);
+    dm_bt_end(m, 1);
+  }
+
+  double gain_mean = 0, skew_mean = 0, worst_offset = 0, worst_gain = 0, worst_skew = 0;
+  double net_gain[32], net_skew[32];
+  for (int s = 0; s < 32; s++) {
+    net_gain[s] = gain[s] * dm_bt_cal_gain(m, s) / 512.0;
+    net_skew[s] = 1024.0 * skew[s] + dm_bt_cal_trim(m, s);
+    gain_mean += net_gain[s] / 32;
+    skew_mean += net_skew[s] / 32;
+  }
+  for (int s = 0; s < 32; s++) {
+    double residual = (offset[s] + dm_bt_cal_offset(m, s) / 2.0) * dm_bt_cal_gain(m, s) / 512.0;
+    worst_offset = fmax(worst_offset, fabs(residual));
+    worst_gain = fmax(worst_gain, fabs(net_gain[s] / gain_mean - 1.0));
+    worst_skew = fmax(worst_skew, fabs(net_skew[s] - skew_mean));
+  }
+  printf("INFO    calibration residuals: offset %.2f LSB, gain %.2f %%, skew %.1f/1024 UI\n",
+         worst_offset, 100.0 * worst_gain, worst_skew);
+  CHECK(worst_offset <= 1.0 && worst_gain <= 0.01 && worst_skew <= 4.0, "residuals within limits");
+  // LOS holds from the start into the first period, which makes no update
+  CHECK(dm_bt_cal_updates(m) == (uint32_t)(cycles / (4096 + CAL_PROCESS) - 1), "an update every period");
+  dm_bt_free(m);
+  dm_chan_free(chan);
+}
+
+// -----------------------------------------------------------------------------
+// Monitor kernels
+// -----------------------------------------------------------------------------
+static void test_mon_kernels(void) {
+  CHECK(dm_bt_mon_db(1, 1) == 0 && dm_bt_mon_db(10, 1) == 2560 && dm_bt_mon_db(1, 10) == -2560,
+        "dB of 1, 10 and 0.1");
+  CHECK(dm_bt_mon_db(0, 5) == -32768 && dm_bt_mon_db(5, 0) == 32767 && dm_bt_mon_db(0, 0) == 32767,
+        "empty powers");
+  CHECK(dm_bt_mon_db(1ull << 47, 1) == 32767 && dm_bt_mon_db(1, 1ull << 47) == -32768, "saturation");
+  CHECK(dm_bt_mon_db_ok(1000, 10, 5118) && dm_bt_mon_db_ok(1000, 10, 5122), "within 0.01 dB");
+  CHECK(!dm_bt_mon_db_ok(1000, 10, 5117) && !dm_bt_mon_db_ok(1000, 10, 5123), "outside 0.01 dB");
+  CHECK(dm_bt_mon_db_ok(1ull << 47, 1, 32767) && !dm_bt_mon_db_ok(0, 3, -32767), "fixed values");
+
+  CHECK(dm_bt_mon_target(64, 0, 3, 0) == 192 && dm_bt_mon_target(60, 128, 0, 3) == -90, "targets");
+  CHECK(dm_bt_mon_target(61, 100, 2, 0) == -10, "-10.48 rounds to -10");
+  CHECK(dm_bt_mon_target(1, 128, 2, 2) == 2 && dm_bt_mon_target(1, 128, 1, 1) == -1,
+        "ties toward plus infinity");
+
+  CHECK(dm_bt_mon_bin(-512, -512, 2) == 0 && dm_bt_mon_bin(-100, -256, 2) == 39, "bins");
+  CHECK(dm_bt_mon_bin(-257, -256, 0) == 0 && dm_bt_mon_bin(-3, 0, 2) == 0, "below BASE");
+  CHECK(dm_bt_mon_bin(511, -512, 2) == 255 && dm_bt_mon_bin(511, -512, 1) == 255, "above range");
+  CHECK(dm_bt_mon_bin(5, 0, 1) == 2 && dm_bt_mon_bin(-1, -4, 1) == 1, "floor of the quotient");
+}
+
+// -----------------------------------------------------------------------------
+// Monitor in the lane
+// -----------------------------------------------------------------------------
+// Level 32 a - 48 plus an offset n per sample, so the identity FFE gives
+// y = 64 lev(a) + 4 n and the slicer decides right while |n| < 16. Above 48
+// the samples are n / 2 alone, which makes the MLSE merge checks fail now
+// and then.
+static int8_t mon_fed[256][DM_BT_LANES_MAX];
+static uint8_t mon_sent[256][DM_BT_LANES_MAX];
+
+static int8_t *mon_fill(const rig_t *r, int noise) {
+  int64_t v = dm_bt_cycle(r->m) + 1;
+  for (int p = 0; p < r->lanes; p++) {
+    int a = (int)(rng() & 3);
+    int n = noise > 0 ? (int)(rng() % (uint32_t)(2 * noise + 1)) - noise : 0;
+    mon_sent[v & 255][p] = (uint8_t)a;
+    mon_fed[v & 255][p] = noise < 0 ? 0 : (int8_t)(32 * a - 48 + n);
+    if (noise > 48) mon_fed[v & 255][p] = (int8_t)(n / 2);
+  }
+  return mon_fed[v & 255];
+}
+
+static uint32_t mon_cycle(rig_t *r, int noise, int write, uint32_t addr, uint32_t wdata) {
+  uint32_t value = 0;
+  int8_t *s = mon_fill(r, noise);
+  rig_cycle(r, s, write, addr ? 1 : -1, addr, wdata, &value);
+  return value;
+}
+
+typedef struct {
+  uint64_t expect[DM_BT_MON_COUNTERS];
+  uint64_t snap[DM_BT_MON_COUNTERS];
+  uint64_t pending[256][DM_BT_MON_COUNTERS];
+  uint8_t  early_sym[256][DM_BT_LANES_MAX];
+  int      los_prev;
+  uint32_t merges_prev;
+  int64_t  clear_cycle;
+  int64_t  snap_cycle;
+  int64_t  known_cycle;
+  int      known_flips;
+  int      mismatches;
+} mon_track_t;
+
+static mon_track_t track;
+
+// Expected counters of the cycle after the one just ended, from the taps,
+// LOS and MLSE_MERGES of the model
+static void mon_track(const rig_t *r, mon_track_t *k) {
+  const dm_bt_t *m = r->m;
+  int64_t c = dm_bt_cycle(m), v;
+  uint8_t sym[DM_BT_LANES_MAX], rel[DM_BT_LANES_MAX];
+  int mlse;
+
+  if (dm_bt_early_tap(m, &v, NULL, sym, NULL)) memcpy(k->early_sym[v & 255], sym, (size_t)r->lanes);
+  if (dm_bt_late_tap(m, &v, NULL, sym, rel, &mlse)) {
+    uint64_t *add = k->pending[(c + 4) & 255];
+    add[DM_BT_MON_VECTORS]++;
+    for (int p = 0; p < r->lanes; p++) add[DM_BT_MON_LOW_REL] += !rel[p];
+    if (mlse) {
+      add[DM_BT_MON_MLSE_VECTORS]++;
+      for (int p = 0; p < r->lanes; p++) add[DM_BT_MON_DISAGREE] += sym[p] != k->early_sym[v & 255][p];
+    }
+    if (k->known_cycle == c) {
+      add[DM_BT_MON_KNOWN_VECTORS]++;
+      add[DM_BT_MON_SYMBOL_ERRORS] += (uint64_t)k->known_flips;
+    }
+  }
+  int los = dm_bt_los(m);
+  if (los && !k->los_prev) k->pending[(c + 2) & 255][DM_BT_MON_LOS_EVENTS]++;
+  k->los_prev = los;
+  uint32_t merges = dm_bt_mlse_merges(m);
+  k->pending[(c + 2) & 255][DM_BT_MON_MERGES] += merges - k->merges_prev;
+  k->merges_prev = merges;
+
+  if (k->snap_cycle == c) memcpy(k->snap, k->expect, sizeof(k->snap));
+  uint64_t *due = k->pending[(c + 1) & 255];
+  for (int i = 0; i < DM_BT_MON_COUNTERS; i++) {
+    k->expect[i] = k->clear_cycle == c ? 0 : k->expect[i] + due[i];
+    due[i] = 0;
+    if (dm_bt_mon_counter(m, i) != k->expect[i]) {
+      if (!k->mismatches)
+        printf("INFO    counter %d is %u in cycle %lld, expected %llu\n", i, dm_bt_mon_counter(m, i),
+               (long long)c + 1, (unsigned long long)k->expect[i]);
+      k->mismatches++;
+    }
+  }
+}
+
+static void test_mon_counters(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  dm_bt_set_options(r.m, UNITS);
+  mon_track_t *k = &track;
+  memset(k, 0, sizeof(*k));
+  k->los_prev = 1;
+  k->clear_cycle = k->snap_cycle = k->known_cycle = -1;
+
+  for (int64_t c = 0; c < 700; c++) {
+    int noise = c >= 400 && c < 406 ? -1 : c >= 100 && c < 300 ? 50 : 20;
+    if (c == 0) mon_cycle(&r, noise, 1, DM_LOS_TIME, 1u << 16 | 1u << 8);
+    else if (c == 1) mon_cycle(&r, noise, 1, DM_MLSE_CTRL, DM_MLSE_CTRL_ENABLE);
+    else if (c == 2) mon_cycle(&r, noise, 1, DM_DP_CTRL, DM_DP_CTRL_PATH_MLSE);
+    else if (c == 3) mon_cycle(&r, noise, 1, DM_UPDATE, DM_UPDATE_APPLY);
+    else if (c == 4) mon_cycle(&r, noise, 1, DM_LEVEL_INIT, 64u | 180u << DM_LEVEL_INIT_ALPHA_LSB);
+    else if (c == 5) mon_cycle(&r, noise, 1, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT);
+    else if (c == 300) mon_cycle(&r, noise, 1, DM_MLSE_CTRL, 0);
+    else if (c == 500) {
+      k->snap_cycle = k->clear_cycle = c;
+      mon_cycle(&r, noise, 1, DM_MON_CMD, DM_MON_CMD_SNAPSHOT | DM_MON_CMD_CLEAR);
+    } else if (c == 200) {
+      // sent symbols on the late tap, with five of them changed
+      uint8_t known[DM_BT_LANES_MAX];
+      int64_t v;
+      int8_t *s = mon_fill(&r, noise);
+      dm_bt_begin(r.m, 1, 1);
+      CHECK(dm_bt_late_tap(r.m, &v, NULL, known, NULL, NULL), "late tap in cycle 200");
+      for (int p = 0; p < 5; p++) known[3 * p] ^= 1;
+      dm_bt_mon_known(r.m, known);
+      k->known_cycle = c;
+      k->known_flips = 5;
+      dm_bt_sample(r.m, s);
+      dm_bt_end(r.m, 1);
+    } else {
+      mon_cycle(&r, noise, 0, 0, 0);
+    }
+    mon_track(&r, k);
+  }
+  CHECK(!k->mismatches, "%d counter mismatches", k->mismatches);
+  CHECK(k->snap[DM_BT_MON_VECTORS] > 400 && k->snap[DM_BT_MON_LOW_REL] > 0, "vectors and flags");
+  CHECK(k->snap[DM_BT_MON_MLSE_VECTORS] > 100 && k->snap[DM_BT_MON_DISAGREE] > 0,
+        "MLSE vectors %llu, disagreements %llu", (unsigned long long)k->snap[DM_BT_MON_MLSE_VECTORS],
+        (unsigned long long)k->snap[DM_BT_MON_DISAGREE]);
+  CHECK(k->snap[DM_BT_MON_KNOWN_VECTORS] == 1 && k->snap[DM_BT_MON_SYMBOL_ERRORS] == 5, "known");
+  CHECK(k->snap[DM_BT_MON_LOS_EVENTS] == 1, "one LOS event, %llu",
+        (unsigned long long)k->snap[DM_BT_MON_LOS_EVENTS]);
+  CHECK(k->snap[DM_BT_MON_MERGES] > 0, "merge events");
+
+  // readable registers take the snapshot and change only with the next one
+  for (int i = 0; i < DM_BT_MON_COUNTERS; i++) {
+    uint32_t addr = DM_MON_VECTORS + 4u * (uint32_t)i;
+    uint32_t seen = mon_cycle(&r, 20, 0, addr, 0);
+    CHECK(seen == k->snap[i] && dm_bt_read_ok(r.m, addr, seen), "MON counter %d reads %u", i, seen);
+    CHECK(dm_bt_mon_snapshot(r.m, i) == k->snap[i], "snapshot %d", i);
+  }
+  CHECK(dm_bt_read_ok(r.m, DM_MON_MERGES, (uint32_t)k->snap[DM_BT_MON_MERGES]), "merges read");
+  dm_bt_free(r.m);
+}
+
+static void test_mon_snr(void) {
+  rig_t r;
+  uint32_t prdata, mask;
+  int err, known;
+  rig_open(&r, 32);
+  dm_bt_set_options(r.m, UNITS);
+  mon_cycle(&r, 6, 1, DM_SNR_CFG, 4);
+  CHECK(dm_bt_target_scale(r.m) == 64 && dm_bt_target_alpha(r.m) == 0, "target L 64, alpha 0");
+
+  // first window: vectors 0 to 15 at positions 1 to 16, on the late tap in
+  // cycles 60 to 75, the result from cycle 88
+  while (dm_bt_cycle(r.m) < 86) mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_mon_snr_windows(r.m) == 0, "no window before cycle 88");
+  mon_cycle(&r, 6, 0, 0, 0);
+  uint64_t signal = 0, error = 0;
+  for (int v = 0; v < 16; v++) {
+    int p = v + 1;
+    int t = 64 * (2 * mon_sent[v][p] - 3);
+    int y = 4 * mon_fed[v][p];
+    signal += (uint64_t)(t * t);
+    error += (uint64_t)((y - t) * (y - t));
+  }
+  CHECK(dm_bt_mon_snr_windows(r.m) == 1, "first window in cycle 88");
+  CHECK(dm_bt_mon_snr_signal(r.m) == signal && dm_bt_mon_snr_error(r.m) == error,
+        "S %llu E %llu, expected %llu %llu", (unsigned long long)dm_bt_mon_snr_signal(r.m),
+        (unsigned long long)dm_bt_mon_snr_error(r.m), (unsigned long long)signal,
+        (unsigned long long)error);
+  int db = dm_bt_mon_snr_db(r.m);
+  CHECK(db == dm_bt_mon_db(signal, error) && dm_bt_mon_db_ok(signal, error, db), "dB %d", db);
+
+  // SNR_CFG written within the second window applies from the third
+  mon_cycle(&r, 6, 1, DM_SNR_CFG, 5);
+  while (dm_bt_cycle(r.m) < 102) mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_mon_snr_windows(r.m) == 1, "second window not before cycle 104");
+  mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_mon_snr_windows(r.m) == 2, "second window of 16 samples");
+  while (dm_bt_cycle(r.m) < 134) mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_mon_snr_windows(r.m) == 2, "third window not before cycle 136");
+  mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_mon_snr_windows(r.m) == 3, "third window of 32 samples");
+
+  // the snapshot registers, with the dB value checked within its tolerance
+  mon_cycle(&r, 6, 1, DM_MON_CMD, DM_MON_CMD_SNAPSHOT);
+  signal = dm_bt_mon_snr_signal(r.m);
+  error = dm_bt_mon_snr_error(r.m);
+  db = dm_bt_mon_snr_db(r.m);
+  CHECK(mon_cycle(&r, 6, 0, DM_SNR_SIGNAL_LO, 0) == (uint32_t)signal, "SNR_SIGNAL_LO");
+  CHECK(mon_cycle(&r, 6, 0, DM_SNR_SIGNAL_HI, 0) == (uint32_t)(signal >> 32), "SNR_SIGNAL_HI");
+  CHECK(mon_cycle(&r, 6, 0, DM_SNR_ERROR_LO, 0) == (uint32_t)error, "SNR_ERROR_LO");
+  CHECK(mon_cycle(&r, 6, 0, DM_SNR_ERROR_HI, 0) == (uint32_t)(error >> 32), "SNR_ERROR_HI");
+  dm_bt_begin(r.m, 1, 1);
+  dm_bt_apb(r.m, 0, DM_SNR_RESULT, 0, 0xF, &prdata, &mask, &err, &known);
+  uint32_t windows = 3u << 16;
+  CHECK(prdata == (windows | (uint32_t)(db & 0xFFFF)) && mask == 0xFFFF0000u && !err, "SNR_RESULT");
+  CHECK(dm_bt_read_ok(r.m, DM_SNR_RESULT, windows | (uint32_t)((db + 2) & 0xFFFF)), "dB + 2 passes");
+  CHECK(!dm_bt_read_ok(r.m, DM_SNR_RESULT, windows | (uint32_t)((db + 4) & 0xFFFF)), "dB + 4 fails");
+  CHECK(!dm_bt_read_ok(r.m, DM_SNR_RESULT, (4u << 16) | (uint32_t)(db & 0xFFFF)), "windows exact");
+  dm_bt_sample(r.m, NULL);
+  dm_bt_end(r.m, 1);
+
+  // rst_n clears the result set and the snapshot
+  r.rst_n = 0;
+  mon_cycle(&r, 6, 0, 0, 0);
+  r.rst_n = 1;
+  CHECK(mon_cycle(&r, 6, 0, DM_SNR_RESULT, 0) == 0 && dm_bt_mon_snr_windows(r.m) == 0,
+        "cleared by rst_n");
+  dm_bt_free(r.m);
+}
+
+static void test_mon_hist(void) {
+  rig_t r;
+  rig_open(&r, 32);
+  dm_bt_set_options(r.m, UNITS);
+  uint32_t bins[256];
+  memset(bins, 0, sizeof(bins));
+
+  // BASE -256, bins of 4, 64 samples at positions 3, 11 and 19
+  mon_cycle(&r, 20, 1, DM_HIST_CFG, 0x300u | 2u << 12 | 6u << 16);
+  mon_cycle(&r, 20, 1, DM_HIST_POS, 3u | 20u << 8 | 8u << 16);
+  while (dm_bt_cycle(r.m) < 19) mon_cycle(&r, 20, 0, 0, 0);
+  int64_t start = dm_bt_cycle(r.m) + 1;
+  mon_cycle(&r, 20, 1, DM_MON_CMD, DM_MON_CMD_HIST_START);
+  CHECK(dm_bt_mon_hist_state(r.m) == DM_HIST_CLEAR, "clear after HIST_START");
+
+  int taken = 0, position = 3, states_ok = 1;
+  int64_t last = -1;
+  while (dm_bt_cycle(r.m) < start + 400) {
+    int64_t c = dm_bt_cycle(r.m) + 1;
+    uint32_t value = 0;
+    if (c == start + 140) value = mon_cycle(&r, 20, 0, DM_HIST_DATA, 0);
+    else mon_cycle(&r, 20, 0, 0, 0);
+    if (c == start + 140) CHECK(value == 0, "HIST_DATA reads 0 outside DONE");
+
+    int16_t y[DM_BT_LANES_MAX];
+    int64_t v;
+    if (c >= start + 129 && taken < 64 && dm_bt_early_tap(r.m, &v, y, NULL, NULL)) {
+      int bin = (y[position] + 256) >> 2;
+      bins[bin < 0 ? 0 : bin > 255 ? 255 : bin]++;
+      position = position + 8 > 20 ? 3 : position + 8;
+      if (++taken == 64) last = c;
+    }
+    int expect = c + 1 <= start + 128 ? DM_HIST_CLEAR
+               : last < 0 ? DM_HIST_COLLECT
+               : c + 1 <= last + 4 ? DM_HIST_FLUSH : DM_HIST_DONE;
+    states_ok &= dm_bt_mon_hist_state(r.m) == expect;
+  }
+  CHECK(states_ok && last > 0, "histogram states, last sample in cycle %lld", (long long)last);
+  CHECK(mon_cycle(&r, 20, 0, DM_HIST_STATUS, 0) == DM_HIST_DONE, "HIST_STATUS DONE");
+  CHECK(mon_cycle(&r, 20, 0, DM_HIST_INDEX, 0) == 1, "the read outside DONE advanced HIST_INDEX");
+
+  // every bin with one index write and 256 reads
+  mon_cycle(&r, 20, 1, DM_HIST_INDEX, 0);
+  int bins_ok = 1;
+  uint32_t total = 0;
+  for (int b = 0; b < 256; b++) {
+    uint32_t value = mon_cycle(&r, 20, 0, DM_HIST_DATA, 0);
+    bins_ok &= value == bins[b] && dm_bt_read_ok(r.m, DM_HIST_DATA, value);
+    total += value;
+  }
+  CHECK(bins_ok && total == 64, "histogram bins, %u samples", total);
+  CHECK(mon_cycle(&r, 20, 0, DM_HIST_INDEX, 0) == 0, "HIST_INDEX wraps to 0");
+
+  // a new start during a collection starts over with the settings of its
+  // own cycle, and FIRST and LAST above the width act as LANE_WIDTH - 1
+  mon_cycle(&r, 20, 1, DM_HIST_CFG, 0x200u | 0u << 12 | 10u << 16);
+  mon_cycle(&r, 20, 1, DM_MON_CMD, DM_MON_CMD_HIST_START);
+  start = dm_bt_cycle(r.m);
+  while (dm_bt_cycle(r.m) < start + 140) mon_cycle(&r, 20, 0, 0, 0);
+  mon_cycle(&r, 20, 1, DM_HIST_POS, 40u | 200u << 8 | 1u << 16);
+  mon_cycle(&r, 20, 1, DM_HIST_CFG, 0x200u | 0u << 12 | 3u << 16);
+  CHECK(dm_bt_mon_hist_state(r.m) == DM_HIST_COLLECT, "collecting");
+  start = dm_bt_cycle(r.m) + 1;
+  mon_cycle(&r, 20, 1, DM_MON_CMD, DM_MON_CMD_HIST_START);
+  CHECK(dm_bt_mon_hist_state(r.m) == DM_HIST_CLEAR, "HIST_START during a collection");
+  memset(bins, 0, sizeof(bins));
+  taken = 0;
+  while (dm_bt_cycle(r.m) < start + 160) {
+    int16_t y[DM_BT_LANES_MAX];
+    int64_t v;
+    mon_cycle(&r, 20, 0, 0, 0);
+    if (dm_bt_cycle(r.m) >= start + 129 && taken < 8 && dm_bt_early_tap(r.m, &v, y, NULL, NULL)) {
+      int bin = y[31] + 512;
+      bins[bin > 255 ? 255 : bin]++;
+      taken++;
+    }
+  }
+  CHECK(dm_bt_mon_hist_state(r.m) == DM_HIST_DONE, "second collection done");
+  int same = 1;
+  for (int b = 0; b < 256; b++) same &= dm_bt_mon_hist(r.m, b) == bins[b];
+  CHECK(same, "position 31 only");
+
+  // rst_n returns to IDLE
+  mon_cycle(&r, 20, 1, DM_HIST_INDEX, 9);
+  r.rst_n = 0;
+  mon_cycle(&r, 20, 0, 0, 0);
+  r.rst_n = 1;
+  CHECK(dm_bt_mon_hist_state(r.m) == DM_HIST_IDLE, "IDLE after rst_n");
+  CHECK(mon_cycle(&r, 20, 0, DM_HIST_INDEX, 0) == 0, "HIST_INDEX 0 after rst_n");
+  dm_bt_free(r.m);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -1427,6 +2724,21 @@ int main(void) {
   test_level_learning();
   test_mlse_lane();
   test_regs_mlse();
+  test_loop_arithmetic();
+  test_seq_acquisition();
+  test_seq_causes();
+  test_lock_drift();
+  test_cdr_lane();
+  test_adaptation();
+  test_regs_loops();
+  test_regs_units();
+  test_cal_update();
+  test_cal_meet();
+  test_cal_channel();
+  test_mon_kernels();
+  test_mon_counters();
+  test_mon_snr();
+  test_mon_hist();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

@@ -20,6 +20,8 @@ bind dm_regs dm_regs_checker u_regs_checker (
     .irq_status  (irq_status),
     .irq_enable  (irq_enable),
     .irq         (irq),
+    .relock      (loop_csr.seq_relock),
+    .relock_cmd  (loop_csr.relock_cmd),
     .phase_enable(phase.enable),
     .phase_code  (phase.code),
     .pi_manual   (pi_manual_q),

@@ -23,6 +23,8 @@ module dm_regs_checker
     input logic     [     IRQ_W-1:0]             irq_status,
     input logic     [     IRQ_W-1:0]             irq_enable,
     input logic                                  irq,
+    input logic                                  relock,
+    input logic                                  relock_cmd,
     input logic                                  phase_enable,
     input logic     [      PI_W-1:0]             phase_code,
     input logic     [      PI_W-1:0]             pi_manual,
@@ -42,8 +44,12 @@ module dm_regs_checker
   logic done;
 
   // Checks start after the first cycle with presetn low, because the state
-  // before it is the random initial state
-  always_ff @(posedge clk) begin
+  // before it is the random initial state. The flag itself starts at 0.
+  initial begin
+    started = 1'b0;
+  end
+
+  always @(posedge clk) begin
     if (!presetn) begin
       started <= 1'b1;
     end
@@ -149,6 +155,12 @@ module dm_regs_checker
   ) |-> irq == $past(
       |(irq_status & irq_enable)
   ));
+
+  a_relock_sets_status :
+  assert property (disable iff (!started || !presetn) relock |=> irq_status[IRQ_RELOCK]);
+
+  a_relock_cmd_on_write :
+  assert property (disable iff (!started || !presetn) relock_cmd |-> done && pwrite && !pslverr);
 
   // ---------------------------------------------------------------------------
   // Port registers

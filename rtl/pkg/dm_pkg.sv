@@ -163,6 +163,8 @@ package dm_pkg;
   localparam int SEQ_WIN_MIN       = 4;    // WIN_LOG2 floor
   localparam int SEQ_TIMER_W       = 16;
   localparam int SEQ_THRESH_W      = 16;
+  localparam int SEQ_DRIFT_W       = 8;    // codes of proportional movement per window
+  localparam int CDR_PROP_W        = PHASE_W + 1;  // P as the lock test sees it
   localparam int SEQ_BINS_W        = 4;
   localparam int SEQ_WINDOWS_W     = 8;
   localparam int SEQ_LOCK_POSITIONS = 32;  // positions 0 to 31 feed the lock test
@@ -173,6 +175,7 @@ package dm_pkg;
     logic                      mlse;
     logic                      prbs_lol;
     logic [SEQ_WIN_W-1:0]      win_log2;
+    logic [SEQ_DRIFT_W-1:0]    drift;
     logic [SEQ_THRESH_W-1:0]   thresh;
     logic [FREQ_W-1:0]         freq_step;
     logic [SEQ_BINS_W-1:0]     bin_count;
@@ -291,7 +294,8 @@ package dm_pkg;
   localparam int IRQ_COEF_REFUSE = 3;
   localparam int IRQ_COMMIT_DONE = 4;
   localparam int IRQ_LOCK_CHANGE = 5;
-  localparam int IRQ_W           = 6;
+  localparam int IRQ_RELOCK      = 6;
+  localparam int IRQ_W           = 7;
 
   // ---------------------------------------------------------------------------
   // Tie rules

@@ -24,6 +24,9 @@ module dm_regs
            dm_phase_if.unit                                   phase,
            dm_cal_if.unit                                     cal,
            dm_level_host_if.regs                              level_host,
+           dm_loop_csr_if.regs                                loop_csr,
+           dm_seq_if.unit                                     seq,
+           dm_target_if.unit                                  target,
     output logic                 [      PI_W-1:0]             pi_code,
     output logic                 [    SLICES-1:0][TRIM_W-1:0] skew_trim,
     output logic                                              irq
@@ -143,7 +146,38 @@ module dm_regs
   logic         [       IRQ_W-1:0]             irq_enable;
   logic                                        link_locked;
 
-  assign link_locked = ctrl_q.lane_en & ctrl_q.host_lock;
+  assign link_locked = seq.active ? seq.locked : ctrl_q.lane_en & ctrl_q.host_lock;
+
+  // The remaining sequencer controls go to the loops alone
+  logic unused_seq;
+  assign unused_seq = ^{
+      seq.acq_start,
+      seq.cdr_run,
+      seq.cdr_late,
+      seq.track_gains,
+      seq.adapt_allow,
+      seq.mlse_mode,
+      seq.freq_preset,
+      seq.freq_bin
+  };
+
+  // ---------------------------------------------------------------------------
+  // Loop registers
+  // ---------------------------------------------------------------------------
+  logic [LOOP_REGS-1:0][APB_DATA_W-1:0] loop_word;
+
+  dm_regs_loops u_loops (
+      .clk       (clk),
+      .presetn   (presetn),
+      .write     (write[LOOP_FIRST+:LOOP_REGS]),
+      .pwdata    (pwdata),
+      .write_mask(write_mask),
+      .pi_manual (pi_manual_q),
+      .seq_state (seq.state),
+      .target    (target),
+      .loop_csr  (loop_csr),
+      .word      (loop_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Register words
@@ -231,6 +265,11 @@ module dm_regs
     word[REG_LEVEL_INIT][LEVEL_SCALE_LSB+:SCALE_W] = level_scale_q;
     word[REG_LEVEL_INIT][LEVEL_ALPHA_LSB+:ALPHA_W] = level_alpha_q;
     word[REG_LEVEL_TABLE] = APB_DATA_W'(signed'(level_host.entry[index[LEVEL_INDEX_W-1:0]]));
+
+    // Loops
+    for (int r = 0; r < LOOP_REGS; r++) begin
+      word[LOOP_FIRST+r] = loop_word[r];
+    end
   end
 
   // Byte merge of the write data into the current word
@@ -412,9 +451,9 @@ module dm_regs
   assign csr.decoder_cfg.precode_en = precode_active_q;
   assign csr.decoder_cfg.prbs_en    = ctrl_q.prbs_en;
   assign csr.decoder_cfg.burst      = burst_q;
-  assign csr.path_mlse              = path_active_q;
+  assign csr.path_mlse              = seq.active ? seq.path_mlse : path_active_q;
   assign csr.mlse_cfg               = mlse_active_q;
-  assign csr.mlse_en                = mlse_en_q;
+  assign csr.mlse_en                = seq.active ? seq.mlse_en : mlse_en_q;
   assign csr.mlse_clear             = mlse_clear;
 
   // ---------------------------------------------------------------------------
@@ -470,6 +509,7 @@ module dm_regs
       .out_drop    (csr.out_drop),
       .refused     (refused),
       .commit_done (coef_host.commit_done),
+      .relock      (loop_csr.seq_relock),
       .clear       (write[REG_IRQ_STATUS] ? pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0] : '0),
       .enable_write(write[REG_IRQ_ENABLE]),
       .enable_data (word_next[REG_IRQ_ENABLE][IRQ_W-1:0]),
@@ -481,8 +521,8 @@ module dm_regs
   // ---------------------------------------------------------------------------
   // Port registers
   // ---------------------------------------------------------------------------
-  // Clock recovery and calibration take over these outputs once they are
-  // built. Their enables are held low at the top in this release.
+  // Calibration takes over skew_trim once it is built, and its enable is
+  // held low at the top in this release.
   always_ff @(posedge clk) begin
     if (!presetn) begin
       pi_code   <= '0;

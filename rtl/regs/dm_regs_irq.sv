@@ -13,6 +13,7 @@ module dm_regs_irq
     input  logic             out_drop,
     input  logic             refused,
     input  logic             commit_done,
+    input  logic             relock,
     input  logic [IRQ_W-1:0] clear,
     input  logic             enable_write,
     input  logic [IRQ_W-1:0] enable_data,
@@ -49,6 +50,7 @@ module dm_regs_irq
     event_set[IRQ_COEF_REFUSE] = refused;
     event_set[IRQ_COMMIT_DONE] = commit_done;
     event_set[IRQ_LOCK_CHANGE] = locked != locked_last;
+    event_set[IRQ_RELOCK]      = relock;
   end
 
   // ---------------------------------------------------------------------------

@@ -43,6 +43,24 @@ package dm_regs_pkg;
     REG_STAGING_COEF,
     REG_ACTIVE_COEF,
     REG_PRESET_COEF,
+    REG_CDR_CTRL,
+    REG_CDR_GAIN,
+    REG_CDR_OFFSET,
+    REG_CDR_FREQ,
+    REG_CDR_PHASE,
+    REG_ADAPT_CTRL,
+    REG_ADAPT_INIT,
+    REG_ADAPT_TARGET,
+    REG_ADAPT_UPDATES,
+    REG_SEQ_CTRL,
+    REG_SEQ_LOCK,
+    REG_SEQ_FREQ,
+    REG_SEQ_TIME,
+    REG_SEQ_LIMIT,
+    REG_SEQ_STATUS,
+    REG_SEQ_RELOCKS,
+    REG_SEQ_CMD,
+    REG_SEQ_LOCK_TIME,
     REG_MLSE_CTRL,
     REG_MLSE_CFG,
     REG_MLSE_MERGES,
@@ -56,6 +74,10 @@ package dm_regs_pkg;
   } reg_e;
 
   typedef logic [REG_COUNT-1:0] reg_sel_t;
+
+  // The loop registers are one run of selects, handled by dm_regs_loops
+  localparam int LOOP_FIRST = REG_CDR_CTRL;
+  localparam int LOOP_REGS = REG_SEQ_LOCK_TIME - REG_CDR_CTRL + 1;
 
   // ---------------------------------------------------------------------------
   // Byte offsets
@@ -93,6 +115,24 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAGING_COEF = 12'h280;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_COEF = 12'h300;
   localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_COEF = 12'h380;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CDR_CTRL = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CDR_GAIN = 12'h404;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CDR_OFFSET = 12'h408;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CDR_FREQ = 12'h40C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CDR_PHASE = 12'h410;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_CTRL = 12'h500;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_INIT = 12'h504;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_TARGET = 12'h508;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPT_UPDATES = 12'h50C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_CTRL = 12'h600;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_LOCK = 12'h604;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_FREQ = 12'h608;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_TIME = 12'h60C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_LIMIT = 12'h610;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_STATUS = 12'h614;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_RELOCKS = 12'h618;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_CMD = 12'h61C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_LOCK_TIME = 12'h620;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CTRL = 12'h700;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CFG = 12'h704;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_MERGES = 12'h708;
@@ -146,6 +186,24 @@ package dm_regs_pkg;
       REG_STAGING_COEF:   return ADDR_STAGING_COEF;
       REG_ACTIVE_COEF:    return ADDR_ACTIVE_COEF;
       REG_PRESET_COEF:    return ADDR_PRESET_COEF;
+      REG_CDR_CTRL:       return ADDR_CDR_CTRL;
+      REG_CDR_GAIN:       return ADDR_CDR_GAIN;
+      REG_CDR_OFFSET:     return ADDR_CDR_OFFSET;
+      REG_CDR_FREQ:       return ADDR_CDR_FREQ;
+      REG_CDR_PHASE:      return ADDR_CDR_PHASE;
+      REG_ADAPT_CTRL:     return ADDR_ADAPT_CTRL;
+      REG_ADAPT_INIT:     return ADDR_ADAPT_INIT;
+      REG_ADAPT_TARGET:   return ADDR_ADAPT_TARGET;
+      REG_ADAPT_UPDATES:  return ADDR_ADAPT_UPDATES;
+      REG_SEQ_CTRL:       return ADDR_SEQ_CTRL;
+      REG_SEQ_LOCK:       return ADDR_SEQ_LOCK;
+      REG_SEQ_FREQ:       return ADDR_SEQ_FREQ;
+      REG_SEQ_TIME:       return ADDR_SEQ_TIME;
+      REG_SEQ_LIMIT:      return ADDR_SEQ_LIMIT;
+      REG_SEQ_STATUS:     return ADDR_SEQ_STATUS;
+      REG_SEQ_RELOCKS:    return ADDR_SEQ_RELOCKS;
+      REG_SEQ_CMD:        return ADDR_SEQ_CMD;
+      REG_SEQ_LOCK_TIME:  return ADDR_SEQ_LOCK_TIME;
       REG_MLSE_CTRL:      return ADDR_MLSE_CTRL;
       REG_MLSE_CFG:       return ADDR_MLSE_CFG;
       REG_MLSE_MERGES:    return ADDR_MLSE_MERGES;
@@ -201,6 +259,20 @@ package dm_regs_pkg;
   ) | one_hot(
       REG_PRESET_COEF
   ) | one_hot(
+      REG_CDR_FREQ
+  ) | one_hot(
+      REG_CDR_PHASE
+  ) | one_hot(
+      REG_ADAPT_TARGET
+  ) | one_hot(
+      REG_ADAPT_UPDATES
+  ) | one_hot(
+      REG_SEQ_STATUS
+  ) | one_hot(
+      REG_SEQ_RELOCKS
+  ) | one_hot(
+      REG_SEQ_LOCK_TIME
+  ) | one_hot(
       REG_MLSE_MERGES
   ) | one_hot(
       REG_MLSE_VECTORS
@@ -226,6 +298,7 @@ package dm_regs_pkg;
   localparam int CMD_COMMIT = 0;
   localparam int CMD_PUBLISH = 1;
   localparam int CMD_INIT = 0;
+  localparam int CMD_RELOCK = 0;
 
   localparam int STATUS_LOS = 0;
   localparam int STATUS_PRBS_LOCK = 1;
@@ -251,6 +324,40 @@ package dm_regs_pkg;
   localparam int SLICE_OFFSET_LSB = 0;
   localparam int SLICE_GAIN_LSB = 16;
   localparam int SLICE_ALIGN = 31;
+
+  localparam int CDR_FREEZE = 0;
+  localparam int CDR_UPDATE_LSB = 4;
+  localparam int CDR_MAX_STEP_LSB = 8;
+  localparam int CDR_KP_ACQ_LSB = 0;
+  localparam int CDR_KI_ACQ_LSB = 8;
+  localparam int CDR_KP_TRK_LSB = 16;
+  localparam int CDR_KI_TRK_LSB = 24;
+
+  localparam int ADAPT_FREEZE = 0;
+  localparam int ADAPT_ALPHA_EN = 1;
+  localparam int ADAPT_MU_LSB = 4;
+  localparam int ADAPT_MU_TARGET_LSB = 8;
+  localparam int ADAPT_COMMIT_LSB = 12;
+  localparam int ADAPT_SCALE_LSB = 0;
+  localparam int ADAPT_ALPHA_LSB = 16;
+
+  localparam int SEQ_AUTO = 0;
+  localparam int SEQ_MLSE = 1;
+  localparam int SEQ_PRBS_LOL = 2;
+  localparam int SEQ_WIN_LSB = 0;
+  localparam int SEQ_DRIFT_LSB = 8;
+  localparam int SEQ_THRESH_LSB = 16;
+  localparam int SEQ_STEP_LSB = 0;
+  localparam int SEQ_BINS_LSB = 16;
+  localparam int SEQ_DWELL_LSB = 0;
+  localparam int SEQ_LOCK_GOOD_LSB = 8;
+  localparam int SEQ_TRAIN_LSB = 16;
+  localparam int SEQ_MLSE_LSB = 24;
+  localparam int SEQ_TIMEOUT_LSB = 0;
+  localparam int SEQ_LOL_LSB = 8;
+  localparam int SEQ_STATE_LSB = 0;
+  localparam int SEQ_CAUSE_LSB = 4;
+  localparam int SEQ_BIN_LSB = 8;
 
   localparam int MLSE_ENABLE = 0;
   localparam int MLSE_MARGIN_LSB = 0;
@@ -291,5 +398,43 @@ package dm_regs_pkg;
   localparam logic [LEVEL_STEP_W-1:0] LEVEL_STEP_RESET = 3'd2;
   localparam logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 9'd64;
   localparam logic [ALPHA_W-1:0] LEVEL_ALPHA_RESET = 8'd0;
+
+  localparam cdr_cfg_t CDR_RESET = '{
+      freeze: 1'b0,
+      update_log2: 3'd2,
+      max_step: 6'd32,
+      kp_acq: 5'd2,
+      ki_acq: 5'd9,
+      kp_trk: 5'd5,
+      ki_trk: 5'd13,
+      offset: '0
+  };
+
+  localparam adapt_cfg_t ADAPT_RESET = '{
+      freeze: 1'b0,
+      alpha_en: 1'b0,
+      mu: 4'd12,
+      mu_target: 4'd4,
+      commit_log2: 4'd8,
+      init_scale: 9'd64,
+      init_alpha: 8'd0
+  };
+
+  localparam seq_cfg_t SEQ_RESET = '{
+      auto_en: 1'b0,
+      mlse: 1'b1,
+      prbs_lol: 1'b0,
+      win_log2: 4'd8,
+      drift: 8'd16,
+      thresh: 16'd819,
+      freq_step: 16'd3500,
+      bin_count: 4'd11,
+      dwell: 8'd8,
+      lock_good: 8'd2,
+      train: 8'd16,
+      mlse_windows: 8'd4,
+      phase_timeout: 8'd16,
+      lol_count: 8'd4
+  };
 
 endpackage

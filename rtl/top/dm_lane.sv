@@ -47,6 +47,9 @@ module dm_lane
   dm_cal_if cal ();
   dm_level_host_if level_host ();
   dm_level_if level ();
+  dm_seq_if seq ();
+  dm_target_if target ();
+  dm_loop_csr_if loop_csr ();
 
   // ---------------------------------------------------------------------------
   // ADC port
@@ -57,40 +60,11 @@ module dm_lane
   // ---------------------------------------------------------------------------
   // Units not built in this release
   // ---------------------------------------------------------------------------
-  // Adaptation engine and link sequencer
-  assign coef_loops.adapt_wr     = 1'b0;
-  assign coef_loops.adapt_index  = '0;
-  assign coef_loops.adapt_data   = '0;
-  assign coef_loops.adapt_commit = 1'b0;
-  assign coef_loops.adapt_enable = 1'b0;
-  assign coef_loops.seq_preset   = 1'b0;
-  assign coef_loops.seq_shadow   = 1'b0;
-
-  // Bank events and the active set are read by the adaptation engine alone
-  logic unused_loops;
-  assign unused_loops = ^{
-      coef_loops.owner,
-      coef_loops.commit_done,
-      coef_loops.commit_src,
-      coef_loops.adapt_cancel,
-      coef_loops.reload,
-      coef_loops.active
-  };
-
-  // Sequencer level table INIT
-  assign level_host.seq_init = 1'b0;
-  assign level_host.seq_scale = '0;
-  assign level_host.seq_alpha = '0;
-
-  // Clock recovery
-  assign phase.enable = 1'b0;
-  assign phase.code = '0;
-
   // TI-ADC calibration
   assign cal.enable = 1'b0;
   assign cal.offset = '0;
-  assign cal.gain = '0;
-  assign cal.trim = '0;
+  assign cal.gain   = '0;
+  assign cal.trim   = '0;
 
   // ---------------------------------------------------------------------------
   // Data path
@@ -165,6 +139,52 @@ module dm_lane
   );
 
   // ---------------------------------------------------------------------------
+  // Loops
+  // ---------------------------------------------------------------------------
+  dm_cdr #(
+      .LANES(LANE_WIDTH)
+  ) u_cdr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .presetn  (presetn),
+      .early_tap(early_tap),
+      .late_tap (late_tap),
+      .target   (target),
+      .seq      (seq),
+      .loop_csr (loop_csr),
+      .phase    (phase)
+  );
+
+  dm_adapt #(
+      .LANES(LANE_WIDTH)
+  ) u_adapt (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .samples (ingress_out),
+      .late_tap(late_tap),
+      .coef    (coef_loops),
+      .seq     (seq),
+      .loop_csr(loop_csr),
+      .target  (target)
+  );
+
+  dm_seq #(
+      .LANES(LANE_WIDTH)
+  ) u_seq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .early_tap(early_tap),
+      .late_tap (late_tap),
+      .csr      (csr),
+      .loop_csr (loop_csr),
+      .target   (target),
+      .coef     (coef_loops),
+      .level    (level_host),
+      .phase    (phase),
+      .seq      (seq)
+  );
+
+  // ---------------------------------------------------------------------------
   // Level estimator
   // ---------------------------------------------------------------------------
   dm_level_est #(
@@ -200,6 +220,9 @@ module dm_lane
       .phase     (phase),
       .cal       (cal),
       .level_host(level_host),
+      .loop_csr  (loop_csr),
+      .seq       (seq),
+      .target    (target),
       .pi_code   (pi_code),
       .skew_trim (skew_trim),
       .irq       (irq)

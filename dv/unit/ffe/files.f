@@ -15,3 +15,6 @@ dv/model/dm_bt.c
 dv/model/dm_bt_regs.c
 dv/model/dm_bt_mlse.c
 dv/model/dm_bt_level.c
+dv/model/dm_bt_loops.c
+dv/model/dm_bt_tical.c
+dv/model/dm_bt_monitor.c

@@ -1,0 +1,632 @@
+// =============================================================================
+// dm_bt_loops.c : clock recovery, adaptation and link sequencer
+// =============================================================================
+#include "dm_bt_int.h"
+
+#include <string.h>
+
+// -----------------------------------------------------------------------------
+// Arithmetic kernels
+// -----------------------------------------------------------------------------
+static int64_t clamp64(int64_t value, int64_t lo, int64_t hi) {
+  return value < lo ? lo : (value > hi ? hi : value);
+}
+
+static int sign_of(int64_t value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+static int level_of(int symbol) { return 2 * (symbol & 3) - 3; }
+
+int64_t dm_bt_round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return (value + ((int64_t)1 << (shift - 1))) >> shift;
+}
+
+int64_t dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes, int carry[3],
+                         int alpha, int offset) {
+  int64_t a_sum = 0, b_sum = 0;
+  int y_prev = carry[0], a1 = carry[1], a2 = carry[2];
+  for (int p = 0; p < lanes; p++) {
+    int a = level_of(sym[p]);
+    a_sum += (int64_t)y[p] * a1 - (int64_t)y_prev * a;
+    b_sum += (int64_t)y[p] * a2 - (int64_t)y_prev * a1;
+    a2 = a1;
+    a1 = a;
+    y_prev = y[p];
+  }
+  carry[0] = y_prev;
+  carry[1] = a1;
+  carry[2] = a2;
+  return a_sum + dm_bt_round_shift((int64_t)alpha * b_sum, 8) + offset;
+}
+
+void dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step, int *freq,
+                      int32_t *phase) {
+  int64_t proportional = dm_bt_round_shift(sum, kp);
+  int64_t integral = dm_bt_round_shift(sum, ki);
+  int64_t limit = 4096 * (int64_t)max_step;
+  *freq = (int)clamp64(*freq + integral, -32768, 32767);
+  int64_t step = clamp64(proportional + (int64_t)period * *freq, -limit, limit);
+  *phase = (int32_t)((*phase + step) & 0x7FFFF);
+}
+
+// Bins 0, +1, -1, +2, -2 ... steps. The preset saturates to the width of F.
+int dm_bt_freq_preset(int bin, int step) {
+  int64_t size = (int64_t)((bin + 1) / 2) * step;
+  return (int)clamp64(bin & 1 ? size : -size, -32768, 32767);
+}
+
+int dm_bt_adapt_target(int scale, int alpha, int sym, int sym_prev) {
+  int64_t level = 256 * level_of(sym) + (int64_t)alpha * level_of(sym_prev);
+  return (int)dm_bt_round_shift(scale * level, 8);
+}
+
+int32_t dm_bt_adapt_step(int32_t acc, int sign, int sample, int mu) {
+  int64_t next = acc - (int64_t)sign * sample * ((int64_t)1 << (16 - mu));
+  return (int32_t)clamp64(next, -(1 << 25), (1 << 25) - 1);
+}
+
+int dm_bt_adapt_coef(int32_t acc) {
+  return (int)clamp64(dm_bt_round_shift(acc, 16), -512, 511);
+}
+
+// -----------------------------------------------------------------------------
+// Registers
+// -----------------------------------------------------------------------------
+void bt_loops_regs_reset(dm_bt_t *m) {
+  bt_loop_regs_t *r = &m->loop.reg;
+  r->cdr_ctrl = DM_CDR_CTRL_RESET;
+  r->cdr_gain = DM_CDR_GAIN_RESET;
+  r->cdr_offset = DM_CDR_OFFSET_RESET;
+  r->adapt_ctrl = DM_ADAPT_CTRL_RESET;
+  r->adapt_init = DM_ADAPT_INIT_RESET;
+  r->seq_ctrl = DM_SEQ_CTRL_RESET;
+  r->seq_lock = BT_SEQ_LOCK_RESET;
+  r->seq_freq = DM_SEQ_FREQ_RESET;
+  r->seq_time = DM_SEQ_TIME_RESET;
+  r->seq_limit = DM_SEQ_LIMIT_RESET;
+  r->pi_manual = DM_PI_MANUAL_RESET;
+  m->loop.relock_cmd = 0;
+}
+
+static uint32_t bytes_of(uint32_t strb) {
+  uint32_t bytes = 0;
+  for (int i = 0; i < 4; i++)
+    if (strb >> i & 1) bytes |= 0xFFu << (8 * i);
+  return bytes;
+}
+
+static uint32_t merge(uint32_t old, uint32_t wdata, uint32_t strb, uint32_t mask) {
+  uint32_t bytes = bytes_of(strb);
+  return ((old & ~bytes) | (wdata & bytes)) & mask;
+}
+
+uint32_t bt_loops_read(const dm_bt_t *m, uint32_t addr) {
+  const bt_loop_regs_t *r = &m->loop.reg;
+  switch (addr) {
+    case DM_CDR_CTRL:   return r->cdr_ctrl;
+    case DM_CDR_GAIN:   return r->cdr_gain;
+    case DM_CDR_OFFSET: return r->cdr_offset;
+    case DM_ADAPT_CTRL: return r->adapt_ctrl;
+    case DM_ADAPT_INIT: return r->adapt_init;
+    case DM_SEQ_CTRL:   return r->seq_ctrl;
+    case DM_SEQ_LOCK:   return r->seq_lock;
+    case DM_SEQ_FREQ:   return r->seq_freq;
+    case DM_SEQ_TIME:   return r->seq_time;
+    case DM_SEQ_LIMIT:  return r->seq_limit;
+    default:            return 0;
+  }
+}
+
+// Returns 0, or 1 for an address that is not a writable loop register
+int bt_loops_write(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
+  bt_loop_regs_t *r = &m->loop.reg;
+  switch (addr) {
+    case DM_CDR_CTRL:   r->cdr_ctrl = merge(r->cdr_ctrl, wdata, strb, DM_CDR_CTRL_MASK); break;
+    case DM_CDR_GAIN:   r->cdr_gain = merge(r->cdr_gain, wdata, strb, DM_CDR_GAIN_MASK); break;
+    case DM_CDR_OFFSET: r->cdr_offset = merge(r->cdr_offset, wdata, strb, DM_CDR_OFFSET_MASK); break;
+    case DM_ADAPT_CTRL: r->adapt_ctrl = merge(r->adapt_ctrl, wdata, strb, DM_ADAPT_CTRL_MASK); break;
+    case DM_ADAPT_INIT: r->adapt_init = merge(r->adapt_init, wdata, strb, DM_ADAPT_INIT_MASK); break;
+    case DM_SEQ_CTRL:   r->seq_ctrl = merge(r->seq_ctrl, wdata, strb, DM_SEQ_CTRL_MASK); break;
+    case DM_SEQ_LOCK:   r->seq_lock = merge(r->seq_lock, wdata, strb, BT_SEQ_LOCK_MASK); break;
+    case DM_SEQ_FREQ:   r->seq_freq = merge(r->seq_freq, wdata, strb, BT_SEQ_FREQ_MASK); break;
+    case DM_SEQ_TIME:   r->seq_time = merge(r->seq_time, wdata, strb, BT_SEQ_TIME_MASK); break;
+    case DM_SEQ_LIMIT:  r->seq_limit = merge(r->seq_limit, wdata, strb, DM_SEQ_LIMIT_MASK); break;
+    case DM_SEQ_CMD:
+      if (wdata & bytes_of(strb) & DM_SEQ_CMD_RELOCK) m->loop.relock_cmd = 1;
+      break;
+    default:
+      return 1;
+  }
+  return 0;
+}
+
+void bt_loops_image(const dm_bt_t *m, bt_img_t *im) {
+  const bt_loops_t *l = &m->loop;
+  im->cdr_freq = (uint32_t)l->freq & 0xFFFFu;
+  im->cdr_phase = (uint32_t)l->phase;
+  im->adapt_target = (uint32_t)(l->scale_acc >> 8) | (uint32_t)(l->alpha_acc >> 8) << 16;
+  im->adapt_updates = l->updates;
+  im->seq_status = (uint32_t)l->state | (uint32_t)l->cause << 4 | (uint32_t)l->bin << 8;
+  im->seq_relocks = l->relocks;
+  im->seq_lock_time = l->lock_time;
+}
+
+// -----------------------------------------------------------------------------
+// Life cycle
+// -----------------------------------------------------------------------------
+// The model starts as in the first cycle after rst_n, with u and m at 0 and a
+// reload pulse pending.
+void bt_loops_create(dm_bt_t *m) {
+  bt_loops_t *l = &m->loop;
+  memset(l, 0, sizeof(*l));
+  bt_loops_regs_reset(m);
+  l->seen = l->reg;
+  l->state = DM_STATE_DISABLED;
+  l->scale_acc = 256 * BT_FIELD(l->reg.adapt_init, BT_INIT_SCALE);
+  l->position = 1;
+  l->last_reload = -1000;
+  for (int i = 0; i < HIST_RING; i++) m->path_hist[i] = -1;
+}
+
+// -----------------------------------------------------------------------------
+// Signals of the current cycle
+// -----------------------------------------------------------------------------
+void bt_loops_begin(dm_bt_t *m) {
+  bt_loops_t *l = &m->loop;
+  int state = l->state;
+  int in_mlse = state == DM_STATE_MLSE_ENABLE || (state == DM_STATE_LOCKED && l->via_mlse);
+
+  l->active = state != DM_STATE_DISABLED;
+  l->path = (state == DM_STATE_MLSE_ENABLE && l->moved) || (state == DM_STATE_LOCKED && l->via_mlse);
+  l->late = l->path;
+  l->mlse_mode = l->active ? in_mlse : (m->mlse_ctrl_seen & DM_MLSE_CTRL_ENABLE) != 0;
+  l->locked = l->active ? state == DM_STATE_LOCKED
+                        : (m->ctrl_seen & DM_CTRL_LANE_EN) && (m->ctrl_seen & DM_CTRL_HOST_LOCK);
+  l->allow = state == DM_STATE_DISABLED || state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE ||
+             state == DM_STATE_LOCKED;
+
+  // reload pulse: after a commit not made by the engine, at a hand-over to
+  // adaptation ownership and in the first cycle after rst_n
+  l->reload = (m->rst_n && !l->rst_prev) || (m->owner_eff && !l->owner_prev) ||
+              (m->took_last && m->last_src != DM_BT_SRC_ADAPT);
+  if (l->reload) l->last_reload = m->cycle;
+
+  m->enable_hist[m->cycle & HIST_MASK] = l->mlse_mode;
+  m->path_hist[m->cycle & HIST_MASK] = l->active ? l->path : -1;
+}
+
+// Position of every accepted vector for the adaptation window
+void bt_loops_sample(dm_bt_t *m) {
+  bt_loops_t *l = &m->loop;
+  if (!m->rst_n) return;
+  l->position_of[m->cycle & LOOP_MASK] = (uint8_t)l->position;
+  l->position = l->position + 1 < m->lanes ? l->position + 1 : 1;
+}
+
+// -----------------------------------------------------------------------------
+// Clock recovery detector and lock test, current cycle
+// -----------------------------------------------------------------------------
+// Only the selected tap replaces the carried values, so a tap switch starts
+// from the other tap's last vector.
+static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late, int alpha) {
+  bt_loops_t *l = &m->loop;
+  int offset = bt_sext(l->seen.cdr_offset, 16);
+  const bt_vec_t *e = l->late ? late : early;
+  if (!e) return offset;
+
+  const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
+  int carry[3] = {l->carry.y, l->carry.a1, l->carry.a2};
+  int64_t det = dm_bt_cdr_detect(e->y, sym, m->lanes, carry, alpha, offset);
+  l->carry.y = carry[0];
+  l->carry.a1 = carry[1];
+  l->carry.a2 = carry[2];
+  return det;
+}
+
+static int lock_count(const dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
+  const bt_vec_t *e = m->loop.late ? late : early;
+  if (!e) return 0;
+  const uint8_t *rel = m->loop.late ? e->rel : e->slicer_rel;
+  int count = 0;
+  for (int p = 0; p < 32; p++) count += rel[p] == 0;
+  return count;
+}
+
+// -----------------------------------------------------------------------------
+// Adaptation, edge ending the current cycle
+// -----------------------------------------------------------------------------
+// Window of vector v with the engine's cursor in cycle v + 5, as the FFE sees
+// the samples of vectors v - 1 to v + 1
+static void adapt_capture(dm_bt_t *m, int64_t v) {
+  bt_loops_t *l = &m->loop;
+  if (v < 0) return;
+  const bt_vec_t *around[3] = {bt_vector(m, v - 1), bt_vector(m, v), bt_vector(m, v + 1)};
+  int lanes = m->lanes;
+  int base = l->position_of[v & LOOP_MASK] + l->cursor;
+  for (int k = 0; k < DM_BT_TAPS; k++) {
+    int q = base - k;
+    int which = q < 0 ? 0 : (q >= lanes ? 2 : 1);
+    int index = q < 0 ? q + lanes : (q >= lanes ? q - lanes : q);
+    l->window[v & LOOP_MASK][k] = around[which] ? around[which]->c[index] : 0;
+  }
+}
+
+static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
+  bt_loops_t *l = &m->loop;
+  const bt_loop_regs_t *r = &l->seen;
+  int running = m->owner_eff == 1 && l->allow && !BT_FIELD(r->adapt_ctrl, BT_ADAPT_FREEZE) &&
+                m->rst_n;
+  int quiet = m->cycle - l->last_reload >= ADAPT_HOLD;
+  int mu = BT_FIELD(r->adapt_ctrl, BT_ADAPT_MU);
+  int mu_target = BT_FIELD(r->adapt_ctrl, BT_ADAPT_MU_TARGET);
+  int commit_log2 = BT_FIELD(r->adapt_ctrl, BT_ADAPT_COMMIT_LOG2);
+  if (mu_target > 8) mu_target = 8;
+  if (commit_log2 < 6) commit_log2 = 6;
+
+  adapt_capture(m, m->cycle - 5);
+
+  // write sequence, from the accumulators as they are in this cycle
+  int step = l->commit_count & ((1 << commit_log2) - 1);
+  if (l->sequence && (!running || l->reload)) l->sequence = 0;
+  if (!l->sequence && step == 0 && running && quiet) l->sequence = 1;
+  if (l->sequence && !l->external) {
+    if (step < DM_BT_TAPS) {
+      bt_shadow_write(m, step, dm_bt_adapt_coef(l->acc[step]));
+    } else if (step == DM_BT_CURSOR_INDEX) {
+      bt_shadow_write(m, DM_BT_CURSOR_INDEX, l->cursor);
+    } else if (step == DM_BT_CURSOR_INDEX + 1) {
+      m->req[DM_BT_SRC_ADAPT] = 1;
+      m->last_commit_req = m->cycle;
+    }
+  }
+  if (step >= DM_BT_CURSOR_INDEX + 1) l->sequence = 0;
+
+  // update from the late tap
+  int update = running && late && quiet;
+  int32_t next_alpha = l->alpha_acc;
+  if (update) {
+    int64_t v = m->cycle - DM_BT_AT_LATE_TAP;
+    int p = l->position_of[v & LOOP_MASK];
+    int a = late->sym[p], a_prev = late->sym[p - 1];
+    int target = dm_bt_adapt_target(scale, alpha, a, a_prev);
+    int s = sign_of(late->y[p] - target);
+    const int8_t *w = l->window[v & LOOP_MASK];
+    for (int k = 0; k < DM_BT_TAPS; k++)
+      if (k != l->cursor && k != l->cursor - 1) l->acc[k] = dm_bt_adapt_step(l->acc[k], s, w[k], mu);
+    int level = 256 * level_of(a) + alpha * level_of(a_prev);
+    int32_t move = (int32_t)(1 << (8 - mu_target));
+    l->scale_acc = (int32_t)clamp64(l->scale_acc + s * sign_of(level) * move, 0, (1 << 17) - 1);
+    if (l->mlse_mode && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN))
+      next_alpha = (int32_t)clamp64(l->alpha_acc + s * sign_of(level_of(a_prev)) * move, 0,
+                                    (1 << 16) - 1);
+    if (l->updates != 0xFFFFFFFFu) l->updates++;
+  }
+
+  // target accumulators
+  if (!m->rst_n || (l->state == DM_STATE_WAIT_SIGNAL && l->first))
+    l->scale_acc = 256 * BT_FIELD(r->adapt_init, BT_INIT_SCALE);
+  if (!m->rst_n || !l->mlse_mode) l->alpha_acc = 0;
+  else if (!l->mlse_mode_prev) l->alpha_acc = 256 * BT_FIELD(r->adapt_init, BT_INIT_ALPHA);
+  else l->alpha_acc = next_alpha;
+
+  // reload from the active set as it stands in this cycle
+  if (l->reload) {
+    for (int k = 0; k < DM_BT_TAPS; k++) l->acc[k] = 65536 * m->active.coef[k];
+    l->cursor = m->active.cursor;
+  }
+
+  if (!m->rst_n) {
+    l->commit_count = 0;
+    l->sequence = 0;
+    l->updates = 0;
+    l->position = 1;
+    memset(l->window, 0, sizeof(l->window));
+  } else {
+    l->commit_count = (l->commit_count + 1) & 0xFFFF;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Link sequencer, edge ending the current cycle
+// -----------------------------------------------------------------------------
+static int at_least_one(int count) { return count ? count : 1; }
+
+static void seq_enter(bt_loops_t *l, int state) {
+  l->state = state;
+  l->first = 1;
+  l->timer = 0;
+  l->window_sum = 0;
+  l->drift_sum = 0;
+  l->windows = 0;
+  l->good_run = 0;
+  l->bad_run = 0;
+  l->moved = 0;
+}
+
+static void seq_relock(bt_loops_t *l, int cause) {
+  seq_enter(l, DM_STATE_WAIT_SIGNAL);
+  l->cause = cause;
+  if (l->relocks != 0xFFFFFFFFu) l->relocks++;
+  l->relock_irq = 1;
+}
+
+static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
+  bt_loops_t *l = &m->loop;
+  const bt_loop_regs_t *r = &l->seen;
+  int state = l->state;
+  int run = BT_FIELD(r->seq_ctrl, BT_SEQ_AUTO) && (m->ctrl_seen & DM_CTRL_LANE_EN) && m->rst_n;
+  int win_log2 = BT_FIELD(r->seq_lock, BT_SEQ_WIN_LOG2);
+  if (win_log2 < 4) win_log2 = 4;
+  int win_mask = (1 << win_log2) - 1;
+  int64_t total = l->window_sum + l->count;
+  int64_t drift = l->drift_sum + l->step_p;
+  int64_t drift_limit = 4096 * (int64_t)BT_FIELD(r->seq_lock, BT_SEQ_DRIFT);
+  int window_end = (l->timer & win_mask) == win_mask;
+  int good = total <= BT_FIELD(r->seq_lock, BT_SEQ_THRESH) && drift <= drift_limit &&
+             drift >= -drift_limit;
+  int bins = at_least_one(BT_FIELD(r->seq_freq, BT_SEQ_BINS));
+  int dwell = at_least_one(BT_FIELD(r->seq_time, BT_SEQ_DWELL));
+  int lock_good = at_least_one(BT_FIELD(r->seq_time, BT_SEQ_LOCK_GOOD));
+  int train = at_least_one(BT_FIELD(r->seq_time, BT_SEQ_TRAIN));
+  int mlse_windows = at_least_one(BT_FIELD(r->seq_time, BT_SEQ_MLSE_WINDOWS));
+  int timeout = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_PHASE_TIMEOUT));
+  int lol_count = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_LOL_COUNT));
+
+  if (l->acq_cycles != 0xFFFFFFFFu) l->acq_cycles++;
+
+  l->first = 0;
+  l->bin_first = 0;
+  if (!m->rst_n) {
+    seq_enter(l, DM_STATE_DISABLED);
+    l->first = 0;
+    l->cause = DM_CAUSE_NONE;
+    l->relocks = 0;
+    l->lock_time = 0;
+    l->acq_cycles = 0;
+    l->bin = 0;
+    l->via_mlse = 0;
+    l->relock_cmd = 0;
+    return;
+  }
+  if (!run) {
+    if (state != DM_STATE_DISABLED) seq_enter(l, DM_STATE_DISABLED);
+    l->relock_cmd = 0;
+    return;
+  }
+
+  int restart = 0;
+  if (state == DM_STATE_DISABLED) {
+    seq_enter(l, DM_STATE_WAIT_SIGNAL);
+  } else if (los && state >= (int)DM_STATE_FREQ_SEARCH) {
+    seq_relock(l, DM_CAUSE_LOS);
+  } else if (l->relock_cmd) {
+    seq_relock(l, DM_CAUSE_HOST);
+  } else {
+    switch (state) {
+      case DM_STATE_WAIT_SIGNAL:
+        if (!los) {
+          seq_enter(l, DM_STATE_FREQ_SEARCH);
+          l->bin = 0;
+          l->bin_first = 1;
+        }
+        break;
+      case DM_STATE_FREQ_SEARCH:
+        if (!window_end || ++l->windows < dwell) break;
+        if (good) {
+          seq_enter(l, DM_STATE_PHASE_LOCK);
+        } else if (l->bin + 1 < bins) {
+          l->bin++;
+          l->bin_first = 1;
+          l->windows = 0;
+          restart = 1;
+        } else {
+          seq_relock(l, DM_CAUSE_SEARCH);
+        }
+        break;
+      case DM_STATE_PHASE_LOCK:
+        if (!window_end) break;
+        l->windows++;
+        l->good_run = good ? l->good_run + 1 : 0;
+        if (l->good_run >= lock_good) seq_enter(l, DM_STATE_TRAIN);
+        else if (l->windows >= timeout) seq_relock(l, DM_CAUSE_TIMEOUT);
+        break;
+      case DM_STATE_TRAIN:
+        if (!window_end || ++l->windows < train) break;
+        if (!good) {
+          seq_relock(l, DM_CAUSE_TIMEOUT);
+        } else if (BT_FIELD(r->seq_ctrl, BT_SEQ_MLSE)) {
+          seq_enter(l, DM_STATE_MLSE_ENABLE);
+        } else {
+          seq_enter(l, DM_STATE_LOCKED);
+          l->via_mlse = 0;
+        }
+        break;
+      case DM_STATE_MLSE_ENABLE:
+        if (!l->moved) {
+          if (l->timer == MLSE_FILL - 1) {
+            l->moved = 1;
+            l->windows = 0;
+            restart = 1;
+          }
+          break;
+        }
+        if (!window_end || ++l->windows < mlse_windows) break;
+        if (good) {
+          seq_enter(l, DM_STATE_LOCKED);
+          l->via_mlse = 1;
+        } else {
+          seq_relock(l, DM_CAUSE_TIMEOUT);
+        }
+        break;
+      case DM_STATE_LOCKED:
+        if (!window_end) break;
+        l->bad_run = !good || (BT_FIELD(r->seq_ctrl, BT_SEQ_PRBS_LOL) && !prbs_lock)
+                         ? l->bad_run + 1 : 0;
+        if (l->bad_run >= lol_count) seq_relock(l, DM_CAUSE_LOL);
+        break;
+      default:
+        break;
+    }
+  }
+  l->relock_cmd = 0;
+
+  // lock time, loaded as locked is entered so it reads with SEQ_STATUS
+  if (l->first && l->state == DM_STATE_LOCKED) l->lock_time = l->acq_cycles;
+
+  if (l->first || restart) {
+    l->timer = 0;
+    l->window_sum = 0;
+    l->drift_sum = 0;
+  } else {
+    l->timer = (l->timer + 1) & 0xFFFF;
+    l->window_sum = window_end ? 0 : total;
+    l->drift_sum = window_end ? 0 : drift;
+  }
+  if (window_end) {
+    l->last_count = total;
+    l->last_drift = drift;
+  }
+  if (l->first && l->state == DM_STATE_WAIT_SIGNAL) l->acq_cycles = 0;
+}
+
+// -----------------------------------------------------------------------------
+// Clock recovery, edge ending the current cycle
+// -----------------------------------------------------------------------------
+static void cdr_edge(dm_bt_t *m, int64_t det) {
+  bt_loops_t *l = &m->loop;
+  const bt_loop_regs_t *r = &l->seen;
+  int state = l->state;
+  int log2 = BT_FIELD(r->cdr_ctrl, BT_CDR_UPDATE_LOG2);
+  if (log2 > 4) log2 = 4;
+  int period = 1 << log2;
+
+  l->det[m->cycle & DET_MASK] = det;
+  l->step_p = 0;
+
+  // Gains are picked one cycle ahead of the update edge that uses them
+  int kp = l->kp_next, ki = l->ki_next;
+  int track = state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE || state == DM_STATE_LOCKED;
+  l->kp_next = track ? BT_FIELD(r->cdr_gain, BT_CDR_KP_TRK) : BT_FIELD(r->cdr_gain, BT_CDR_KP_ACQ);
+  l->ki_next = track ? BT_FIELD(r->cdr_gain, BT_CDR_KI_TRK) : BT_FIELD(r->cdr_gain, BT_CDR_KI_ACQ);
+  if (state == DM_STATE_DISABLED) {
+    l->phase = (int32_t)(r->pi_manual & 0x7F) << 12;
+    l->freq = 0;
+  }
+  if (!m->rst_n) {
+    l->freq = 0;
+    l->update_count = 0;
+    l->det_sum = 0;
+    memset(l->det, 0, sizeof(l->det));
+    memset(&l->carry, 0, sizeof(l->carry));
+    return;
+  }
+
+  // N, gains, MAX_STEP and FREEZE as seen in this cycle, no latching. The
+  // sum restarts at every update edge, whether or not an update is made.
+  int update_edge = (l->update_count & (period - 1)) == period - 1;
+  int64_t sum = l->det_sum + l->det[(m->cycle - DET_DELAY) & DET_MASK];
+  l->det_sum = update_edge ? 0 : sum;
+  int acquiring = state == DM_STATE_FREQ_SEARCH || state == DM_STATE_PHASE_LOCK;
+  int tracking = state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE || state == DM_STATE_LOCKED;
+  if (state == DM_STATE_WAIT_SIGNAL && l->first) {
+    l->freq = 0;
+  } else if (state == DM_STATE_FREQ_SEARCH && l->bin_first) {
+    l->freq = dm_bt_freq_preset(l->bin, BT_FIELD(r->seq_freq, BT_SEQ_STEP));
+  } else if (update_edge && (acquiring || tracking) && !BT_FIELD(r->cdr_ctrl, BT_CDR_FREEZE)) {
+    dm_bt_cdr_update(sum, kp, ki, period, BT_FIELD(r->cdr_ctrl, BT_CDR_MAX_STEP), &l->freq,
+                     &l->phase);
+    l->step_p = clamp64(dm_bt_round_shift(sum, kp), -DRIFT_LIMIT, DRIFT_LIMIT - 1);
+  }
+  l->update_count = (l->update_count + 1) & 15;
+}
+
+// -----------------------------------------------------------------------------
+// Edge ending the current cycle
+// -----------------------------------------------------------------------------
+// Runs ahead of the bank arbitration and the level estimator, so the requests
+// of this cycle meet the host's there. Every input is its value in this cycle.
+void bt_loops_edge(dm_bt_t *m) {
+  bt_loops_t *l = &m->loop;
+  const bt_img_t *now = &m->img[m->cycle & IMG_MASK];
+  const bt_vec_t *early = bt_point(m, DM_BT_AT_EARLY_TAP);
+  const bt_vec_t *late = bt_point(m, DM_BT_AT_LATE_TAP);
+  int scale = l->scale_acc >> 8;
+  int alpha = l->alpha_acc >> 8;
+
+  if (l->relock_irq) {
+    m->irq_events |= DM_IRQ_RELOCK;
+    l->relock_irq = 0;
+  }
+
+  int64_t det = detector(m, early, late, alpha);
+  l->count = l->count_next;
+  l->count_next = m->rst_n ? lock_count(m, early, late) : 0;
+
+  // sequencer requests of this cycle
+  if (!l->external) {
+    m->adapt_enable = l->allow;
+    if (m->rst_n && l->first && l->state == DM_STATE_WAIT_SIGNAL) {
+      m->req[DM_BT_SRC_SEQ_PRESET] = 1;
+      m->last_commit_req = m->cycle;
+    }
+    if (m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff == 0) {
+      m->req[DM_BT_SRC_SEQ_SHADOW] = 1;
+      m->last_commit_req = m->cycle;
+    }
+  }
+  if (l->first && l->state == DM_STATE_MLSE_ENABLE)
+    bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
+
+  adapt_edge(m, late, scale, alpha);
+  cdr_edge(m, det);
+  seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0);
+
+  // a cycle with rst_n low counts as slicer mode, so AA reloads after it
+  l->rst_prev = m->rst_n;
+  l->owner_prev = m->owner_eff;
+  l->mlse_mode_prev = m->rst_n && l->mlse_mode;
+}
+
+// After the register file edge: presetn, the seen copies and pi_code of cycle
+// t + 2, which shows PH whenever SEQ_CTRL.AUTO is 1 in cycle t + 1
+void bt_loops_after(dm_bt_t *m) {
+  bt_loops_t *l = &m->loop;
+  if (!m->presetn) l->phase = 0;
+  l->reg.pi_manual = m->pi_manual;
+  l->seen = l->reg;
+  int code = BT_FIELD(l->reg.seq_ctrl, BT_SEQ_AUTO) ? l->phase >> 12 : (int)(m->pi_manual & 0x7F);
+  m->pi_hist[(m->cycle + 2) & CYC_MASK] = (uint8_t)code;
+}
+
+// -----------------------------------------------------------------------------
+// Queries
+// -----------------------------------------------------------------------------
+int dm_bt_seq_state(const dm_bt_t *m) { return m->loop.state; }
+
+int dm_bt_seq_cause(const dm_bt_t *m) { return m->loop.cause; }
+
+int dm_bt_seq_bin(const dm_bt_t *m) { return m->loop.bin; }
+
+uint32_t dm_bt_seq_relocks(const dm_bt_t *m) { return m->loop.relocks; }
+
+uint32_t dm_bt_seq_lock_time(const dm_bt_t *m) { return m->loop.lock_time; }
+
+int dm_bt_seq_lock_count(const dm_bt_t *m) { return m->loop.count; }
+
+int64_t dm_bt_seq_window_count(const dm_bt_t *m) { return m->loop.last_count; }
+
+int64_t dm_bt_seq_window_drift(const dm_bt_t *m) { return m->loop.last_drift; }
+
+int dm_bt_cdr_phase(const dm_bt_t *m) { return m->loop.phase; }
+
+int dm_bt_cdr_freq(const dm_bt_t *m) { return m->loop.freq; }
+
+int dm_bt_target_scale(const dm_bt_t *m) { return m->loop.scale_acc >> 8; }
+
+int dm_bt_target_alpha(const dm_bt_t *m) { return m->loop.alpha_acc >> 8; }
+
+uint32_t dm_bt_adapt_updates(const dm_bt_t *m) { return m->loop.updates; }
+
+int32_t dm_bt_adapt_acc(const dm_bt_t *m, int tap) { return m->loop.acc[tap & (DM_BT_TAPS - 1)]; }
+
+int dm_bt_adapt_cursor(const dm_bt_t *m) { return m->loop.cursor; }

@@ -1,0 +1,364 @@
+// =============================================================================
+// run_loops.c : closed-loop acquisition of the bit-true lane model
+// =============================================================================
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "dm_bt.h"
+#include "dm_lane_regs.h"
+#include "dm_chan.h"
+
+#define LANES          224
+#define CURSOR         8
+#define RESET_CYCLES   4
+#define HISTORY        4096
+#define HISTORY_MASK   (HISTORY - 1)
+#define DELTA_RANGE    8
+#define OVERRIDES_MAX  32
+
+// -----------------------------------------------------------------------------
+// Settings
+// -----------------------------------------------------------------------------
+typedef struct {
+  int         profile;
+  double      snr_db;
+  int         snr_given;
+  double      ppm;
+  double      phase_ui;
+  unsigned    seed;
+  long        cycles;
+  int         adapt_owner;
+  int         mlse;
+  int         trace;
+  double      margin;
+  int         perturb_tap;
+  int         perturb_delta;
+  long long   stop_bits;
+  const char *points;
+  int         overrides;
+  uint32_t    override_addr[OVERRIDES_MAX];
+  uint32_t    override_value[OVERRIDES_MAX];
+} settings_t;
+
+typedef struct {
+  const char *name;
+  uint32_t    addr;
+} name_t;
+
+static const name_t names[] = {
+  {"CTRL", DM_CTRL},                 {"DP_CTRL", DM_DP_CTRL},
+  {"LOS_THRESH", DM_LOS_THRESH},     {"LOS_TIME", DM_LOS_TIME},
+  {"SLICER_CFG", DM_SLICER_CFG},     {"PRBS_CFG", DM_PRBS_CFG},
+  {"CDR_CTRL", DM_CDR_CTRL},         {"CDR_GAIN", DM_CDR_GAIN},
+  {"CDR_OFFSET", DM_CDR_OFFSET},     {"ADAPT_CTRL", DM_ADAPT_CTRL},
+  {"ADAPT_INIT", DM_ADAPT_INIT},     {"SEQ_CTRL", DM_SEQ_CTRL},
+  {"SEQ_LOCK", DM_SEQ_LOCK},         {"SEQ_FREQ", DM_SEQ_FREQ},
+  {"SEQ_TIME", DM_SEQ_TIME},         {"SEQ_LIMIT", DM_SEQ_LIMIT},
+  {"MLSE_CFG", DM_MLSE_CFG},         {"LEVEL_CTRL", DM_LEVEL_CTRL},
+  {"LEVEL_INIT", DM_LEVEL_INIT},
+};
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: run_loops [options]\n"
+          "  --profile N        channel profile 0 short, 1 long, 2 jittery (0)\n"
+          "  --snr DB           SNR, default the profile's point in --points\n"
+          "  --points FILE      SNR points (dv/tests/cases/snr_points.txt)\n"
+          "  --ppm X            clock offset (0)\n"
+          "  --phase UI         start phase of the channel (0)\n"
+          "  --seed N           channel seed, 0 for the profile's own (1)\n"
+          "  --cycles N         cycles after the lane enable (80000)\n"
+          "  --owner host|adapt shadow bank owner (adapt)\n"
+          "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
+          "  --margin X         SLICER_CFG.MARGIN as a fraction of the design scale (0.375)\n"
+          "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
+          "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
+          "  --reg NAME=VALUE   register written after the defaults, NAME or hex address\n"
+          "  --trace            state changes and lock-test windows\n");
+  exit(2);
+}
+
+static uint32_t reg_address(const char *text) {
+  for (size_t i = 0; i < sizeof(names) / sizeof(names[0]); i++)
+    if (!strcmp(names[i].name, text)) return names[i].addr;
+  char *end;
+  unsigned long value = strtoul(text, &end, 16);
+  if (*end || value >= DM_MAP_SIZE) {
+    fprintf(stderr, "run_loops: unknown register %s\n", text);
+    exit(2);
+  }
+  return (uint32_t)value;
+}
+
+static void parse(settings_t *s, int argc, char **argv) {
+  memset(s, 0, sizeof(*s));
+  s->seed = 1;
+  s->cycles = 80000;
+  s->adapt_owner = 1;
+  s->mlse = 1;
+  s->margin = 0.375;
+  s->points = "dv/tests/cases/snr_points.txt";
+  for (int i = 1; i < argc; i++) {
+    const char *key = argv[i];
+    if (!strcmp(key, "--trace")) {
+      s->trace = 1;
+      continue;
+    }
+    if (i + 1 >= argc) usage();
+    const char *value = argv[++i];
+    if (!strcmp(key, "--profile")) s->profile = atoi(value);
+    else if (!strcmp(key, "--snr")) s->snr_db = atof(value), s->snr_given = 1;
+    else if (!strcmp(key, "--points")) s->points = value;
+    else if (!strcmp(key, "--ppm")) s->ppm = atof(value);
+    else if (!strcmp(key, "--phase")) s->phase_ui = atof(value);
+    else if (!strcmp(key, "--seed")) s->seed = (unsigned)strtoul(value, NULL, 0);
+    else if (!strcmp(key, "--cycles")) s->cycles = atol(value);
+    else if (!strcmp(key, "--owner")) s->adapt_owner = !strcmp(value, "adapt");
+    else if (!strcmp(key, "--mlse")) s->mlse = !strcmp(value, "on");
+    else if (!strcmp(key, "--margin")) s->margin = atof(value);
+    else if (!strcmp(key, "--bits")) s->stop_bits = atoll(value);
+    else if (!strcmp(key, "--perturb")) {
+      if (sscanf(value, "%d,%d", &s->perturb_tap, &s->perturb_delta) != 2) usage();
+      s->perturb_tap &= DM_BT_TAPS - 1;
+    }
+    else if (!strcmp(key, "--reg")) {
+      char name[64];
+      const char *equals = strchr(value, '=');
+      if (!equals || equals - value >= (long)sizeof(name) || s->overrides == OVERRIDES_MAX) usage();
+      memcpy(name, value, (size_t)(equals - value));
+      name[equals - value] = 0;
+      s->override_addr[s->overrides] = reg_address(name);
+      s->override_value[s->overrides] = (uint32_t)strtoul(equals + 1, NULL, 0);
+      s->overrides++;
+    } else usage();
+  }
+}
+
+static double read_point(const char *path, int profile) {
+  FILE *file = fopen(path, "r");
+  char line[256], name[64];
+  int number;
+  double value;
+  if (!file) {
+    fprintf(stderr, "run_loops: cannot open %s\n", path);
+    exit(1);
+  }
+  while (fgets(line, sizeof(line), file)) {
+    if (line[0] == '#') continue;
+    if (sscanf(line, "%d %63s %lf", &number, name, &value) == 3 && number == profile) {
+      fclose(file);
+      return value;
+    }
+  }
+  fclose(file);
+  fprintf(stderr, "run_loops: no SNR for profile %d in %s\n", profile, path);
+  exit(1);
+}
+
+// -----------------------------------------------------------------------------
+// Host writes, one per cycle
+// -----------------------------------------------------------------------------
+typedef struct {
+  uint32_t addr;
+  uint32_t value;
+} write_t;
+
+static write_t writes[256];
+static int     write_count;
+
+static void queue(uint32_t addr, uint32_t value) {
+  writes[write_count].addr = addr;
+  writes[write_count].value = value;
+  write_count++;
+}
+
+static void program(const settings_t *s, const int *coef, int scale) {
+  double mean = 2.0 * dm_chan_profile_lsb_per_level(s->profile);
+  int los_low = (int)(mean / 4.0), los_high = (int)(mean / 2.0);
+  uint32_t margin = (uint32_t)(s->margin * scale + 0.5);
+  uint32_t ctrl = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | (s->adapt_owner ? DM_CTRL_COEF_OWNER : 0);
+
+  // the sequencer commits the shadow bank at MLSE enable under host ownership
+  for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_STAGING_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
+  queue(DM_STAGING_CURSOR, CURSOR);
+  queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
+  if (!s->adapt_owner) {
+    for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
+    queue(DM_SHADOW_CURSOR, CURSOR);
+  }
+  queue(DM_ADAPT_INIT, (uint32_t)scale);
+  queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  queue(DM_DP_CTRL, DM_DP_CTRL_THR_DERIVED);
+  queue(DM_UPDATE, DM_UPDATE_APPLY);
+  queue(DM_LOS_THRESH, (uint32_t)los_low | (uint32_t)los_high << DM_LOS_THRESH_HIGH_LSB);
+  queue(DM_CTRL, ctrl);
+  queue(DM_SEQ_CTRL, 1u | (s->mlse ? 2u : 0u));
+  for (int i = 0; i < s->overrides; i++) queue(s->override_addr[i], s->override_value[i]);
+  queue(DM_UPDATE, DM_UPDATE_APPLY);
+  queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
+}
+
+// -----------------------------------------------------------------------------
+// Run
+// -----------------------------------------------------------------------------
+static const char *state_names[] = {"disabled", "wait", "search", "phase", "train", "mlse",
+                                    "locked"};
+
+int main(int argc, char **argv) {
+  settings_t s;
+  parse(&s, argc, argv);
+  if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
+
+  dm_chan_t *chan = dm_chan_create(s.profile, s.seed, LANES);
+  dm_bt_t *model = dm_bt_create(LANES);
+  if (!chan || !model) {
+    fprintf(stderr, "run_loops: cannot open the channel or the model\n");
+    return 1;
+  }
+  dm_chan_set_snr_db(chan, s.snr_db);
+  dm_chan_set_ppm(chan, s.ppm);
+  dm_chan_set_phase_offset(chan, s.phase_ui);
+
+  int coef[DM_CHAN_TAPS], scale = 0;
+  if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) {
+    fprintf(stderr, "run_loops: FFE design failed\n");
+    return 1;
+  }
+  int design_tap = coef[s.perturb_tap];
+  coef[s.perturb_tap] += s.perturb_delta;
+  program(&s, coef, scale);
+
+  static int64_t chan_vector[HISTORY];
+  static int64_t symbol_offset[HISTORY];
+  int8_t samples[LANES];
+  uint32_t tdata[DM_BT_TDATA_WORDS];
+  int64_t enable_cycle = -1, lock_cycle = -1, end_cycle = -1;
+  int64_t bits = 0, errors = 0, unaligned = 0;
+  int delta = 0, aligned = 0, last_state = -1, next_write = 0, last_code = 0;
+  int64_t drift = 0;
+  uint32_t relocks_at_lock = 0;
+  int64_t worst_count = 0, worst_drift = 0;
+  long window_count = 0;
+
+  for (int64_t cycle = 0; end_cycle < 0 || cycle < end_cycle; cycle++) {
+    int reset = cycle < RESET_CYCLES;
+    dm_bt_begin(model, !reset, !reset);
+
+    // host
+    if (!reset && next_write < write_count) {
+      uint32_t prdata, mask;
+      int err, known;
+      dm_bt_apb(model, 1, writes[next_write].addr, writes[next_write].value, 0xF, &prdata, &mask,
+                &err, &known);
+      if (err) fprintf(stderr, "run_loops: write to 0x%03x refused\n", writes[next_write].addr);
+      if (++next_write == write_count) {
+        enable_cycle = cycle;
+        end_cycle = cycle + s.cycles;
+      }
+    }
+
+    // channel at the lane's phase code
+    chan_vector[cycle & HISTORY_MASK] = dm_chan_vector_count(chan);
+    symbol_offset[cycle & HISTORY_MASK] = dm_chan_symbol_offset(chan);
+    int code = dm_bt_pi_code(model);
+    if (lock_cycle >= 0) drift += ((code - last_code + 64) & 127) - 64;
+    last_code = code;
+    dm_chan_step(chan, code, NULL, samples);
+    dm_bt_sample(model, samples);
+
+    // sequencer trace
+    int state = dm_bt_seq_state(model);
+    if (state == 6 && lock_cycle < 0 && enable_cycle >= 0) {
+      lock_cycle = cycle;
+      relocks_at_lock = dm_bt_seq_relocks(model);
+    }
+    if (s.trace && state != last_state)
+      printf("cycle %7lld  %-8s bin %d cause %d  F %6d  PH %6d  L %3d alpha %3d  updates %u\n",
+             (long long)(cycle - (enable_cycle < 0 ? 0 : enable_cycle)), state_names[state & 7],
+             dm_bt_seq_bin(model), dm_bt_seq_cause(model), dm_bt_cdr_freq(model),
+             dm_bt_cdr_phase(model), dm_bt_target_scale(model), dm_bt_target_alpha(model),
+             dm_bt_adapt_updates(model));
+    last_state = state;
+    if (lock_cycle >= 0 && state == 6) {
+      int64_t last_count = dm_bt_seq_window_count(model);
+      int64_t last_drift = llabs(dm_bt_seq_window_drift(model));
+      if (last_count > worst_count) worst_count = last_count;
+      if (last_drift > worst_drift) worst_drift = last_drift;
+    }
+    if (s.perturb_delta && enable_cycle >= 0 && ((cycle - enable_cycle) & 255) == 0)
+      printf("tap %d cycle %7lld  %-8s %.3f  design %d\n", s.perturb_tap,
+             (long long)(cycle - enable_cycle), state_names[state & 7],
+             dm_bt_adapt_acc(model, s.perturb_tap) / 65536.0, design_tap);
+    if (s.trace && state >= 2) {
+      window_count += dm_bt_seq_lock_count(model);
+      if ((cycle & 4095) == 4095) {
+        printf("cycle %7lld  %-8s lock-test count %ld over the last 4096 cycles, F %d PH %d, "
+               "%lld bit errors since lock\n",
+               (long long)(cycle - enable_cycle), state_names[state & 7], window_count,
+               dm_bt_cdr_freq(model), dm_bt_cdr_phase(model), (long long)errors);
+        window_count = 0;
+      }
+    }
+
+    // decoded beats written while locked, against the transmitted bits
+    int64_t vector;
+    int status;
+    if (dm_bt_port(model, &vector, &status, tdata, NULL) && (status & DM_BT_BEAT_LOCK) &&
+        cycle - vector < HISTORY) {
+      int64_t first = chan_vector[vector & HISTORY_MASK] * LANES + symbol_offset[vector & HISTORY_MASK];
+      if (!aligned) {
+        int best = 1 << 30;
+        for (int d = -DELTA_RANGE; d <= DELTA_RANGE; d++) {
+          int count = 0;
+          for (int p = 0; p < LANES && count < best; p++) {
+            int sent = dm_chan_tx_bits(chan, first + d + p);
+            int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
+            count += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
+          }
+          if (count < best) best = count, delta = d;
+        }
+        aligned = best <= 2 * LANES / 16;
+        if (!aligned) unaligned++;
+      }
+      if (aligned) {
+        for (int p = 0; p < LANES; p++) {
+          int sent = dm_chan_tx_bits(chan, first + delta + p);
+          int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
+          errors += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
+        }
+        bits += 2 * LANES;
+        if (s.stop_bits && bits >= s.stop_bits && end_cycle > cycle + 1) end_cycle = cycle + 1;
+      }
+    }
+    dm_bt_end(model, 1);
+  }
+
+  double ber = bits ? (double)errors / (double)bits : 1.0;
+  printf("profile %d %s  SNR %.2f dB  ppm %+.1f  phase %.3f UI  seed %u  owner %s  mlse %s  "
+         "margin %.3f\n",
+         s.profile, dm_chan_profile_name(s.profile), s.snr_db, s.ppm, s.phase_ui, s.seed,
+         s.adapt_owner ? "adapt" : "host", s.mlse ? "on" : "off", s.margin);
+  printf("design scale %d  final state %s  relocks %u  cause %d  F %d  PH %d  L %d  alpha %d  "
+         "updates %u\n",
+         scale, state_names[dm_bt_seq_state(model) & 7], dm_bt_seq_relocks(model),
+         dm_bt_seq_cause(model), dm_bt_cdr_freq(model), dm_bt_cdr_phase(model),
+         dm_bt_target_scale(model), dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
+  if (lock_cycle >= 0) {
+    printf("lock cycle %lld  relocks after lock %u\n", (long long)(lock_cycle - enable_cycle),
+           dm_bt_seq_relocks(model) - relocks_at_lock);
+    printf("windows in locked: largest count %lld, largest |D| %.2f codes\n",
+           (long long)worst_count, worst_drift / 4096.0);
+    printf("pi_code moved %.3f codes per cycle after lock, the clock offset needs %.3f\n",
+           (double)drift / (double)(end_cycle - lock_cycle), -s.ppm * 1e-6 * LANES * DM_CHAN_PI_STEPS);
+  } else {
+    printf("lock cycle none\n");
+  }
+  printf("BER %.3e  (%lld errors in %lld bits after lock, symbol delta %d, %lld beats unaligned)\n",
+         ber, (long long)errors, (long long)bits, delta, (long long)unaligned);
+
+  dm_bt_free(model);
+  dm_chan_free(chan);
+  return 0;
+}

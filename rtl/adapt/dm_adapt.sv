@@ -1,0 +1,312 @@
+// =============================================================================
+// dm_adapt.sv : sign-error LMS adaptation of FFE taps and target
+// =============================================================================
+
+module dm_adapt
+  import dm_pkg::*;
+#(
+    parameter int LANES = LANE_WIDTH_DEFAULT
+) (
+    input logic                clk,
+    input logic                rst_n,
+          dm_sample_if.snk     samples,
+          dm_decision_if.snk   late_tap,
+          dm_coef_if.adapt     coef,
+          dm_seq_if.unit       seq,
+          dm_loop_csr_if.adapt loop_csr,
+          dm_target_if.adapt   target
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and timing
+  // ---------------------------------------------------------------------------
+  localparam int POSITION_W = $clog2(LANES);
+  localparam int WINDOW_W = TAPS * SAMPLE_W;
+  localparam int SLOTS = 64;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int HOLD_W = $clog2(ADAPT_HOLD);
+  localparam int CYCLE_W = (1 << ADAPT_LOG2_W) - 1;
+  localparam int INDEX_W = CURSOR_W + 1;
+
+  // The window of vector v leaves its register in cycle v + 6 and is written
+  // then. It is read in cycle v + 58 and registered for the update in v + 60.
+  localparam int WRITE_AT = ADAPT_CAPTURE_AT + 1;
+  localparam int READ_AT = ADAPT_UPDATE_AT - 2;
+  localparam int READ_LAG = READ_AT - WRITE_AT;
+
+  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(1);
+  localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(LANES - 1);
+  localparam logic [HOLD_W-1:0] HOLD_DONE = HOLD_W'(ADAPT_HOLD - 1);
+
+  if (READ_LAG >= SLOTS) begin : g_slot_check
+    $error("the window RAM is too shallow for the late tap delay");
+  end
+
+  adapt_cfg_t cfg;
+
+  assign cfg = loop_csr.adapt_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Running and reload hold
+  // ---------------------------------------------------------------------------
+  logic              running;
+  logic [HOLD_W-1:0] since_reload_q;
+  logic              quiet;
+  logic              update;
+
+  assign running = rst_n && (coef.owner == OWNER_ADAPT) && seq.adapt_allow && !cfg.freeze;
+
+  // rst_n counts as a reload, so nothing moves before the hold has passed
+  always_ff @(posedge clk) begin
+    if (!rst_n || coef.reload) begin
+      since_reload_q <= '0;
+    end else if (since_reload_q != HOLD_DONE) begin
+      since_reload_q <= since_reload_q + 1'b1;
+    end
+  end
+
+  assign quiet  = !coef.reload && (since_reload_q == HOLD_DONE);
+  assign update = running && late_tap.valid && quiet;
+
+  // ---------------------------------------------------------------------------
+  // Window capture
+  // ---------------------------------------------------------------------------
+  logic [POSITION_W-1:0]               capture_position_q;
+  logic [  CURSOR_W-1:0]               cursor;
+  logic [      TAPS-1:0][SAMPLE_W-1:0] captured;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_position_q <= FIRST_POSITION;
+    end else if (samples.valid) begin
+      capture_position_q <= (capture_position_q == LAST_POSITION) ? FIRST_POSITION :
+                                                                    capture_position_q + 1'b1;
+    end
+  end
+
+  dm_adapt_window #(
+      .LANES(LANES)
+  ) u_window (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid   (samples.valid),
+      .sample  (samples.sample),
+      .position(capture_position_q),
+      .cursor  (cursor),
+      .window  (captured)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held windows
+  // ---------------------------------------------------------------------------
+  logic [  SLOT_W-1:0]               slot_q;
+  logic [  SLOT_W-1:0]               read_slot;
+  logic [WINDOW_W-1:0]               read_word;
+  logic [    TAPS-1:0][SAMPLE_W-1:0] held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  assign read_slot = slot_q - SLOT_W'(READ_LAG);
+
+  // The RAM keeps its words through rst_n. No update comes within 64 cycles
+  // of rst_n, and by then every window read was written after it.
+
+  dm_ram_1r1w #(
+      .WIDTH(WINDOW_W),
+      .DEPTH(SLOTS)
+  ) u_windows (
+      .clk    (clk),
+      .wr_en  (1'b1),
+      .wr_addr(slot_q),
+      .wr_data(captured),
+      .rd_en  (1'b1),
+      .rd_addr(read_slot),
+      .rd_data(read_word)
+  );
+
+  always_ff @(posedge clk) begin
+    held_q <= read_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Late tap position
+  // ---------------------------------------------------------------------------
+  // One-hot copy of p(v), stepped by the late tap exactly as the capture
+  // pointer is stepped by the samples, so both name the same position.
+  logic [LANES-1:0] late_select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_select_q <= {{(LANES - 2) {1'b0}}, 2'b10};
+    end else if (late_tap.valid) begin
+      late_select_q <= {late_select_q[LANES-2:1], late_select_q[LANES-1], 1'b0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error sign and target
+  // ---------------------------------------------------------------------------
+  logic                       error_pos;
+  logic                       error_neg;
+  logic                       target_pos;
+  logic                       previous_pos;
+  logic [        SCALE_W-1:0] scale;
+  logic [        ALPHA_W-1:0] alpha;
+  logic [SCALE_W+ALPHA_W-1:0] product;
+
+  dm_adapt_error #(
+      .LANES(LANES)
+  ) u_error (
+      .y           (late_tap.y),
+      .sym         (late_tap.sym),
+      .select      (late_select_q),
+      .scale       (scale),
+      .alpha       (alpha),
+      .product     (product),
+      .error_pos   (error_pos),
+      .error_neg   (error_neg),
+      .target_pos  (target_pos),
+      .previous_pos(previous_pos)
+  );
+
+  dm_adapt_target u_target (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acq_start   (seq.acq_start),
+      .mlse_mode   (seq.mlse_mode),
+      .update      (update),
+      .alpha_en    (cfg.alpha_en),
+      .mu_target   (cfg.mu_target),
+      .init_scale  (cfg.init_scale),
+      .init_alpha  (cfg.init_alpha),
+      .error_pos   (error_pos),
+      .error_neg   (error_neg),
+      .target_pos  (target_pos),
+      .previous_pos(previous_pos),
+      .scale       (scale),
+      .alpha       (alpha),
+      .product     (product)
+  );
+
+  assign target.scale = scale;
+  assign target.alpha = alpha;
+
+  // ---------------------------------------------------------------------------
+  // Write sequence
+  // ---------------------------------------------------------------------------
+  logic [ADAPT_LOG2_W-1:0] commit_log2;
+  logic [     CYCLE_W-1:0] phase_mask;
+  logic [     CYCLE_W-1:0] count_q;
+  logic [     CYCLE_W-1:0] phase;
+  logic                    sequence_q;
+  logic                    writing;
+  logic [    CURSOR_W-1:0] tap_index;
+  logic [      COEF_W-1:0] tap_word;
+
+  // COMMIT_LOG2 below 6 acts as 6
+  assign commit_log2 = (cfg.commit_log2 < ADAPT_LOG2_W'(ADAPT_COMMIT_MIN)) ?
+                       ADAPT_LOG2_W'(ADAPT_COMMIT_MIN) : cfg.commit_log2;
+  assign phase_mask = CYCLE_W'((1 << commit_log2) - 1);
+  assign phase = count_q & phase_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // A sequence opens at m = 0 and stops for good at the first cycle that is
+  // not running or brings a reload
+  always_comb begin
+    if (!running || coef.reload || phase > CYCLE_W'(ADAPT_COMMIT_AT)) begin
+      writing = 1'b0;
+    end else if (phase == '0) begin
+      writing = quiet;
+    end else begin
+      writing = sequence_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sequence_q <= 1'b0;
+    end else begin
+      sequence_q <= writing && (phase < CYCLE_W'(ADAPT_COMMIT_AT));
+    end
+  end
+
+  assign tap_index         = phase[CURSOR_W-1:0];
+
+  assign coef.adapt_wr     = writing && (phase <= CYCLE_W'(ADAPT_WRITE_LAST));
+  assign coef.adapt_index  = phase[INDEX_W-1:0];
+  assign coef.adapt_data   = (phase == CYCLE_W'(ADAPT_WRITE_LAST)) ? COEF_W'(cursor) : tap_word;
+  assign coef.adapt_commit = writing && (phase == CYCLE_W'(ADAPT_COMMIT_AT));
+
+  // ---------------------------------------------------------------------------
+  // Tap accumulators
+  // ---------------------------------------------------------------------------
+  dm_adapt_taps u_taps (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .reload   (coef.reload),
+      .active   (coef.active),
+      .update   (update),
+      .error_pos(error_pos),
+      .error_neg(error_neg),
+      .mu       (cfg.mu),
+      .window   (held_q),
+      .index    (tap_index),
+      .cursor   (cursor),
+      .word     (tap_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Update count
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] updates_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      updates_q <= '0;
+    end else if (update && updates_q != '1) begin
+      updates_q <= updates_q + 1'b1;
+    end
+  end
+
+  assign loop_csr.adapt_updates = updates_q;
+
+  // ---------------------------------------------------------------------------
+  // Inputs this unit does not use
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    seq.active,
+    seq.state,
+    seq.locked,
+    seq.cdr_run,
+    seq.cdr_late,
+    seq.track_gains,
+    seq.mlse_en,
+    seq.path_mlse,
+    seq.freq_preset,
+    seq.freq_bin,
+    coef.adapt_enable,
+    coef.commit_done,
+    coef.commit_src,
+    coef.adapt_cancel,
+    late_tap.mlse,
+    late_tap.rel,
+    late_tap.y[0],
+    late_select_q[0]
+  };
+
+endmodule

@@ -1,0 +1,116 @@
+// =============================================================================
+// dm_adapt_taps.sv : tap accumulators, cursor and shadow word
+// =============================================================================
+
+module dm_adapt_taps
+  import dm_pkg::*;
+(
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     reload,
+    input  coef_set_t                                active,
+    input  logic                                     update,
+    input  logic                                     error_pos,
+    input  logic                                     error_neg,
+    input  logic      [ADAPT_MU_W-1:0]               mu,
+    input  logic      [      TAPS-1:0][SAMPLE_W-1:0] window,
+    input  logic      [  CURSOR_W-1:0]               index,
+    output logic      [  CURSOR_W-1:0]               cursor,
+    output logic      [    COEF_W-1:0]               word
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and limits
+  // ---------------------------------------------------------------------------
+  localparam int STEP_W = SAMPLE_W + ADAPT_FRAC;
+  localparam int SUM_W = ADAPT_ACC_W + 1;
+  localparam int ROUND_W = SUM_W - ADAPT_FRAC;
+  localparam int COEF_MAX = (1 << (COEF_W - 1)) - 1;
+  localparam int COEF_MIN = -(1 << (COEF_W - 1));
+
+  typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+
+  localparam acc_t ACC_MAX = {1'b0, {(ADAPT_ACC_W - 1) {1'b1}}};
+  localparam acc_t ACC_MIN = {1'b1, {(ADAPT_ACC_W - 1) {1'b0}}};
+
+  function automatic acc_t saturate_acc(input sum_t value);
+    if (value > sum_t'(ACC_MAX)) begin
+      return ACC_MAX;
+    end
+    if (value < sum_t'(ACC_MIN)) begin
+      return ACC_MIN;
+    end
+    return acc_t'(value);
+  endfunction
+
+  acc_t [TAPS-1:0] acc_q;
+  logic [CURSOR_W-1:0] cursor_q;
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  // The reload also runs through rst_n, so the accumulators hold the active
+  // set from the first cycle after it.
+  logic [ADAPT_MU_W:0] shift;
+
+  assign shift = (ADAPT_MU_W + 1)'(ADAPT_FRAC) - (ADAPT_MU_W + 1)'(mu);
+
+  for (genvar k = 0; k < TAPS; k++) begin : g_tap
+    logic  held;
+    step_t step;
+    sum_t  raised;
+    sum_t  lowered;
+
+    // Tap k is the first precursor when the cursor is k + 1
+    if (k + 1 < TAPS) begin : g_inner
+      assign held = (cursor_q == CURSOR_W'(k)) || (cursor_q == CURSOR_W'(k + 1));
+    end else begin : g_last
+      assign held = (cursor_q == CURSOR_W'(k));
+    end
+
+    assign step    = STEP_W'(signed'(window[k])) <<< shift;
+    assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
+    assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || reload) begin
+        acc_q[k] <= {active.coef[k], {ADAPT_FRAC{1'b0}}};
+      end else if (update && !held) begin
+        if (error_pos) begin
+          acc_q[k] <= saturate_acc(lowered);
+        end else if (error_neg) begin
+          acc_q[k] <= saturate_acc(raised);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reload) begin
+      cursor_q <= active.cursor;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow word
+  // ---------------------------------------------------------------------------
+  logic signed [ROUND_W-1:0] rounded;
+
+  assign rounded = ROUND_W'((SUM_W'(signed'(acc_q[index])) + SUM_W'(1 << (ADAPT_FRAC - 1))) >>>
+                           ADAPT_FRAC);
+
+  always_comb begin
+    if (rounded > ROUND_W'(COEF_MAX)) begin
+      word = COEF_W'(COEF_MAX);
+    end else if (rounded < ROUND_W'(COEF_MIN)) begin
+      word = COEF_W'(COEF_MIN);
+    end else begin
+      word = COEF_W'(rounded);
+    end
+  end
+
+  assign cursor = cursor_q;
+
+endmodule

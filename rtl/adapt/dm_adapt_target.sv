@@ -1,0 +1,271 @@
+// =============================================================================
+// dm_adapt_target.sv : target scale and alpha accumulators
+// =============================================================================
+
+module dm_adapt_target
+  import dm_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       acq_start,
+    input  logic                       mlse_mode,
+    input  logic                       update,
+    input  logic                       alpha_en,
+    input  logic [     ADAPT_MU_W-1:0] mu_target,
+    input  logic [        SCALE_W-1:0] init_scale,
+    input  logic [        ALPHA_W-1:0] init_alpha,
+    input  logic                       error_pos,
+    input  logic                       error_neg,
+    input  logic                       target_pos,
+    input  logic                       previous_pos,
+    output logic [        SCALE_W-1:0] scale,
+    output logic [        ALPHA_W-1:0] alpha,
+    output logic [SCALE_W+ALPHA_W-1:0] product
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and limits
+  // ---------------------------------------------------------------------------
+  localparam int PRODUCT_W = SCALE_W + ALPHA_W;
+  localparam int STEP_W = TARGET_FRAC + 1;
+  localparam logic [TARGET_SCALE_W-1:0] SCALE_ACC_MAX = '1;
+  localparam logic [TARGET_ALPHA_W-1:0] ALPHA_ACC_MAX = '1;
+
+  typedef logic [PRODUCT_W-1:0] product_t;
+
+  logic [TARGET_SCALE_W-1:0] scale_acc_q;
+  logic [TARGET_ALPHA_W-1:0] alpha_acc_q;
+  logic [     PRODUCT_W-1:0] product_q;
+  logic                      mode_q;
+
+  // ---------------------------------------------------------------------------
+  // Step and loads
+  // ---------------------------------------------------------------------------
+  logic [    ADAPT_MU_W-1:0] shift;
+  logic [        STEP_W-1:0] step;
+  logic                      load_scale;
+  logic                      first_mlse;
+
+  // MU_TARGET above 8 acts as 8
+  assign shift = (mu_target > ADAPT_MU_W'(ADAPT_TARGET_MAX)) ? ADAPT_MU_W'(ADAPT_TARGET_MAX) :
+                                                               mu_target;
+  assign step = STEP_W'(1) << (ADAPT_MU_W'(TARGET_FRAC) - shift);
+
+  assign load_scale = !rst_n || acq_start;
+  assign first_mlse = mlse_mode && !mode_q;
+
+  // After rst_n the lane starts afresh, so a lane already in MLSE mode
+  // reloads AA at the end of its first cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_q <= 1'b0;
+    end else begin
+      mode_q <= mlse_mode;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator candidates
+  // ---------------------------------------------------------------------------
+  logic [  TARGET_SCALE_W:0] scale_sum;
+  logic [  TARGET_ALPHA_W:0] alpha_sum;
+  logic [TARGET_SCALE_W-1:0] scale_up;
+  logic [TARGET_SCALE_W-1:0] scale_down;
+  logic [TARGET_ALPHA_W-1:0] alpha_up;
+  logic [TARGET_ALPHA_W-1:0] alpha_down;
+
+  assign scale_sum = (TARGET_SCALE_W + 1)'(scale_acc_q) + (TARGET_SCALE_W + 1)'(step);
+  assign alpha_sum = (TARGET_ALPHA_W + 1)'(alpha_acc_q) + (TARGET_ALPHA_W + 1)'(step);
+
+  assign scale_up = scale_sum[TARGET_SCALE_W] ? SCALE_ACC_MAX : scale_sum[TARGET_SCALE_W-1:0];
+  assign alpha_up = alpha_sum[TARGET_ALPHA_W] ? ALPHA_ACC_MAX : alpha_sum[TARGET_ALPHA_W-1:0];
+
+  assign scale_down = (scale_acc_q < TARGET_SCALE_W'(step)) ? '0 :
+                                                              scale_acc_q - TARGET_SCALE_W'(step);
+  assign alpha_down = (alpha_acc_q < TARGET_ALPHA_W'(step)) ? '0 :
+                                                              alpha_acc_q - TARGET_ALPHA_W'(step);
+
+  // ---------------------------------------------------------------------------
+  // Directions
+  // ---------------------------------------------------------------------------
+  logic alpha_move;
+  logic scale_rise;
+  logic scale_fall;
+  logic alpha_rise;
+  logic alpha_fall;
+
+  assign alpha_move = update && mlse_mode && !first_mlse && alpha_en;
+
+  assign scale_rise = update && !load_scale &&
+                      ((error_pos && target_pos) || (error_neg && !target_pos));
+  assign scale_fall = update && !load_scale &&
+                      ((error_pos && !target_pos) || (error_neg && target_pos));
+  assign alpha_rise = alpha_move && ((error_pos && previous_pos) || (error_neg && !previous_pos));
+  assign alpha_fall = alpha_move && ((error_pos && !previous_pos) || (error_neg && previous_pos));
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (load_scale) begin
+      scale_acc_q <= {init_scale, {TARGET_FRAC{1'b0}}};
+    end else if (scale_rise) begin
+      scale_acc_q <= scale_up;
+    end else if (scale_fall) begin
+      scale_acc_q <= scale_down;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !mlse_mode) begin
+      alpha_acc_q <= '0;
+    end else if (first_mlse) begin
+      alpha_acc_q <= {init_alpha, {TARGET_FRAC{1'b0}}};
+    end else if (alpha_rise) begin
+      alpha_acc_q <= alpha_up;
+    end else if (alpha_fall) begin
+      alpha_acc_q <= alpha_down;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Product L alpha
+  // ---------------------------------------------------------------------------
+  // The error sign needs L alpha in the cycle after a change of L or alpha,
+  // so the product is kept as a register. L and alpha move by at most one
+  // per update, which gives nine candidates around a base product. The three
+  // multipliers cover the loads of L, alpha, or both.
+  logic [  SCALE_W-1:0] scale_now;
+  logic [  ALPHA_W-1:0] alpha_now;
+  logic                 scale_steps_up;
+  logic                 scale_steps_down;
+  logic                 alpha_steps_up;
+  logic                 alpha_steps_down;
+  logic [  SCALE_W-1:0] scale_base;
+  logic [  ALPHA_W-1:0] alpha_base;
+  logic [PRODUCT_W-1:0] init_both;
+  logic [PRODUCT_W-1:0] init_scale_only;
+  logic [PRODUCT_W-1:0] init_alpha_only;
+  logic [PRODUCT_W-1:0] product_base;
+
+  assign scale_now        = scale_acc_q[TARGET_SCALE_W-1-:SCALE_W];
+  assign alpha_now        = alpha_acc_q[TARGET_ALPHA_W-1-:ALPHA_W];
+
+  assign scale_steps_up   = scale_up[TARGET_SCALE_W-1-:SCALE_W] != scale_now;
+  assign scale_steps_down = scale_down[TARGET_SCALE_W-1-:SCALE_W] != scale_now;
+  assign alpha_steps_up   = alpha_up[TARGET_ALPHA_W-1-:ALPHA_W] != alpha_now;
+  assign alpha_steps_down = alpha_down[TARGET_ALPHA_W-1-:ALPHA_W] != alpha_now;
+
+  assign init_both        = PRODUCT_W'(init_scale) * PRODUCT_W'(init_alpha);
+  assign init_scale_only  = PRODUCT_W'(init_scale) * PRODUCT_W'(alpha_now);
+  assign init_alpha_only  = PRODUCT_W'(scale_now) * PRODUCT_W'(init_alpha);
+
+  assign scale_base       = load_scale ? init_scale : scale_now;
+  assign alpha_base       = first_mlse ? init_alpha : alpha_now;
+
+  always_comb begin
+    case ({
+      load_scale, first_mlse
+    })
+      2'b11:   product_base = init_both;
+      2'b10:   product_base = init_scale_only;
+      2'b01:   product_base = init_alpha_only;
+      default: product_base = product_q;
+    endcase
+  end
+
+  // Candidate [i][j] is the product for L + i - 1 and alpha + j - 1. The
+  // sums wrap at the product width, which is exact for every candidate that
+  // can be chosen.
+  product_t [2:0]      pulled;
+  product_t [2:0]      edge_scale;
+  product_t [2:0][2:0] candidate;
+
+  for (genvar i = 0; i < 3; i++) begin : g_scale_step
+    if (i == 0) begin : g_scale_down
+      assign pulled[i]     = product_base - PRODUCT_W'(alpha_base);
+      assign edge_scale[i] = PRODUCT_W'(scale_base) - PRODUCT_W'(1);
+    end else if (i == 1) begin : g_scale_hold
+      assign pulled[i]     = product_base;
+      assign edge_scale[i] = PRODUCT_W'(scale_base);
+    end else begin : g_scale_up
+      assign pulled[i]     = product_base + PRODUCT_W'(alpha_base);
+      assign edge_scale[i] = PRODUCT_W'(scale_base) + PRODUCT_W'(1);
+    end
+
+    for (genvar j = 0; j < 3; j++) begin : g_alpha_step
+      if (j == 0) begin : g_alpha_down
+        assign candidate[i][j] = pulled[i] - edge_scale[i];
+      end else if (j == 1) begin : g_alpha_hold
+        assign candidate[i][j] = pulled[i];
+      end else begin : g_alpha_up
+        assign candidate[i][j] = pulled[i] + edge_scale[i];
+      end
+    end
+  end
+
+  // Both signs of the error get their own pick from the early symbol signs,
+  // and the late error sign only chooses between them. The picks are AND-OR
+  // terms rather than muxes, so synthesis cannot move the candidate adders
+  // behind the error sign.
+  function automatic product_t pick(input product_t [2:0][2:0] choices,
+                                    input logic [2:0] scale_select, input logic [2:0] alpha_select);
+    product_t result;
+    result = '0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        result = result | (choices[i][j] & {PRODUCT_W{scale_select[i] && alpha_select[j]}});
+      end
+    end
+    return result;
+  endfunction
+
+  logic           scale_moves;
+  logic     [2:0] scale_pos;
+  logic     [2:0] scale_neg;
+  logic     [2:0] alpha_pos;
+  logic     [2:0] alpha_neg;
+  product_t       chosen;
+
+  assign scale_moves  = update && !load_scale;
+
+  assign scale_pos[2] = scale_moves && target_pos && scale_steps_up;
+  assign scale_pos[0] = scale_moves && !target_pos && scale_steps_down;
+  assign scale_pos[1] = !scale_pos[2] && !scale_pos[0];
+  assign scale_neg[2] = scale_moves && !target_pos && scale_steps_up;
+  assign scale_neg[0] = scale_moves && target_pos && scale_steps_down;
+  assign scale_neg[1] = !scale_neg[2] && !scale_neg[0];
+
+  assign alpha_pos[2] = alpha_move && previous_pos && alpha_steps_up;
+  assign alpha_pos[0] = alpha_move && !previous_pos && alpha_steps_down;
+  assign alpha_pos[1] = !alpha_pos[2] && !alpha_pos[0];
+  assign alpha_neg[2] = alpha_move && !previous_pos && alpha_steps_up;
+  assign alpha_neg[0] = alpha_move && previous_pos && alpha_steps_down;
+  assign alpha_neg[1] = !alpha_neg[2] && !alpha_neg[0];
+
+  always_comb begin
+    if (error_pos) begin
+      chosen = pick(candidate, scale_pos, alpha_pos);
+    end else if (error_neg) begin
+      chosen = pick(candidate, scale_neg, alpha_neg);
+    end else begin
+      chosen = product_base;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !mlse_mode) begin
+      product_q <= '0;
+    end else begin
+      product_q <= chosen;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign scale   = scale_now;
+  assign alpha   = alpha_now;
+  assign product = product_q;
+
+endmodule

@@ -1,0 +1,32 @@
+// =============================================================================
+// dm_adapt_bind.sv : binds the adaptation checker
+// =============================================================================
+
+bind dm_adapt dm_adapt_checker #(
+    .LANES(LANES)
+) u_adapt_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .owner       (coef.owner),
+    .adapt_allow (seq.adapt_allow),
+    .freeze      (cfg.freeze),
+    .reload      (coef.reload),
+    .active      (coef.active),
+    .adapt_wr    (coef.adapt_wr),
+    .adapt_index (coef.adapt_index),
+    .adapt_data  (coef.adapt_data),
+    .adapt_commit(coef.adapt_commit),
+    .acq_start   (seq.acq_start),
+    .mlse_mode   (seq.mlse_mode),
+    .mu_target   (cfg.mu_target),
+    .init_scale  (cfg.init_scale),
+    .init_alpha  (cfg.init_alpha),
+    .scale_acc   (u_target.scale_acc_q),
+    .alpha_acc   (u_target.alpha_acc_q),
+    .product     (u_target.product_q),
+    .scale       (scale),
+    .alpha       (alpha),
+    .cursor      (cursor),
+    .late_select (late_select_q),
+    .updates     (updates_q)
+);

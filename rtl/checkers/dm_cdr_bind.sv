@@ -1,0 +1,37 @@
+// =============================================================================
+// dm_cdr_bind.sv : binds the clock recovery checker
+// =============================================================================
+
+bind dm_cdr dm_cdr_checker #(
+    .LANES(LANES),
+    .SUM_W(SUM_W)
+) u_cdr_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .presetn        (presetn),
+    .early_valid    (early_tap.valid),
+    .early_y        (early_tap.y),
+    .early_sym      (early_tap.sym),
+    .late_valid     (late_tap.valid),
+    .late_y         (late_tap.y),
+    .late_sym       (late_tap.sym),
+    .alpha          (target.alpha),
+    .seq_active     (seq.active),
+    .seq_acq_start  (seq.acq_start),
+    .seq_cdr_run    (seq.cdr_run),
+    .seq_cdr_late   (seq.cdr_late),
+    .seq_track_gains(seq.track_gains),
+    .seq_freq_preset(seq.freq_preset),
+    .seq_freq_bin   (seq.freq_bin),
+    .cdr_cfg        (loop_csr.cdr_cfg),
+    .pi_manual      (loop_csr.pi_manual),
+    .auto_en        (loop_csr.seq_cfg.auto_en),
+    .update_count   (update_count_q),
+    .sum            (sum_q),
+    .freq           (freq_q),
+    .phase          (phase_value),
+    .phase_enable   (phase.enable),
+    .phase_code     (phase.code),
+    .prop_valid     (phase.prop_valid),
+    .prop           (phase.prop)
+);

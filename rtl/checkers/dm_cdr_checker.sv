@@ -1,0 +1,330 @@
+// =============================================================================
+// dm_cdr_checker.sv : clock recovery step, counter and loop checks
+// =============================================================================
+
+module dm_cdr_checker
+  import dm_pkg::*;
+#(
+    parameter int LANES = LANE_WIDTH_DEFAULT,
+    parameter int SUM_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+
+    // Taps and target
+    input logic                          early_valid,
+    input logic [  LANES-1:0][  Y_W-1:0] early_y,
+    input logic [  LANES-1:0][SYM_W-1:0] early_sym,
+    input logic                          late_valid,
+    input logic [  LANES-1:0][  Y_W-1:0] late_y,
+    input logic [  LANES-1:0][SYM_W-1:0] late_sym,
+    input logic [ALPHA_W-1:0]            alpha,
+
+    // Sequencer and settings
+    input logic                  seq_active,
+    input logic                  seq_acq_start,
+    input logic                  seq_cdr_run,
+    input logic                  seq_cdr_late,
+    input logic                  seq_track_gains,
+    input logic                  seq_freq_preset,
+    input logic     [FREQ_W-1:0] seq_freq_bin,
+    input cdr_cfg_t              cdr_cfg,
+    input logic     [  PI_W-1:0] pi_manual,
+    input logic                  auto_en,
+
+    // Loop state and outputs
+    input logic [CDR_UCOUNT_W-1:0] update_count,
+    input logic [       SUM_W-1:0] sum,
+    input logic [      FREQ_W-1:0] freq,
+    input logic [     PHASE_W-1:0] phase,
+    input logic                    phase_enable,
+    input logic [        PI_W-1:0] phase_code,
+    input logic                    prop_valid,
+    input logic [  CDR_PROP_W-1:0] prop
+);
+
+  localparam int ALPHA_FRAC = 8;
+  localparam longint FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
+  localparam longint FREQ_MIN = -(1 << (FREQ_W - 1));
+  localparam longint PROP_MAX = (1 << (CDR_PROP_W - 1)) - 1;
+  localparam longint PROP_MIN = -(1 << (CDR_PROP_W - 1));
+  localparam longint PHASE_MOD = 1 << PHASE_W;
+
+  // ---------------------------------------------------------------------------
+  // Reference arithmetic
+  // ---------------------------------------------------------------------------
+  function automatic int level_of(input logic [SYM_W-1:0] symbol);
+    return 2 * int'(symbol) - 3;
+  endfunction
+
+  function automatic longint round_shift(input longint value, input int shift);
+    if (shift == 0) return value;
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Start of checking
+  // ---------------------------------------------------------------------------
+  // Loop state is checked after the first cycle with rst_n low and the phase
+  // after the first cycles with both resets low, because the state before them
+  // is the random initial state. The flags themselves start at 0, since the
+  // simulator may randomize them too.
+  logic regs_started;
+  logic lane_started;
+  logic started;
+
+  initial begin
+    regs_started = 1'b0;
+    lane_started = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      regs_started <= 1'b1;
+    end
+    if (!rst_n) begin
+      lane_started <= 1'b1;
+    end
+  end
+
+  assign started = regs_started && lane_started;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Reference detector
+  // ---------------------------------------------------------------------------
+  // Written straight from the sums over p, without the regrouping of the RTL.
+  logic   tap_valid;
+  int     carry_y;
+  int     carry_last;
+  int     carry_before;
+  longint detector;
+
+  assign tap_valid = seq_cdr_late ? late_valid : early_valid;
+
+  always_comb begin
+    int     y     [-1:LANES-1];
+    int     a     [-2:LANES-1];
+    longint sum_a;
+    longint sum_b;
+
+    y[-1] = carry_y;
+    a[-1] = carry_last;
+    a[-2] = carry_before;
+    for (int p = 0; p < LANES; p++) begin
+      y[p] = int'(signed'(seq_cdr_late ? late_y[p] : early_y[p]));
+      a[p] = level_of(seq_cdr_late ? late_sym[p] : early_sym[p]);
+    end
+
+    sum_a = 0;
+    sum_b = 0;
+    for (int p = 0; p < LANES; p++) begin
+      sum_a += longint'(y[p] * a[p-1] - y[p-1] * a[p]);
+      sum_b += longint'(y[p] * a[p-2] - y[p-1] * a[p-1]);
+    end
+
+    detector = longint'(signed'(cdr_cfg.offset));
+    if (tap_valid) begin
+      detector += sum_a + ((longint'(alpha) * sum_b + (1 << (ALPHA_FRAC - 1))) >>> ALPHA_FRAC);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry_y      <= 0;
+      carry_last   <= 0;
+      carry_before <= 0;
+    end else if (tap_valid) begin
+      carry_y      <= int'(signed'(seq_cdr_late ? late_y[LANES-1] : early_y[LANES-1]));
+      carry_last   <= level_of(seq_cdr_late ? late_sym[LANES-1] : early_sym[LANES-1]);
+      carry_before <= level_of(seq_cdr_late ? late_sym[LANES-2] : early_sym[LANES-2]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference delay, counter and sum
+  // ---------------------------------------------------------------------------
+  longint delay_line[CDR_DET_LATENCY];
+  longint sum_ref;
+  longint sum_now;
+  int     count_ref;
+  int     period;
+  logic   edge_ref;
+
+  assign period   = 1 << (int'(cdr_cfg.update_log2) > CDR_LOG2_MAX ?
+                          CDR_LOG2_MAX : int'(cdr_cfg.update_log2));
+  assign edge_ref = count_ref % period == period - 1;
+  assign sum_now = sum_ref + delay_line[CDR_DET_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CDR_DET_LATENCY; i++) begin
+        delay_line[i] <= 0;
+      end
+      sum_ref   <= 0;
+      count_ref <= 0;
+    end else begin
+      delay_line[0] <= detector;
+      for (int i = 1; i < CDR_DET_LATENCY; i++) begin
+        delay_line[i] <= delay_line[i-1];
+      end
+      sum_ref   <= edge_ref ? 0 : sum_now;
+      count_ref <= (count_ref + 1) % (1 << CDR_UCOUNT_W);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference loop
+  // ---------------------------------------------------------------------------
+  longint freq_ref;
+  longint phase_ref;
+  longint freq_next;
+  longint step_raw;
+  longint step;
+  longint prop_ref;
+  longint phase_next;
+  logic   update_ref;
+
+  assign update_ref = rst_n && edge_ref && seq_cdr_run && !cdr_cfg.freeze && !seq_freq_preset;
+
+  // Gains of the cycle before the update edge
+  int kp;
+  int ki;
+
+  always_ff @(posedge clk) begin
+    kp <= seq_track_gains ? int'(cdr_cfg.kp_trk) : int'(cdr_cfg.kp_acq);
+    ki <= seq_track_gains ? int'(cdr_cfg.ki_trk) : int'(cdr_cfg.ki_acq);
+  end
+
+  always_comb begin
+    longint limit;
+
+    limit      = longint'(cdr_cfg.max_step) << PHASE_FRAC;
+    freq_next  = clamp(freq_ref + round_shift(sum_now, ki), FREQ_MIN, FREQ_MAX);
+    prop_ref   = round_shift(sum_now, kp);
+    step_raw   = prop_ref + longint'(period) * freq_next;
+    step       = clamp(step_raw, -limit, limit);
+    phase_next = (phase_ref + step + PHASE_MOD) % PHASE_MOD;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !seq_active || seq_acq_start) begin
+      freq_ref <= 0;
+    end else if (seq_freq_preset) begin
+      freq_ref <= longint'(signed'(seq_freq_bin));
+    end else if (update_ref) begin
+      freq_ref <= freq_next;
+    end
+
+    if (!presetn) begin
+      phase_ref <= 0;
+    end else if (!seq_active) begin
+      phase_ref <= longint'(pi_manual) << PHASE_FRAC;
+    end else if (update_ref) begin
+      phase_ref <= phase_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase code steps
+  // ---------------------------------------------------------------------------
+  logic        [PI_W-1:0] code_q;
+  logic signed [PI_W-1:0] code_step;
+  int                     code_distance;
+
+  always_ff @(posedge clk) begin
+    code_q <= phase_code;
+  end
+
+  assign code_step     = signed'(phase_code - code_q);
+  assign code_distance = code_step < 0 ? -int'(code_step) : int'(code_step);
+
+  a_step_bound :
+  assert property (disable iff (!started || !presetn) phase_enable && seq_active && $past(
+      phase_enable
+  ) && $past(
+      seq_active
+  ) && $past(
+      presetn
+  ) |-> code_distance <= int'($past(
+      cdr_cfg.max_step
+  )))
+  else $error("phase code stepped %0d, more than MAX_STEP %0d", code_step, $past(cdr_cfg.max_step));
+
+  a_code_integer :
+  assert property (disable iff (!started) phase_code == phase[PHASE_W-1:PHASE_FRAC]);
+
+  a_enable_follows :
+  assert property (disable iff (!started) phase_enable == auto_en);
+
+  a_disabled_load :
+  assert property (disable iff (!started || !presetn) !seq_active |=> phase == {$past(
+      pi_manual
+  ), PHASE_FRAC'(0)} && freq == '0)
+  else $error("disabled loop did not load PI_MANUAL and clear F");
+
+  // ---------------------------------------------------------------------------
+  // Counter, sum and loop state
+  // ---------------------------------------------------------------------------
+  a_count_reset :
+  assert property (!rst_n |=> update_count == '0);
+
+  a_count_follows :
+  assert property (disable iff (!lane_started) int'(update_count) == count_ref);
+
+  a_sum_follows :
+  assert property (disable iff (!lane_started || !rst_n) longint'(signed'(sum)) == sum_now)
+  else $error("detector sum %0d, expected %0d", signed'(sum), sum_now);
+
+  a_freq_follows :
+  assert property (disable iff (!lane_started) longint'(signed'(freq)) == freq_ref)
+  else $error("F is %0d, expected %0d", signed'(freq), freq_ref);
+
+  a_phase_follows :
+  assert property (disable iff (!started) longint'(phase) == phase_ref)
+  else $error("PH is %0d, expected %0d", phase, phase_ref);
+
+  a_prop_valid :
+  assert property (disable iff (!lane_started) prop_valid == update_ref);
+
+  a_prop_value :
+  assert property (disable iff (!lane_started) prop_valid |-> longint'(signed'(prop)) == clamp(
+      prop_ref, PROP_MIN, PROP_MAX
+  ))
+  else $error("P toward the lock test %0d, expected %0d", signed'(prop), prop_ref);
+
+  a_outputs_known :
+  assert property (disable iff (!started) !$isunknown(
+      {freq, phase, phase_enable, phase_code, prop_valid}
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_update :
+  cover property (disable iff (!started) update_ref);
+
+  c_update_clamped :
+  cover property (disable iff (!started) update_ref && step != step_raw);
+
+  c_code_wrap :
+  cover property (disable iff (!started) seq_active && $past(
+      seq_active
+  ) && (code_step < 0) != (phase_code < code_q));
+
+  c_freeze_on_update_edge :
+  cover property (disable iff (!started) rst_n && edge_ref && seq_cdr_run && cdr_cfg.freeze);
+
+  c_preset_on_update_edge :
+  cover property (disable iff (!started) rst_n && edge_ref && seq_cdr_run && seq_freq_preset);
+
+endmodule

@@ -1,0 +1,258 @@
+// =============================================================================
+// dm_seq_checker.sv : link sequencer state, bound and control checks
+// =============================================================================
+
+module dm_seq_checker
+  import dm_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           lane_en,
+    input logic                           los,
+    input seq_cfg_t                       cfg,
+    input logic                           relock_cmd,
+    input seq_state_e                     state,
+    input logic                           active,
+    input logic                           locked,
+    input logic                           acq_start,
+    input logic                           cdr_run,
+    input logic                           cdr_late,
+    input logic                           track_gains,
+    input logic                           adapt_allow,
+    input logic                           mlse_mode,
+    input logic                           mlse_en,
+    input logic                           path_mlse,
+    input logic                           freq_preset,
+    input logic          [    FREQ_W-1:0] freq_bin,
+    input logic                           adapt_enable,
+    input logic                           seq_preset,
+    input logic                           seq_shadow,
+    input logic                           seq_init,
+    input relock_cause_e                  cause,
+    input logic          [SEQ_BINS_W-1:0] bin,
+    input logic          [   COUNT_W-1:0] relocks,
+    input logic          [   COUNT_W-1:0] lock_time,
+    input logic                           relock
+);
+
+  // ---------------------------------------------------------------------------
+  // Start of checking
+  // ---------------------------------------------------------------------------
+  // Checks start after the first cycle with rst_n low, because the state
+  // before it is the random initial state. The flag itself starts at 0.
+  logic started;
+
+  initial begin
+    started = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!started);
+
+  logic run;
+  assign run = rst_n && cfg.auto_en && lane_en;
+
+  // ---------------------------------------------------------------------------
+  // States and transitions
+  // ---------------------------------------------------------------------------
+  function automatic logic allowed(input seq_state_e from, input seq_state_e to);
+    if (to == from || to == SEQ_DISABLED) return 1'b1;
+    case (from)
+      SEQ_DISABLED:    return to == SEQ_WAIT_SIGNAL;
+      SEQ_WAIT_SIGNAL: return to == SEQ_FREQ_SEARCH;
+      SEQ_FREQ_SEARCH: return to inside {SEQ_WAIT_SIGNAL, SEQ_PHASE_LOCK};
+      SEQ_PHASE_LOCK:  return to inside {SEQ_WAIT_SIGNAL, SEQ_TRAIN};
+      SEQ_TRAIN:       return to inside {SEQ_WAIT_SIGNAL, SEQ_MLSE_ENABLE, SEQ_LOCKED};
+      SEQ_MLSE_ENABLE: return to inside {SEQ_WAIT_SIGNAL, SEQ_LOCKED};
+      SEQ_LOCKED:      return to == SEQ_WAIT_SIGNAL;
+      default:         return 1'b0;
+    endcase
+  endfunction
+
+  a_state_legal :
+  assert property (state inside {SEQ_DISABLED, SEQ_WAIT_SIGNAL, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK,
+                                 SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED});
+
+  a_transition_listed :
+  assert property (##1 allowed($past(state), state));
+
+  a_disabled_after_stop :
+  assert property (!run |=> state == SEQ_DISABLED);
+
+  a_start_from_disabled :
+  assert property (run && state == SEQ_DISABLED |=> state == SEQ_WAIT_SIGNAL);
+
+  a_training_route :
+  assert property (state == SEQ_TRAIN ##1 state inside {SEQ_MLSE_ENABLE, SEQ_LOCKED}
+                   |-> (state == SEQ_MLSE_ENABLE) == $past(
+      cfg.mlse
+  ));
+
+  a_relock_enters_wait :
+  assert property (relock |-> state == SEQ_WAIT_SIGNAL && acq_start && $past(run));
+
+  a_relock_counted :
+  assert property (##1 relock && $past(relocks) != '1 |-> relocks == $past(relocks) + 1'b1);
+
+  a_relock_cause :
+  assert property (relock |-> cause != CAUSE_NONE);
+
+  a_los_cause :
+  assert property (##1 relock && $past(
+      los && state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED}
+  ) |-> cause == CAUSE_LOS);
+
+  // ---------------------------------------------------------------------------
+  // Bounds on the transient states
+  // ---------------------------------------------------------------------------
+  // The count restarts at every state entry and at every settings change,
+  // because the bound is taken from the settings in force.
+  localparam int STAY_W = 40;
+
+  seq_state_e              state_last;
+  seq_cfg_t                cfg_last;
+  logic       [STAY_W-1:0] stay_last;
+  logic       [STAY_W-1:0] stay;
+  logic       [STAY_W-1:0] window;
+  logic       [STAY_W-1:0] bound;
+
+  function automatic logic [STAY_W-1:0] one_if_zero(input logic [SEQ_WINDOWS_W-1:0] count);
+    return (count == '0) ? STAY_W'(1) : STAY_W'(count);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    state_last <= state;
+    cfg_last   <= cfg;
+    stay_last  <= stay;
+  end
+
+  always_comb begin
+    if (state != state_last || acq_start || cfg != cfg_last) begin
+      stay = '0;
+    end else if (stay_last == '1) begin
+      stay = stay_last;
+    end else begin
+      stay = stay_last + 1'b1;
+    end
+  end
+
+  always_comb begin
+    window = STAY_W'(1) << ((cfg.win_log2 < SEQ_WIN_W'(SEQ_WIN_MIN)) ? SEQ_WIN_W'(SEQ_WIN_MIN) : cfg.win_log2);
+    case (state)
+      SEQ_FREQ_SEARCH: begin
+        bound = ((cfg.bin_count == '0) ? STAY_W'(1) : STAY_W'(cfg.bin_count)) *
+            one_if_zero(cfg.dwell) * window;
+      end
+      SEQ_PHASE_LOCK:  bound = one_if_zero(cfg.phase_timeout) * window;
+      SEQ_TRAIN:       bound = one_if_zero(cfg.train) * window;
+      SEQ_MLSE_ENABLE: bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window;
+      default:         bound = '1;
+    endcase
+  end
+
+  a_transient_bound :
+  assert property (state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE}
+                   |-> stay < bound);
+
+  a_wait_left :
+  assert property (state == SEQ_WAIT_SIGNAL && !los |=> state != SEQ_WAIT_SIGNAL || acq_start);
+
+  // ---------------------------------------------------------------------------
+  // Controls
+  // ---------------------------------------------------------------------------
+  a_active :
+  assert property (active == (state != SEQ_DISABLED));
+
+  a_locked_only_in_locked :
+  assert property (locked == (state == SEQ_LOCKED));
+
+  a_acq_start_first_wait :
+  assert property (##1 acq_start == (state == SEQ_WAIT_SIGNAL && ($past(
+      state
+  ) != SEQ_WAIT_SIGNAL || $past(
+      relock_cmd
+  ))));
+
+  a_preset_with_acq_start :
+  assert property (seq_preset == acq_start);
+
+  a_adapt_enable :
+  assert property (adapt_enable == adapt_allow);
+
+  a_adapt_allow :
+  assert property (adapt_allow ==
+                   (state inside {SEQ_DISABLED, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED}));
+
+  a_cdr_run :
+  assert property (cdr_run == (state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN,
+                                             SEQ_MLSE_ENABLE, SEQ_LOCKED}));
+
+  a_gains :
+  assert property (track_gains == (state inside {SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED}));
+
+  a_late_tap_with_path :
+  assert property (cdr_late == path_mlse && (!path_mlse || mlse_en));
+
+  a_mlse_mode :
+  assert property (active |-> mlse_mode == mlse_en);
+
+  a_mlse_states :
+  assert property (mlse_en |-> state inside {SEQ_MLSE_ENABLE, SEQ_LOCKED});
+
+  a_mlse_start :
+  assert property (seq_init |-> state == SEQ_MLSE_ENABLE && !path_mlse && $past(
+      state
+  ) == SEQ_TRAIN);
+
+  a_shadow_with_init :
+  assert property (seq_shadow |-> seq_init);
+
+  a_path_after_fill :
+  assert property (seq_init |-> !path_mlse [* SEQ_MLSE_FILL] ##1 (path_mlse || state != SEQ_MLSE_ENABLE));
+
+  a_preset_in_search :
+  assert property (freq_preset |-> state == SEQ_FREQ_SEARCH);
+
+  a_preset_first_bin :
+  assert property (freq_preset && $past(state) != SEQ_FREQ_SEARCH |-> bin == '0 && freq_bin == '0);
+
+  // ---------------------------------------------------------------------------
+  // Known values
+  // ---------------------------------------------------------------------------
+  a_outputs_known :
+  assert property (!$isunknown(
+      {
+        state,
+        active,
+        locked,
+        acq_start,
+        cdr_run,
+        cdr_late,
+        track_gains,
+        adapt_allow,
+        mlse_mode,
+        mlse_en,
+        path_mlse,
+        freq_preset,
+        freq_bin,
+        adapt_enable,
+        seq_preset,
+        seq_shadow,
+        seq_init,
+        cause,
+        bin,
+        relocks,
+        lock_time,
+        relock
+      }
+  ));
+
+endmodule

@@ -1,0 +1,409 @@
+// =============================================================================
+// dm_seq.sv : link sequencer for acquisition, training and lock
+// =============================================================================
+
+module dm_seq
+  import dm_pkg::*;
+#(
+    parameter int LANES = LANE_WIDTH_DEFAULT
+) (
+    input logic                clk,
+    input logic                rst_n,
+          dm_decision_if.snk   early_tap,
+          dm_decision_if.snk   late_tap,
+          dm_csr_if.seq        csr,
+          dm_loop_csr_if.seq   loop_csr,
+          dm_target_if.unit    target,
+          dm_coef_if.seq       coef,
+          dm_level_host_if.seq level,
+          dm_phase_if.seq      phase,
+          dm_seq_if.seq        seq
+);
+
+  localparam int WINDOWS_MAX = (1 << SEQ_WINDOWS_W) - 1;
+  localparam logic [SEQ_TIMER_W-1:0] FILL_LAST = SEQ_TIMER_W'(SEQ_MLSE_FILL - 1);
+  localparam int PRESET_W = FREQ_W + SEQ_BINS_W;
+  localparam int FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
+
+  seq_cfg_t cfg;
+  assign cfg = loop_csr.seq_cfg;
+
+  // Inputs the sequencer does not use
+  logic unused_adapt_cfg;
+  assign unused_adapt_cfg = ^{
+      loop_csr.adapt_cfg.freeze,
+      loop_csr.adapt_cfg.alpha_en,
+      loop_csr.adapt_cfg.mu,
+      loop_csr.adapt_cfg.mu_target,
+      loop_csr.adapt_cfg.commit_log2,
+      loop_csr.adapt_cfg.init_scale,
+      target.alpha,
+      coef.commit_done,
+      coef.commit_src
+  };
+
+  // ---------------------------------------------------------------------------
+  // Effective settings
+  // ---------------------------------------------------------------------------
+  function automatic logic [SEQ_WINDOWS_W-1:0] at_least_one(input logic [SEQ_WINDOWS_W-1:0] count);
+    return (count == '0) ? SEQ_WINDOWS_W'(1) : count;
+  endfunction
+
+  logic [  SEQ_WIN_W-1:0] win_log2;
+  logic [SEQ_TIMER_W-1:0] win_mask;
+  logic [ SEQ_BINS_W-1:0] bin_total;
+
+  assign win_log2 = (cfg.win_log2 < SEQ_WIN_W'(SEQ_WIN_MIN)) ? SEQ_WIN_W'(SEQ_WIN_MIN) : cfg.win_log2;
+  assign win_mask = ~({SEQ_TIMER_W{1'b1}} << win_log2);
+  assign bin_total = (cfg.bin_count == '0) ? SEQ_BINS_W'(1) : cfg.bin_count;
+
+  // ---------------------------------------------------------------------------
+  // State registers
+  // ---------------------------------------------------------------------------
+  seq_state_e                        state_q;
+  seq_state_e                        state_d;
+  relock_cause_e                     cause_q;
+  logic          [  SEQ_TIMER_W-1:0] timer_q;
+  logic                              restart_q;
+  logic                              moved_q;
+  logic                              mlse_route_q;
+  logic          [   SEQ_BINS_W-1:0] bin_q;
+  logic          [SEQ_WINDOWS_W-1:0] windows_q;
+  logic          [SEQ_WINDOWS_W-1:0] run_q;
+  logic          [      COUNT_W-1:0] relocks_q;
+  logic          [      COUNT_W-1:0] acquire_cycles_q;
+  logic          [      COUNT_W-1:0] lock_time_q;
+  logic                              relock_q;
+
+  // ---------------------------------------------------------------------------
+  // Lock test
+  // ---------------------------------------------------------------------------
+  logic                              tap_late;
+  logic                              restart;
+  logic                              window_end;
+  logic                              window_good;
+
+  assign window_end = (timer_q & win_mask) == win_mask;
+
+  dm_seq_lock #(
+      .LANES(LANES)
+  ) u_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .early_tap (early_tap),
+      .late_tap  (late_tap),
+      .tap_late  (tap_late),
+      .clear     (restart),
+      .window_end(window_end),
+      .thresh    (cfg.thresh),
+      .prop_valid(phase.prop_valid),
+      .prop      (phase.prop),
+      .drift     (cfg.drift),
+      .good      (window_good)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window tallies
+  // ---------------------------------------------------------------------------
+  logic                   window_bad;
+  logic                   run_hit;
+  logic [SEQ_WINDOWS_W:0] windows_next;
+  logic [SEQ_WINDOWS_W:0] run_next;
+
+  // In locked a window also fails while the PRBS checker is unlocked, when
+  // the host asks for it
+  assign window_bad   = !window_good || (state_q == SEQ_LOCKED && cfg.prbs_lol && !csr.prbs_locked);
+  assign run_hit      = (state_q == SEQ_LOCKED) ? window_bad : !window_bad;
+  assign windows_next = (SEQ_WINDOWS_W + 1)'(windows_q) + 1'b1;
+  assign run_next     = (SEQ_WINDOWS_W + 1)'(run_q) + 1'b1;
+
+  // Counts end a state at or above their setting, so a smaller value written
+  // in the middle of a state still ends it at the next window.
+  logic dwell_done;
+  logic lock_good_done;
+  logic phase_timeout_done;
+  logic train_done;
+  logic mlse_done;
+  logic lol_done;
+  logic last_bin;
+
+  assign dwell_done = windows_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.dwell));
+  assign lock_good_done = run_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.lock_good));
+  assign phase_timeout_done = windows_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.phase_timeout));
+  assign train_done = windows_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.train));
+  assign mlse_done = windows_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.mlse_windows));
+  assign lol_done = run_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.lol_count));
+  assign last_bin = (SEQ_BINS_W + 1)'(bin_q) + 1'b1 >= (SEQ_BINS_W + 1)'(bin_total);
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  logic          run;
+  logic          relock;
+  relock_cause_e relock_cause;
+  logic          next_bin;
+  logic          move;
+
+  assign run = rst_n && cfg.auto_en && csr.lane_en;
+
+  always_comb begin
+    state_d      = state_q;
+    relock       = 1'b0;
+    relock_cause = CAUSE_NONE;
+    next_bin     = 1'b0;
+    move         = 1'b0;
+
+    if (!run) begin
+      state_d = SEQ_DISABLED;
+    end else if (state_q == SEQ_DISABLED) begin
+      state_d = SEQ_WAIT_SIGNAL;
+    end else if (csr.los && state_q != SEQ_WAIT_SIGNAL) begin
+      relock       = 1'b1;
+      relock_cause = CAUSE_LOS;
+    end else if (loop_csr.relock_cmd) begin
+      relock       = 1'b1;
+      relock_cause = CAUSE_HOST;
+    end else begin
+      case (state_q)
+        SEQ_WAIT_SIGNAL: begin
+          if (!csr.los) begin
+            state_d = SEQ_FREQ_SEARCH;
+          end
+        end
+
+        SEQ_FREQ_SEARCH: begin
+          if (window_end && dwell_done) begin
+            if (!window_bad) begin
+              state_d = SEQ_PHASE_LOCK;
+            end else if (last_bin) begin
+              relock       = 1'b1;
+              relock_cause = CAUSE_SEARCH;
+            end else begin
+              next_bin = 1'b1;
+            end
+          end
+        end
+
+        SEQ_PHASE_LOCK: begin
+          if (window_end) begin
+            if (!window_bad && lock_good_done) begin
+              state_d = SEQ_TRAIN;
+            end else if (phase_timeout_done) begin
+              relock       = 1'b1;
+              relock_cause = CAUSE_TIMEOUT;
+            end
+          end
+        end
+
+        SEQ_TRAIN: begin
+          if (window_end && train_done) begin
+            if (window_bad) begin
+              relock       = 1'b1;
+              relock_cause = CAUSE_TIMEOUT;
+            end else if (cfg.mlse) begin
+              state_d = SEQ_MLSE_ENABLE;
+            end else begin
+              state_d = SEQ_LOCKED;
+            end
+          end
+        end
+
+        SEQ_MLSE_ENABLE: begin
+          if (!moved_q) begin
+            move = timer_q == FILL_LAST;
+          end else if (window_end && mlse_done) begin
+            if (window_bad) begin
+              relock       = 1'b1;
+              relock_cause = CAUSE_TIMEOUT;
+            end else begin
+              state_d = SEQ_LOCKED;
+            end
+          end
+        end
+
+        SEQ_LOCKED: begin
+          if (window_end && window_bad && lol_done) begin
+            relock       = 1'b1;
+            relock_cause = CAUSE_LOL;
+          end
+        end
+
+        default: begin
+          state_d = SEQ_DISABLED;
+        end
+      endcase
+    end
+
+    if (relock) begin
+      state_d = SEQ_WAIT_SIGNAL;
+    end
+  end
+
+  // A relock re-enters wait for signal and restarts the timer even from
+  // wait for signal itself
+  assign restart = relock || (state_d != state_q) || next_bin || move;
+
+  // ---------------------------------------------------------------------------
+  // State, timer and tallies
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q      <= SEQ_DISABLED;
+      timer_q      <= '0;
+      restart_q    <= 1'b0;
+      moved_q      <= 1'b0;
+      mlse_route_q <= 1'b0;
+      bin_q        <= '0;
+      windows_q    <= '0;
+      run_q        <= '0;
+    end else begin
+      state_q   <= state_d;
+      restart_q <= restart;
+
+      // The timer wraps in locked, which keeps its window ends periodic
+      if (restart) begin
+        timer_q   <= '0;
+        windows_q <= '0;
+        run_q     <= '0;
+      end else begin
+        timer_q <= timer_q + 1'b1;
+        if (window_end) begin
+          if (windows_q != SEQ_WINDOWS_W'(WINDOWS_MAX)) begin
+            windows_q <= windows_q + 1'b1;
+          end
+          if (!run_hit) begin
+            run_q <= '0;
+          end else if (run_q != SEQ_WINDOWS_W'(WINDOWS_MAX)) begin
+            run_q <= run_q + 1'b1;
+          end
+        end
+      end
+
+      if (move) begin
+        moved_q <= 1'b1;
+      end else if (state_d != state_q || relock) begin
+        moved_q <= 1'b0;
+      end
+
+      if (state_d == SEQ_LOCKED && state_q != SEQ_LOCKED) begin
+        mlse_route_q <= state_q == SEQ_MLSE_ENABLE;
+      end
+
+      if (state_d == SEQ_FREQ_SEARCH && state_q != SEQ_FREQ_SEARCH) begin
+        bin_q <= '0;
+      end else if (next_bin) begin
+        bin_q <= bin_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Relock and acquisition counters
+  // ---------------------------------------------------------------------------
+  // The acquisition count is 1 in the first cycle of wait for signal, so at
+  // the edge into locked it equals the cycles since the acquisition start.
+  // The relock event is the first cycle of wait for signal, where the state,
+  // cause and count already show it, so the interrupt is set with LOCK_CHANGE.
+  logic acquire;
+  logic lock_entry;
+
+  assign acquire    = restart && state_d == SEQ_WAIT_SIGNAL;
+  assign lock_entry = state_d == SEQ_LOCKED && state_q != SEQ_LOCKED;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cause_q          <= CAUSE_NONE;
+      relock_q         <= 1'b0;
+      relocks_q        <= '0;
+      acquire_cycles_q <= '0;
+      lock_time_q      <= '0;
+    end else begin
+      relock_q <= relock;
+
+      if (relock) begin
+        cause_q <= relock_cause;
+        if (relocks_q != '1) begin
+          relocks_q <= relocks_q + 1'b1;
+        end
+      end
+
+      if (acquire) begin
+        acquire_cycles_q <= COUNT_W'(1'b1);
+      end else if (acquire_cycles_q != '1) begin
+        acquire_cycles_q <= acquire_cycles_q + 1'b1;
+      end
+
+      if (lock_entry) begin
+        lock_time_q <= acquire_cycles_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frequency search preset
+  // ---------------------------------------------------------------------------
+  // Bin k presets ceil(k/2) STEP, positive for odd k. The product is
+  // saturated to the signed range of F for large steps.
+  logic [SEQ_BINS_W-1:0] bin_multiple;
+  logic [  PRESET_W-1:0] preset_magnitude;
+  logic [    FREQ_W-1:0] preset;
+
+  assign bin_multiple     = SEQ_BINS_W'(((SEQ_BINS_W + 1)'(bin_q) + 1'b1) >> 1);
+  assign preset_magnitude = PRESET_W'(bin_multiple) * PRESET_W'(cfg.freq_step);
+
+  always_comb begin
+    if (bin_q[0]) begin
+      preset = (preset_magnitude > PRESET_W'(FREQ_MAX)) ? FREQ_W'(FREQ_MAX) :
+                                                          preset_magnitude[FREQ_W-1:0];
+    end else begin
+      preset = (preset_magnitude > PRESET_W'(FREQ_MAX + 1)) ? FREQ_W'(FREQ_MAX + 1) :
+                                                              FREQ_W'(-preset_magnitude);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Controls
+  // ---------------------------------------------------------------------------
+  logic mlse_on;
+  logic mlse_start;
+  logic adapt_allow;
+
+  assign mlse_on = state_q == SEQ_MLSE_ENABLE || (state_q == SEQ_LOCKED && mlse_route_q);
+  assign tap_late    = (state_q == SEQ_MLSE_ENABLE && moved_q) || (state_q == SEQ_LOCKED && mlse_route_q);
+  assign mlse_start = restart_q && state_q == SEQ_MLSE_ENABLE && !moved_q;
+  assign adapt_allow = state_q inside {SEQ_DISABLED, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED};
+
+  assign seq.active = state_q != SEQ_DISABLED;
+  assign seq.state = state_q;
+  assign seq.locked = state_q == SEQ_LOCKED;
+  assign seq.acq_start = restart_q && state_q == SEQ_WAIT_SIGNAL;
+  assign seq.cdr_run      = state_q inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN,
+                                            SEQ_MLSE_ENABLE, SEQ_LOCKED};
+  assign seq.cdr_late = tap_late;
+  assign seq.track_gains = state_q inside {SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED};
+  assign seq.adapt_allow = adapt_allow;
+  // With the sequencer disabled, MLSE mode follows MLSE_CTRL.ENABLE
+  assign seq.mlse_mode = (state_q == SEQ_DISABLED) ? csr.mlse_en : mlse_on;
+  assign seq.mlse_en = mlse_on;
+  assign seq.path_mlse = tap_late;
+  assign seq.freq_preset = restart_q && state_q == SEQ_FREQ_SEARCH;
+  assign seq.freq_bin = preset;
+
+  assign coef.adapt_enable = adapt_allow;
+  assign coef.seq_preset = seq.acq_start;
+  assign coef.seq_shadow = mlse_start && coef.owner == OWNER_HOST;
+
+  assign level.seq_init = mlse_start;
+  assign level.seq_scale = target.scale;
+  assign level.seq_alpha = loop_csr.adapt_cfg.init_alpha;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  assign loop_csr.seq_cause = cause_q;
+  assign loop_csr.seq_bin = bin_q;
+  assign loop_csr.seq_relocks = relocks_q;
+  assign loop_csr.seq_lock_time = lock_time_q;
+  assign loop_csr.seq_relock = relock_q;
+
+endmodule

@@ -61,7 +61,14 @@ MLSE               ``dm_mlse``          Input capture, one chain per 32-symbol b
 Decoder            ``dm_decoder``       Precoding inverse and Gray decode; PRBS31 checker with a
                                         pipelined error-count tree
 Output stream      ``dm_stream_out``    Five-entry FIFO in flops with the port register at its head
-Register file      ``dm_regs``          APB4 slave, shadow and active copies, interrupt block
+Clock recovery     ``dm_cdr``           Detector terms per sample, two pipelined adder trees, loop
+                                        filter with the step formed in parallel for both saturations
+Adaptation         ``dm_adapt``         Window capture, window RAM, error sign, tap accumulators,
+                                        target scale and alpha, shadow write sequence
+Link sequencer     ``dm_seq``           State machine with timer and window tallies, lock test in
+                                        ``dm_seq_lock``
+Register file      ``dm_regs``          APB4 slave, shadow and active copies, interrupt block; loop
+                                        registers in ``dm_regs_loops``
 =================  ===================  ===============================================================
 
 Ingress
@@ -158,13 +165,51 @@ copy to the stage that uses it. The coefficient banks are read and written
 through the FFE's host port, and refusals are decided in the access phase
 from the effective owner, the pending state and ``rst_n``.
 
-Units not yet built
-===================
+Loops
+=====
 
-Clock recovery, adaptation, the link sequencer, TI-ADC calibration and the
-monitor are not built in this release. Their interfaces are defined
-(``dm_coef_if``, ``dm_seq_if``, ``dm_cal_if``, ``dm_phase_if``) and tied off
-at the top, and their register ranges are kept.
+Clock recovery
+--------------
+
+The detector needs no multiplier, because every symbol value is odd and at
+most 3. The two sums are regrouped by sample, so each ``y`` meets one weight
+from -6 to +6 per sum and a term is a choice among ``y``, ``2y``, ``3y``,
+``4y`` and ``6y``. One term register and four tree stages of two adder levels
+each reduce 225 terms to one, and a last stage adds ``alpha * B`` with its
+rounding, ``A``, the offset and the running sum, so the loop reads ``S`` from
+a register. The proportional and integral shifts decode from gains picked one
+cycle ahead, and the phase step is formed for the unsaturated ``F'`` and for
+both saturation limits in parallel, each with its clamp test. The update then
+only selects among them.
+
+Adaptation
+----------
+
+The engine captures the 32-sample window of one position per vector from the
+ingress output and its predecessor, and holds it in a 64-word RAM through the
+wrapper until the vector's decisions reach the late tap. The error sign is
+found without forming the target: the product ``L alpha`` is kept in a
+register, so the sign needs only additions in the update cycle. Thirty tap
+accumulators, ``LA`` and ``AA`` update in that cycle. The shadow bank is
+written one word per cycle from the rounded accumulators, followed by the
+commit request.
+
+Link sequencer
+--------------
+
+The sequencer is one state register with a timer, a window counter and a
+run counter of good or bad windows. The lock test counts the unreliable
+flags of positions 0 to 31 of the selected tap in a registered popcount, and
+sums the proportional terms of the clock recovery updates into a 36-bit
+drift sum, so the compare is exact for any window length.
+
+Units not yet built in the lane
+===============================
+
+TI-ADC calibration (``dm_tical``) and the monitor (``dm_monitor``) are built
+and tested as units with testbenches of their own, but are not wired into
+``dm_lane`` in this release. The calibration interface ``dm_cal_if`` is tied
+off at the top, and the register ranges of both are kept.
 
 Latency
 =======

@@ -485,7 +485,11 @@ and ``B`` need no multiplier, and the target detector
 ``L`` is left in the loop gain. ``alpha`` and ``CDR_OFFSET`` are taken in
 cycle ``c``, and
 ``det(c)`` is 0 for a cycle without a valid vector. ``CDR_OFFSET`` moves the
-lock point and is added also in cycles without a valid vector.
+lock point and is added also in cycles without a valid vector. In the hold
+of MLSE enable, from its first cycle to cycle 63 after the path move,
+``det(c)`` is 0 with no offset, so the loop follows its frequency integrator
+while the FFE output moves to the MLSE target and the late tap fills with
+MLSE decisions. The carried values still follow the tap.
 
 The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of

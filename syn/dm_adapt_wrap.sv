@@ -33,6 +33,7 @@ module dm_adapt_wrap
     input  logic                                    seq_acq_start,
     input  logic                                    seq_cdr_run,
     input  logic                                    seq_cdr_late,
+    input  logic                                    seq_cdr_hold,
     input  logic                                    seq_track_gains,
     input  logic                                    seq_adapt_allow,
     input  logic                                    seq_mlse_mode,
@@ -76,6 +77,7 @@ module dm_adapt_wrap
   assign seq.acq_start      = seq_acq_start;
   assign seq.cdr_run        = seq_cdr_run;
   assign seq.cdr_late       = seq_cdr_late;
+  assign seq.cdr_hold       = seq_cdr_hold;
   assign seq.track_gains    = seq_track_gains;
   assign seq.adapt_allow    = seq_adapt_allow;
   assign seq.mlse_mode      = seq_mlse_mode;

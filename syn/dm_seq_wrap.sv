@@ -50,6 +50,7 @@ module dm_seq_wrap
     output logic                                      seq_acq_start,
     output logic                                      seq_cdr_run,
     output logic                                      seq_cdr_late,
+    output logic                                      seq_cdr_hold,
     output logic                                      seq_track_gains,
     output logic                                      seq_adapt_allow,
     output logic                                      seq_mlse_mode,
@@ -136,6 +137,7 @@ module dm_seq_wrap
   assign seq_acq_start          = seq.acq_start;
   assign seq_cdr_run            = seq.cdr_run;
   assign seq_cdr_late           = seq.cdr_late;
+  assign seq_cdr_hold           = seq.cdr_hold;
   assign seq_track_gains        = seq.track_gains;
   assign seq_adapt_allow        = seq.adapt_allow;
   assign seq_mlse_mode          = seq.mlse_mode;

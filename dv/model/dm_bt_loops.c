@@ -208,11 +208,16 @@ void bt_loops_sample(dm_bt_t *m) {
 // -----------------------------------------------------------------------------
 // Only the selected tap replaces the carried values, so a tap switch starts
 // from the other tap's last vector.
+// Hold of MLSE enable: the fill and the first 64 cycles after the move
+static int bt_cdr_hold(const bt_loops_t *l) {
+  return l->state == DM_STATE_MLSE_ENABLE && (!l->moved || l->timer < 64);
+}
+
 static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late, int alpha) {
   bt_loops_t *l = &m->loop;
   int offset = bt_sext(l->seen.cdr_offset, 16);
   const bt_vec_t *e = l->late ? late : early;
-  if (!e) return offset;
+  if (!e) return bt_cdr_hold(l) ? 0 : offset;
 
   const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
   int carry[3] = {l->carry.y, l->carry.a1, l->carry.a2};
@@ -220,7 +225,7 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
   l->carry.y = carry[0];
   l->carry.a1 = carry[1];
   l->carry.a2 = carry[2];
-  return det;
+  return bt_cdr_hold(l) ? 0 : det;
 }
 
 static int lock_count(const dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {

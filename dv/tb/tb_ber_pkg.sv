@@ -105,7 +105,7 @@ package tb_ber_pkg;
     endfunction
 
     // First transmitted symbol of the vector the lane took in a cycle
-    function longint first_symbol(longint vector);
+    virtual function longint first_symbol(longint vector);
       if (!env.adc.chan_vector.exists(vector)) return -1;
       return env.adc.chan_vector[vector] * LANES + env.adc.symbol_offset[vector] + delta;
     endfunction
@@ -144,7 +144,7 @@ package tb_ber_pkg;
     // -------------------------------------------------------------------------
     // Bring-up on the slicer path
     // -------------------------------------------------------------------------
-    task bring_up(int unsigned seed);
+    virtual task bring_up(int unsigned seed);
       int coef[TAPS];
 
       if (tb_chan_open(profile, seed, LANES) != 0)

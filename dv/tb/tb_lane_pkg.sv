@@ -56,6 +56,11 @@ package tb_lane_pkg;
   import "DPI-C" function int tb_chan_bit_errors(input longint first,
                                                  input bit [TDATA_W-1:0] data);
 
+  // Clock offset and start phase, kept beside the channel model
+  import "DPI-C" function void tb_loops_set_ppm(input real ppm);
+  import "DPI-C" function void tb_loops_set_phase(input real ui);
+  import "DPI-C" function real tb_loops_symbol_phase();
+
   // ---------------------------------------------------------------------------
   // DPI: register header
   // ---------------------------------------------------------------------------
@@ -346,6 +351,7 @@ package tb_lane_pkg;
     bit                     phase_valid;
     longint                 chan_vector[longint];  // lane cycle to channel vector
     longint                 symbol_offset[longint];
+    real                    symbol_phase[longint];
     int                     history = 4096;
 
     function new(lane_vif_t vif);
@@ -358,11 +364,13 @@ package tb_lane_pkg;
       int code = phase_valid ? int'(vif.pi_code) : 0;
       chan_vector[cycle]   = tb_chan_vectors();
       symbol_offset[cycle] = tb_chan_symbol_offset();
+      symbol_phase[cycle]  = tb_loops_symbol_phase();
       tb_chan_step(code, phase_valid ? vif.skew_trim : '0, vector);
       vif.adc_sample <= vector;
       if (chan_vector.exists(cycle - history)) begin
         chan_vector.delete(cycle - history);
         symbol_offset.delete(cycle - history);
+        symbol_phase.delete(cycle - history);
       end
     endfunction
   endclass
@@ -510,6 +518,11 @@ package tb_lane_pkg;
     longint               data_skipped;
     int                   data_delta;
     bit                   data_aligned;
+
+    // Under clock recovery the channel's rounded offset can toggle where the
+    // lock point sits near half a UI, so it is taken around the lock point
+    bit                   data_centred;
+    real                  data_centre;
 
     function new(lane_vif_t vif, tb_adc_driver adc);
       this.vif         = vif;
@@ -720,6 +733,9 @@ package tb_lane_pkg;
         return;
       end
       first = adc.chan_vector[vector] * LANES + adc.symbol_offset[vector];
+      if (data_centred && data_aligned)
+        first = adc.chan_vector[vector] * LANES + longint'($floor(adc.symbol_phase[vector] -
+                                                                 data_centre + 0.5));
 
       if (!data_aligned) begin
         best        = 0;
@@ -737,6 +753,7 @@ package tb_lane_pkg;
         end
         data_delta   = best;
         data_aligned = 1;
+        data_centre  = adc.symbol_phase[vector] - real'(adc.symbol_offset[vector]);
         tb_log::info($sformatf("decoded data aligned at vector %0d, symbol delta %0d", vector,
                                best));
       end
@@ -753,6 +770,15 @@ package tb_lane_pkg;
 
     function real ber();
       return data_bits ? real'(data_errors) / real'(data_bits) : 0.0;
+    endfunction
+
+    function void restart_data();
+      check_data   = 0;
+      data_aligned = 0;
+      data_beats   = 0;
+      data_bits    = 0;
+      data_errors  = 0;
+      data_skipped = 0;
     endfunction
   endclass
 
@@ -880,6 +906,15 @@ package tb_lane_pkg;
     // Level estimator position used by the next valid late-tap vector
     int              level_position = 1;
 
+    // pi_code steps while clock recovery runs
+    bit              watch_pi;
+    int              pi_max_step;
+    int              pi_last = -1;
+    int              pi_largest;
+    longint          pi_steps;
+    longint          pi_wraps;
+    longint          pi_violations;
+
     function new(lane_vif_t vif, longint limit);
       this.vif = vif;
       apb      = new(vif);
@@ -952,6 +987,7 @@ package tb_lane_pkg;
       sink.sample(cycle);
       sb.evaluate(rst_n, presetn, adc.vector, sink);
       if (sink.accepted) tracker.on_beat(sink.last);
+      if (watch_pi) check_pi_step();
       if (watch_flow) begin
         flow_cycles++;
         if (sink.accepted) flow_beats++;
@@ -981,6 +1017,27 @@ package tb_lane_pkg;
     task run(longint cycles);
       repeat (cycles) step();
     endtask
+
+    // A step is read modulo 128 as -64 to 63, so a UI wrap is an ordinary
+    // step and is counted as a wrap when the raw codes jump by more than 64
+    function void check_pi_step();
+      int code = int'(vif.pi_code);
+      int step_size;
+      if (pi_last >= 0 && code != pi_last) begin
+        step_size = (code - pi_last) & 127;
+        if (step_size >= 64) step_size -= 128;
+        if (step_size < 0) step_size = -step_size;
+        if (step_size > pi_largest) pi_largest = step_size;
+        if (code - pi_last > 64 || pi_last - code > 64) pi_wraps++;
+        pi_steps++;
+        if (step_size > pi_max_step) begin
+          pi_violations++;
+          tb_log::error($sformatf("pi_code stepped from %0d to %0d, more than MAX_STEP %0d",
+                                  pi_last, code, pi_max_step));
+        end
+      end
+      pi_last = code;
+    endfunction
 
     // -------------------------------------------------------------------------
     // Register access

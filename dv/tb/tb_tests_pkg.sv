@@ -9,6 +9,7 @@ package tb_tests_pkg;
   import dm_pkg::*;
   import tb_lane_pkg::*;
   import tb_ber_pkg::*;
+  import tb_loops_pkg::*;
 
   class tb_runner;
     lane_vif_t    vif;
@@ -93,6 +94,11 @@ package tb_tests_pkg;
         "ber_p0":          t_ber(0);
         "ber_p1":          t_ber(1);
         "ber_p2":          t_ber(2);
+        "ber_loops_p0":    t_ber_loops(0);
+        "ber_loops_p1":    t_ber_loops(1);
+        "ber_loops_p2":    t_ber_loops(2);
+        "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
+        "host_relock", "seq_timeouts", "seq_resets", "throughput_relock": t_loops();
         default:           tb_log::error($sformatf("unknown test '%s'", test));
       endcase
       finish();
@@ -497,7 +503,8 @@ package tb_tests_pkg;
         int unsigned mask;
         if (lane_kept && (name == "IRQ_STATUS" || name == "PRBS_ERRORS" ||
                           name == "PRBS_BEATS" || name == "OUT_DROPS" ||
-                          name == "MLSE_MERGES" || name == "MLSE_VECTORS"))
+                          name == "MLSE_MERGES" || name == "MLSE_VECTORS" ||
+                          name == "ADAPT_TARGET"))
           continue;
         mask = 32'hffff_ffff;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
@@ -534,6 +541,7 @@ package tb_tests_pkg;
           pattern[addr] = tb_rand_u32();
           names[addr]   = name;
           if (name == "CTRL") pattern[addr] &= ~COEF_OWNER;
+          if (name == "SEQ_CTRL") pattern[addr] &= ~seq_ctrl(1, 0);
           if (name == "LEVEL_CTRL") pattern[addr] |= LEVEL_FREEZE;
           env.write(addr, pattern[addr]);
         end
@@ -595,6 +603,7 @@ package tb_tests_pkg;
             int unsigned value = tb_rand_u32();
             bit [3:0]    strb = 4'(tb_rand_u32());
             if (name == "CTRL") value &= ~COEF_OWNER;
+            if (name == "SEQ_CTRL") value &= ~seq_ctrl(1, 0);
             if (name == "LEVEL_CTRL") value |= LEVEL_FREEZE;
             env.write_check(addr, value, 0, name, strb);
             stored = byte_merge(stored, value, strb);
@@ -630,12 +639,12 @@ package tb_tests_pkg;
 
       // Unmapped holes and kept ranges
       unmapped = '{'h01c, 'h028, 'h02c, 'h05c, 'h064, 'h068, 'h06c, 'h088, 'h0fc, 'hc00, 'hffc,
-                   tb_reg_kept_base(), 'h4fc, 'h500, 'h600, 'h6fc, 'h800, 'h9fc, 'ha00,
+                   'h414, 'h4fc, 'h510, 'h5fc, 'h624, 'h6fc, 'h800, 'h9fc, 'ha00,
                    tb_reg_kept_end() - 4};
       repeat (10) unmapped.push_back(tb_rand_range('h088, 'h0fc) & ~3);
       repeat (20) begin
-        int addr = tb_rand_range(tb_reg_kept_base(), 'hffc) & ~3;
-        if (!tb_reg_mapped(addr)) unmapped.push_back(addr);
+        int addr = tb_rand_range('h400, 'hffc) & ~3;
+        if (!tb_reg_mapped(addr) && !loop_mapped(addr)) unmapped.push_back(addr);
       end
       foreach (unmapped[i]) begin
         env.write_check(unmapped[i], tb_rand_u32(), 1, $sformatf("unmapped 0x%03h", unmapped[i]));
@@ -1192,7 +1201,9 @@ package tb_tests_pkg;
       env.run(80);
       env.sb.check_data = 1;
 
-      // Adaptation ownership refuses host shadow writes and commits
+      // Adaptation ownership refuses host shadow writes and commits. The
+      // engine is frozen, since it would write the shadow and commit itself.
+      env.write(ADDR_ADAPT_CTRL, RESET_ADAPT_CTRL | adapt_ctrl(1, 0, 0, 0, 0));
       set_ctrl(ctrl | COEF_OWNER);
       env.read_check(tb_regs::STATUS, ST_OWNER, "owner is adaptation", ST_OWNER);
       env.write(tb_regs::IRQ_STATUS, 'h3f);
@@ -1260,6 +1271,19 @@ package tb_tests_pkg;
     task t_ber(int profile);
       tb_ber_test ber = new(env);
       ber.run(profile);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Loop tests
+    // -------------------------------------------------------------------------
+    task t_ber_loops(int profile);
+      tb_loops_ber ber = new(env);
+      ber.run_loops(profile);
+    endtask
+
+    task t_loops();
+      tb_loops loops = new(env);
+      loops.run(test);
     endtask
 
     // -------------------------------------------------------------------------

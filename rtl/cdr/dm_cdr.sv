@@ -181,8 +181,8 @@ module dm_cdr
       live_q  <= '0;
       valid_q <= '0;
     end else begin
-      live_q  <= {live_q[REGISTER_STAGES-2:0], 1'b1};
-      valid_q <= {valid_q[REGISTER_STAGES-2:0], tap_valid};
+      live_q  <= {live_q[REGISTER_STAGES-2:0], !seq.cdr_hold};
+      valid_q <= {valid_q[REGISTER_STAGES-2:0], tap_valid && !seq.cdr_hold};
     end
   end
 

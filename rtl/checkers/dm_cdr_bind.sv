@@ -20,6 +20,7 @@ bind dm_cdr dm_cdr_checker #(
     .seq_acq_start  (seq.acq_start),
     .seq_cdr_run    (seq.cdr_run),
     .seq_cdr_late   (seq.cdr_late),
+    .seq_cdr_hold   (seq.cdr_hold),
     .seq_track_gains(seq.track_gains),
     .seq_freq_preset(seq.freq_preset),
     .seq_freq_bin   (seq.freq_bin),

@@ -26,6 +26,7 @@ module dm_cdr_checker
     input logic                  seq_acq_start,
     input logic                  seq_cdr_run,
     input logic                  seq_cdr_late,
+    input logic                  seq_cdr_hold,
     input logic                  seq_track_gains,
     input logic                  seq_freq_preset,
     input logic     [FREQ_W-1:0] seq_freq_bin,
@@ -135,6 +136,9 @@ module dm_cdr_checker
     detector = longint'(signed'(cdr_cfg.offset));
     if (tap_valid) begin
       detector += sum_a + ((longint'(alpha) * sum_b + (1 << (ALPHA_FRAC - 1))) >>> ALPHA_FRAC);
+    end
+    if (seq_cdr_hold) begin
+      detector = 0;
     end
   end
 

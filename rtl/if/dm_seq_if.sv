@@ -12,6 +12,7 @@ interface dm_seq_if;
   logic               acq_start;    // pulse, first cycle of wait for signal
   logic               cdr_run;      // clock recovery updates allowed
   logic               cdr_late;     // clock recovery and lock test read the late tap
+  logic               cdr_hold;     // detector taken as 0, loop on its integrator
   logic               track_gains;  // tracking gains instead of acquisition gains
   logic               adapt_allow;  // adaptation allowed (also drives adapt_enable)
   logic               mlse_mode;    // target alpha in use and adapting
@@ -27,6 +28,7 @@ interface dm_seq_if;
       output acq_start,
       output cdr_run,
       output cdr_late,
+      output cdr_hold,
       output track_gains,
       output adapt_allow,
       output mlse_mode,
@@ -43,6 +45,7 @@ interface dm_seq_if;
       input acq_start,
       input cdr_run,
       input cdr_late,
+      input cdr_hold,
       input track_gains,
       input adapt_allow,
       input mlse_mode,

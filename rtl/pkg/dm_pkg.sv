@@ -169,6 +169,7 @@ package dm_pkg;
   localparam int SEQ_WINDOWS_W     = 8;
   localparam int SEQ_LOCK_POSITIONS = 32;  // positions 0 to 31 feed the lock test
   localparam int SEQ_MLSE_FILL     = 64;   // cycles from MLSE on to the path move
+  localparam int SEQ_CDR_HOLD      = 64;   // cycles after the move with the detector at 0
 
   typedef struct packed {
     logic                      auto_en;

@@ -380,6 +380,12 @@ module dm_seq
   assign seq.cdr_run      = state_q inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN,
                                             SEQ_MLSE_ENABLE, SEQ_LOCKED};
   assign seq.cdr_late = tap_late;
+
+  // The FFE output changes target at MLSE enable, and the late tap carries
+  // MLSE decisions only 61 cycles after the move, so the detector rests until
+  // then and the loop follows its frequency integrator.
+  assign seq.cdr_hold = state_q == SEQ_MLSE_ENABLE &&
+                        (!moved_q || timer_q < SEQ_TIMER_W'(SEQ_CDR_HOLD));
   assign seq.track_gains = state_q inside {SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED};
   assign seq.adapt_allow = adapt_allow;
   // With the sequencer disabled, MLSE mode follows MLSE_CTRL.ENABLE

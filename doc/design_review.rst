@@ -23,14 +23,14 @@ the budgets. Its findings are listed in the following table.
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
-R1    A Mueller-Muller detector on ``y`` with plain decisions     High      Detector on target levels ``L(a[n] + alpha a[n-1])``,       Not covered, clock recovery and adaptation not built
-      reads about ``L alpha`` at the 1+alphaD target, so the                unbiased at the target
+R1    A Mueller-Muller detector on ``y`` with plain decisions     High      Detector on target levels ``L(a[n] + alpha a[n-1])``,       ``host_relock`` (locked at a 1+0.5D target), ``drift``,
+      reads about ``L alpha`` at the 1+alphaD target, so the                unbiased at the target                                      ``ber_loops_p0..p2``
       phase walks after every MLSE enable
-R2    With only the delay-matched late tap the CDR loop delay     High      Early tap during acquisition and training, late tap after   Not covered, clock recovery and sequencer not built
-      is about 53 cycles, pull-in ends near 21 ppm and a                    MLSE enable, stepped frequency search by integrator preset
+R2    With only the delay-matched late tap the CDR loop delay     High      Early tap during acquisition and training, late tap after   ``acq_*`` at 0, +-21, +-63, +-100, +-147 and +-150 ppm from
+      is about 53 cycles, pull-in ends near 21 ppm and a                    MLSE enable, stepped frequency search by integrator preset  a random phase, each within 60,000 cycles
       +130 ppm start settles on a false lock
-R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap`` covers the manual code across the wrap, the
-      slips one UI per update at 150 ppm                                    needed step stays well below it                             loop's step assertion is not built
+R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap``, ``cdr_wrap`` with the ``pi_code`` step monitor,
+      slips one UI per update at 150 ppm                                    needed step stays well below it                             and the step assertion of the clock recovery checker
 R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs``, ``make synth-acs`` and
       the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   ``make synth-mlse``; ``latency_mlse`` measures the latency
       and a serial traceback                                                block length 16 as the fallback                             in MLSE mode
@@ -38,23 +38,23 @@ R5    A warm-up merge check does not prove a block equals the     Medium    Over
       full-length Viterbi run                                               failures counted in hardware                                counted) and the ``mlse`` unit test
 R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                ``level_write`` and the ``mlse`` unit test (table changed
       two tables inside one block                                                                                                           every cycle)
-R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  Not covered, calibration not built
-      random-walk into their limits                                         LOS, saturated slice holds its estimates
-R8    An adaptation commit that loses to a relock's preset load   High      Sources exclusive by ownership, preset load cancels every   ``ffe`` unit test, preset loads against adaptation and host
-      overwrites the preset one cycle later                                 pending and same-cycle commit                               commits at offsets -2 to +2
-R9    A relock in the middle of a host preset update loads a      High      Preset written through a staging bank and published in one  ``ffe`` unit test (publish against preset load) and
-      mixed set                                                             step                                                        ``ownership``; relock at every write index needs the
-                                                                                                                                        sequencer and is not built
+R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  ``tical`` unit test (trim and gain means over a long run);
+      random-walk into their limits                                         LOS, saturated slice holds its estimates                    calibration is not yet in the lane
+R8    An adaptation commit that loses to a relock's preset load   High      Sources exclusive by ownership, preset load cancels every   ``ffe`` unit test and ``relock_commit``, commits at offsets
+      overwrites the preset one cycle later                                 pending and same-cycle commit                               -2 to +2 around a relock under each ownership
+R9    A relock in the middle of a host preset update loads a      High      Preset written through a staging bank and published in one  ``ffe`` unit test, ``ownership`` and ``relock_publish``
+      mixed set                                                             step                                                        (relock at every write index of a preset update)
 R10   The FIFO never drains while the output is enabled, so       High      Sink contract of ``OUT_FIFO_DEPTH`` stall cycles per        ``stream`` unit test, ``backpressure_in``,
       isolated stalls fill it for good, and the gap bit landed              output enable, gap on the first beat written after a        ``backpressure_out``
       on the wrong beat                                                     drop, drops counted, occupancy readable
 R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disable holds ``tvalid`` until the FIFO drains, ``rst_n``   ``stream`` unit test, ``disable_drain``, ``reset_lane``,
       waits withdraws ``tvalid`` and leaves stale beats                     empties the FIFO and gap-marks the next beat                ``reset_regs``
-R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse in the ``ffe`` unit test, and the adaptation
-      after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       engine is not built
-                                                                            commit is pending
-R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           Not covered, sequencer not built
-      or disabled lane
+R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse; ``drift``,
+      after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       ``host_relock`` and ``acq_*`` run the engine from its
+                                                                            commit is pending                                           reloads
+R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           ``seq_timeouts`` (every cause), the bound assertion of the
+      or disabled lane                                                                                                                  sequencer checker, and locked runs without relock in
+                                                                                                                                        ``ber_loops_p0..p2`` and ``drift``; no formal proof yet
 R14   The area plan left out the MLSE storage, the delay line     Medium    Budget lines added, delay line in a 1R1W RAM, low-margin    ``make synth`` reports area by unit
       and the branch-metric squares                                         bits only in the decided region
 ====  ==========================================================  ========  ==========================================================  ============================================================
@@ -68,16 +68,16 @@ Its cases are listed below with the outcome of checking each one.
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
-S1    With only the main tap held, the free taps interpolate a    High      The first precursor tap is held too, so a phase shift       Not covered, adaptation not built. Rule in the
-      0.1 UI phase shift back, the error and the detector read              leaves an error that the taps cannot absorb                 interface datasheet, case in the test plan
+S1    With only the main tap held, the free taps interpolate a    High      The first precursor tap is held too, so a phase shift       ``drift``: adaptation and a detector offset for ten time
+      0.1 UI phase shift back, the error and the detector read              leaves an error that the taps cannot absorb                 constants, phase, held taps and BER within bounds
       zero, and phase and taps drift together
-S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A relock loads the slicer-mode preset under either          Not covered, sequencer not built. Rule in the
-      MLSE coefficients in slicer mode, fails training and                  ownership, and the sequencer re-commits the host's shadow   interface datasheet, case in the test plan
+S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A relock loads the slicer-mode preset under either          ``host_relock``, which also needed the detector hold through
+      MLSE coefficients in slicer mode, fails training and                  ownership, and the sequencer re-commits the host's shadow   MLSE enable
       loops forever                                                         bank at MLSE enable
 S3    With precoding on, the symbol after a wrong one is also     Medium    With precoding on, flag ``n`` is the AND of detected flags  ``precode_burst``
       wrong but is flagged reliable                                         ``n`` and ``n-1``, carried across vectors
-S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   Not covered, calibration not built. Rule in the
-      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    interface datasheet, case in the test plan
+S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   ``tical`` unit test (saturated slice, neighbours' trims and
+      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    own gain held); calibration is not yet in the lane
                                                                             slices only
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit

@@ -590,17 +590,17 @@ Link sequencer
 
 The sequencer states follow.
 
-===  ===============  ==============================================================
-#    State            Activity
-===  ===============  ==============================================================
-0    Disabled         Loops idle, manual mode
-1    Wait for signal  Acquisition start, waits while ``STATUS.LOS`` is 1
-2    Frequency search Frequency integrator preset bin by bin, acquisition gains
-3    Phase lock       Acquisition gains, waits for good windows
-4    FFE training     Tracking gains, adaptation allowed, slicer mode
-5    MLSE enable      MLSE on, level table initialised, path moved to the MLSE
-6    Locked           ``STATUS.LOCKED`` set, loss-of-lock watch
-===  ===============  ==============================================================
+===  =================  ==============================================================
+#    State              Activity
+===  =================  ==============================================================
+0    Disabled           Loops idle, manual mode
+1    Wait for signal    Acquisition start, waits while ``STATUS.LOS`` is 1
+2    Frequency search   Frequency integrator preset bin by bin, acquisition gains
+3    Phase lock         Acquisition gains, waits for good windows
+4    FFE training       Tracking gains, adaptation allowed, slicer mode
+5    MLSE enable        MLSE on, level table initialised, path moved to the MLSE
+6    Locked             ``STATUS.LOCKED`` set, loss-of-lock watch
+===  =================  ==============================================================
 
 The lock test counts, in every cycle ``c``, the positions 0 to 31 that carried
 a valid vector with the reliability flag at 0 in cycle ``c - 1`` on the tap
@@ -1019,7 +1019,7 @@ W1C clear in the cycle of an event                 The bit stays set
 Output enable set while the FIFO drains            Writing starts once the FIFO is empty
 ``rst_n`` with ``m_axis_tready`` low               The FIFO empties, ``m_axis_tvalid`` falls
 ``presetn`` with ``m_axis_tready`` low             ``OUT_EN`` clears, the FIFO drains as the sink accepts
-Sequencer preset load and a commit, one cycle     The preset loads, every other commit is cancelled
+Sequencer preset load and a commit, one cycle      The preset loads, every other commit is cancelled
 Adaptation commit while the sequencer forbids it   Dropped, ``adapt_cancel``, nothing changes
 Host commit in the cycle a relock starts           Host ownership: cancelled by the preset load
 Host owner change during acquisition               Refused only while a commit is pending

@@ -40,6 +40,13 @@ Test            Content
                 counting, burst unlock, enable, clear, lags, resets
 ``stream``      Sink contract, drops and gaps, start on empty, drain, resets,
                 lock gating, occupancy, against a queue model
+``tical``       TI-ADC calibration with the ingress and the channel model in a
+                closed loop, against a cycle model: convergence from random
+                mismatches on the three profiles, trim and gain means over a
+                long run, a saturated slice, LOS, override and freeze
+``monitor``     Histogram, SNR estimate, disagreement and event counters
+                against a cycle model, saturation, snapshot under traffic,
+                clear against an event in the same cycle
 ``model/bt``    Self-test of the bit-true model on hand-worked cases
 ``model/chan``  Self-test of the channel model, BER with a designed FFE
 ==============  ===============================================================
@@ -49,74 +56,95 @@ Lane tests
 
 The lane tests and what each one covers are listed below.
 
-====================  =========================================================
-Test                  Content
-====================  =========================================================
-``bitexact_p0..p2``   Each channel profile, host-loaded coefficients, every FFE
-                      output, decision and beat against the model, decoded bits
-                      against the transmitter
-``throughput``        Long run with commits, cursor changes, publishes and
-                      writes of every shadowed field, no bubble, no loss
-``latency``           ADC port to beat, after ``rst_n``, after stalls
-``regs_reset``        Reset value and access type of every register
-``regs_access``       Byte strobes, read-only writes, unmapped ranges, W1C,
-                      interrupt masking, shadowed fields at vector ``t + 2``
-``backpressure_in``   Random stalls within the sink contract
-``backpressure_out``  Stalls past the contract, drops and gap bits
-``disable_drain``     ``OUT_EN``, ``presetn`` and ``rst_n`` with the FIFO at one
-                      and at full
-``reenable``          Output enable set again before the FIFO drains
-``reset_lane``        ``rst_n`` alone in mid-traffic, refused requests, first
-                      access and beat after it
-``reset_regs``        ``presetn`` alone in mid-traffic, first access after it
-``sat_slice``         Full-scale saturated input on one ADC slice
-``los_return``        Loss of signal and return, a lane reset without signal
-``pi_wrap``           Phase code stepped across the UI boundary
-``precode_burst``     Precoder on and off with an error burst across a vector
-                      boundary, flags of the symbol after an error
-``ownership``         Refused host requests under adaptation ownership,
-                      commit and publish in one write
-``bitexact_mlse_p0``  Each channel profile in MLSE mode with a host-loaded
-``..p2``              level table, every point and beat against the model,
-                      decoded bits against the transmitter, MLSE counters
-``mlse_viterbi``      Every MLSE block against a full-length Viterbi run on the
-                      same ``y`` with the table constant, overlap-deficit and
-                      merge events counted, ``MLSE_MERGES`` against the model
-``path_switch``       Path select moved both ways under traffic, with the MLSE
-                      enabled and disabled, no bubble, no symbol lost or shifted
-``level_write``       Table writes and ``INIT`` under traffic with learning on
-                      and off, a write meeting a learning update
-``precode_mlse``      Precoder on in MLSE mode, error bursts across an MLSE
-                      block boundary and a vector boundary, data and flags
-``latency_mlse``      ADC port to beat in MLSE mode
-``reset_mlse``        ``rst_n`` alone in MLSE mode in mid-traffic, first access
-                      after it, ``presetn`` alone
-``ber_p0..p2``        BER of the lane in MLSE mode against the double-precision
-                      model on the same symbols, at the SNR where the model
-                      gives 1e-4, over at least 2x10^6 symbols
-====================  =========================================================
+========================  =========================================================
+Test                      Content
+========================  =========================================================
+``bitexact_p0..p2``       Each channel profile, host-loaded coefficients, every FFE
+                          output, decision and beat against the model, decoded bits
+                          against the transmitter
+``throughput``            Long run with commits, cursor changes, publishes and
+                          writes of every shadowed field, no bubble, no loss
+``latency``               ADC port to beat, after ``rst_n``, after stalls
+``regs_reset``            Reset value and access type of every register
+``regs_access``           Byte strobes, read-only writes, unmapped ranges, W1C,
+                          interrupt masking, shadowed fields at vector ``t + 2``
+``backpressure_in``       Random stalls within the sink contract
+``backpressure_out``      Stalls past the contract, drops and gap bits
+``disable_drain``         ``OUT_EN``, ``presetn`` and ``rst_n`` with the FIFO at one
+                          and at full
+``reenable``              Output enable set again before the FIFO drains
+``reset_lane``            ``rst_n`` alone in mid-traffic, refused requests, first
+                          access and beat after it
+``reset_regs``            ``presetn`` alone in mid-traffic, first access after it
+``sat_slice``             Full-scale saturated input on one ADC slice
+``los_return``            Loss of signal and return, a lane reset without signal
+``pi_wrap``               Phase code stepped across the UI boundary
+``precode_burst``         Precoder on and off with an error burst across a vector
+                          boundary, flags of the symbol after an error
+``ownership``             Refused host requests under adaptation ownership,
+                          commit and publish in one write
+``bitexact_mlse_p0``      Each channel profile in MLSE mode with a host-loaded
+``..p2``                  level table, every point and beat against the model,
+                          decoded bits against the transmitter, MLSE counters
+``mlse_viterbi``          Every MLSE block against a full-length Viterbi run on the
+                          same ``y`` with the table constant, overlap-deficit and
+                          merge events counted, ``MLSE_MERGES`` against the model
+``path_switch``           Path select moved both ways under traffic, with the MLSE
+                          enabled and disabled, no bubble, no symbol lost or shifted
+``level_write``           Table writes and ``INIT`` under traffic with learning on
+                          and off, a write meeting a learning update
+``precode_mlse``          Precoder on in MLSE mode, error bursts across an MLSE
+                          block boundary and a vector boundary, data and flags
+``latency_mlse``          ADC port to beat in MLSE mode
+``reset_mlse``            ``rst_n`` alone in MLSE mode in mid-traffic, first access
+                          after it, ``presetn`` alone
+``ber_p0..p2``            BER of the lane in MLSE mode against the double-precision
+                          model on the same symbols, at the SNR where the model
+                          gives 1e-4, over at least 2x10^6 symbols
+``acq_<profile>_<ppm>``   Acquisition from cold start with a random phase, the
+                          three profiles at -150, 0 and +150 ppm and at -147, -100,
+                          -63, -21, +21, +63, +100 and +147 ppm spread over them,
+                          lock within 60,000 cycles, BER after lock over 10^6
+                          symbols below 1e-3
+``cdr_wrap``              Closed loop at +150 and -150 ppm through more than 40 UI
+                          wraps, no slip of the stream, ``pi_code`` step monitor
+                          with ``MAX_STEP`` cut close to the needed step
+``relock_commit``         Commits at offsets -2 to +2 cycles around a relock start
+                          under each ownership
+``relock_publish``        Relock forced at every write index of a preset update
+``los_relock``            Loss of signal mid-traffic, relock with its cause, lock
+                          again after the return
+``drift``                 Locked with adaptation and a detector offset for ten
+                          adaptation time constants, phase, held taps, tap limits
+                          and BER within bounds
+``host_relock``           Host ownership with a 1+0.5D shadow set, relock from the
+                          preset and the shadow set committed again at MLSE enable
+``seq_timeouts``          Every relock cause, ``SEQ_STATUS.CAUSE``,
+                          ``SEQ_RELOCKS`` and the relock interrupt
+``seq_resets``            ``rst_n`` and ``presetn`` alone in every sequencer state,
+                          an access in the first cycle after each
+``ber_loops_p0..p2``      The BER tests with the lane's own loops running
+``throughput_relock``     No bubble and no lost or repeated symbol through relocks
+========================  =========================================================
+
+With the sequencer running, the scoreboard still compares every observation
+point, beat, register read and ``pi_code`` with the bit-true model in every
+cycle, so every loop test is also a closed-loop exactness test. The loop tests
+program the search grid and gains for the lane width they run at, because
+the reset values suit width 224.
 
 Planned tests
 =============
 
-The cases below wait for units that are not built. Each one comes from the
-design review.
+The cases below wait for the calibration and the monitor to join the lane,
+or for the formal target.
 
-==========  ===================================================================
-Review ID   Planned test
-==========  ===================================================================
-R1          Long run across MLSE enable with adaptation and clock recovery on,
-            phase mean and coefficient centre of mass within bounds
-R2          Acquisition at 0, +-21, +-63, +-100, +-147 and +-150 ppm from a
-            random phase, each within 60,000 cycles
-R3          Phase-step assertion of the clock recovery under frequency offset
-R7          Long calibration run with fixed trim and gain means
-R9          Relock forced at every write index of a preset update
-R13         Formal progress of the sequencer, long locked run without relock
-S1          Lane locked with adaptation on, sampling phase moved by 0.1 UI,
-            the phase must return while the main and first precursor taps stay
-S2          Host-owned lane trained at alpha 0.5, signal lost and returned,
-            relock from the preset and the host set restored at MLSE enable
-S4          One slice stuck at full scale, neighbour skew trims held, held
-            gain unchanged, trims correct after the saturation ends
-==========  ===================================================================
+============  ===================================================================
+Case          Planned test
+============  ===================================================================
+R7, S4        Calibration in the lane: convergence, long run, a saturated slice
+              with the lane keeping its lock, LOS, override, freeze
+R13           Formal progress of the sequencer within its bound at small sizes
+Monitor       Monitor registers against the model under traffic in the lane
+Eight lanes   Eight lanes on one clock with their own channels and APB ports
+============  ===================================================================

@@ -569,6 +569,18 @@ package tb_loops_pkg;
                                  offsets[i], wraps, cycles, env.pi_largest, env.pi_max_step));
         if (wraps < 40) tb_log::error($sformatf("only %0d UI wraps", wraps));
         check_still_locked("through the wraps");
+
+        // MAX_STEP below the rate the loop must follow: every update clamps,
+        // the phase falls behind, and no step may pass the limit
+        if (i == 1) begin
+          env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 2, 1));
+          env.pi_max_step = 1;
+          env.pi_largest  = 0;
+          env.run(400);
+          tb_log::figure($sformatf("cdr_wrap MAX_STEP 1 at %.0f ppm: largest pi_code step %0d",
+                                   offsets[i], env.pi_largest));
+          env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 2, max_step));
+        end
         env.watch_pi = 0;
       end
       if (env.pi_violations) tb_log::error("pi_code steps above MAX_STEP");

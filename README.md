@@ -11,9 +11,13 @@ testbench checks it against a C reference model over DPI-C.
  (224 x 8)     align      32   |   3 thr.    (MLSE       |   select  precode    FIFO
                offset     taps |   margin    latency)    |     |     inverse    gaps
                gain, LOS   ^   +-> MLSE, 4 states -------+     |     Gray       drops
-                           |         ^ level table             |     PRBS31
-                           |       level estimator <-----------+ late tap
- APB4 ------> dm_regs -----+--- shadowed fields, interrupts ---> pi_code, skew_trim, irq
+                  |        |   |     ^ level table             |     PRBS31
+                  |        |   |   level estimator <-----------+ late tap
+                  |        |   +-------------------------+     |
+                  |    adaptation <---- window RAM       |     |
+                  |        ^              clock recovery <-----+ early/late tap -> pi_code
+                  +--> link sequencer: LOS, lock test, search, training, MLSE enable, relock
+ APB4 ------> dm_regs ------ shadowed fields, loop settings, interrupts ---> skew_trim, irq
 ```
 
 ## Features
@@ -40,8 +44,25 @@ The following units are built and tested in this release.
   and a PRBS31 checker that runs 448 bits per cycle.
 - An AXI4-Stream output FIFO with the sink contract, drop counting and gap
   marking.
+- Clock recovery: a Mueller-Muller detector on the target levels summed
+  over every position through pipelined adder trees, a proportional-integral
+  loop with a frequency integrator, a 19-bit phase accumulator, a phase-code
+  step clamped to `MAX_STEP` and computed modulo 128, and the manual code.
+- An adaptation engine: delayed sign-error LMS on one rotating position per
+  vector, with windows captured at the FFE input and held in a RAM until
+  their decisions arrive, the main and first precursor taps held, target
+  scale and alpha by sign-sign LMS, and shadow-bank commits under
+  adaptation ownership.
+- A link sequencer: wait for signal, a stepped frequency search with a lock
+  test on unreliable flags and on the proportional phase movement, phase
+  lock, FFE training, MLSE enable with the level table initialised, locked,
+  and relock on loss of signal, loss of lock, a timeout or a command.
 - An APB4 register file with shadowed fields and W1C interrupts, described
   for software in `sw/dm_lane_regs.h`.
+
+TI-ADC background calibration (`dm_tical`) and the monitor (`dm_monitor`)
+are built and pass testbenches of their own, but are not yet wired into the
+lane, so their registers are not in the map.
 
 The datasheet is in `doc/`. It holds the interface (`interface.rst`), the
 architecture, the channel profiles used by the tests and the design review.
@@ -50,8 +71,12 @@ architecture, the channel profiles used by the tests and the design review.
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make mutants` and `make test` and fails if any of them fails. CI calls it
-through `.ci/run`. `make synth`, `make synth-acs`, `make synth-mlse` and
-`make synth-ffe` run the ASAP7 synthesis outside CI. `make snr-points`
+through `.ci/run`. `make synth` synthesizes and times every unit on its own
+at full width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
+`make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
+one FFE position, all outside CI. `make acq-model` runs the bit-true model
+closed loop against the channel model at nine corners of profile and
+offset. `make snr-points`
 reruns the double-precision search for the SNR points of the BER tests,
 which are kept in `dv/tests/cases/snr_points.txt`. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
 and the OpenROAD flow scripts with ASAP7, as installed on the build machine.

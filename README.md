@@ -130,21 +130,37 @@ placement, on data pins only.
 
 ## Known issues
 
-- Not built yet: clock recovery, adaptation, the link sequencer, TI-ADC
-  calibration, the monitor and the eight-lane top-level test. The
-  acquisition target is not measured.
-- `make coverage`, `make formal` and `make pnr` do not exist yet.
-- `make synth` has not been run on the lane with the MLSE, the level
-  estimator and the flattened FFE levels. The MLSE is synthesized as one
-  block at `LANE_WIDTH` 32, which alone gives 1.08 million cells, so the
-  complete full-width lane will not fit one synthesis run on this machine
-  and needs a unit-by-unit plan. The FFE saving is measured per position
-  only. Multiplied out it puts the FFE near 399,000 um2 instead of 587,000.
+- TI-ADC calibration and the monitor are built and pass their own unit
+  testbenches, and the bit-true model carries both behind option bits, but
+  they are not wired into the lane or the register file. The eight-lane
+  top-level test is not built.
+- `make coverage`, `make formal` and `make pnr` do not exist yet. The
+  sequencer's progress bound is asserted in its bound checker in simulation
+  only.
+- `make synth` runs unit by unit at full width. The replicated FFE position
+  and MLSE block are timed once and multiplied, and the calibration and the
+  monitor are timed as units outside the lane. Clock recovery meets 2.08 ns
+  with only +6 ps of slack on its phase-step path.
 - Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes about 36 minutes on eight cores (one `.ci/run` on a clean
-  clone), far longer than its ten-minute aim. The unrolled MLSE makes about
-  600 MB of C++ for the full-width lane testbench, and every mutant of a lane
-  test builds the lane again at width 32.
+- CI takes well over its ten-minute aim (see the figure above). The unrolled
+  MLSE makes about 600 MB of C++ for the full-width lane testbench, every
+  mutant of a lane test builds the lane again at width 32, and the loop tests
+  run up to about 45,000 full-width cycles each.
+- The reset values of the frequency search and the lock test suit width 224
+  and a slicer margin of about 3/8 of the level scale. The lock test's drift
+  sum sees only the proportional term, so a slip carried by the frequency
+  integrator is caught only by the unreliable-flag count. With the slicer
+  margin left at its reset of 16 on the short profile (scale 125), a lane was
+  seen to lock falsely while slipping.
+- The worst lock time is about half the 60,000-cycle limit. One failed
+  search costs 22,528 cycles at the reset values, so two failed searches
+  would come close to the limit.
+- `ADAPT_CTRL.ALPHA_EN` resets to 0. With alpha adapting, alpha settled near
+  0.06 on the three channel profiles and the BER over 200,000 cycles rose to
+  about 1e-3 in the bit-true model.
+- In MLSE enable the clock recovery detector rests for 128 cycles while the
+  FFE output moves to the MLSE target, so the loop runs on its frequency
+  integrator alone for that time.
 - The branch metric clips `|y - T|` at 127. With the large level scale of
   the short profile (125) both candidates near an outer threshold can clip,
   which costs about 10% of BER there in an integer emulation. A
@@ -159,10 +175,12 @@ placement, on data pins only.
   only by the bound checker.
 - The delay line holds 139,776 bits at full width against about 90 kbit in
   the plan, because it carries `y` at full width.
-- An ownership change refused because a commit is pending cannot be reached
-  from the APB port in this release, because only sequencer requests make a
-  commit wait. The FFE unit test covers the rule at the unit.
-- Mutant m018 survives and is listed open in `dv/mutants/survivors.tsv`. It
-  changes a reset value in the decoder's enable stage, which differs only in
-  the cycle after `rst_n` while no vector is valid. No test shows it and no
-  equivalence proof finishes in the CI time.
+- An ownership change refused because a commit is pending can now be
+  reached from the APB port (a host commit in the cycle of the sequencer's
+  shadow commit), but no lane test produces it. The FFE unit test covers the
+  rule at the unit.
+- Mutant m040 (reset value of the sequencer's MLSE route flag) is waived: the
+  flag is written on every entry into locked and read only there. An eqy run
+  did not finish the proof.
+- An unknown `+TEST` name makes the lane simulation crash instead of failing
+  with a message.

@@ -86,10 +86,15 @@ configuration. It has not been run in this release (see known issues).
 
 ## Measured results
 
-Each figure below names the target that measured it. Coefficients and the
-level table are loaded by the host in every test, because clock recovery and
-adaptation are not built yet. The BER measurement is to be repeated with the
-lane's own loops once they are.
+Each figure below names the target that measured it. The data-path tests
+load coefficients and the level table from the host. The loop tests program
+the preset, the slicer thresholds and margin from the channel's FFE design
+and then leave the lane to the sequencer. In every lane test the scoreboard
+compares `pi_code`, every observation point, every beat and every register
+read with the bit-true model in every cycle, and no loop test showed a
+mismatch. The full-width loop figures below were measured on the lane just
+before the clock recovery detector got its hold through MLSE enable; the same
+tests at width 32 gave the same lock cycles with and without the hold.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -99,18 +104,20 @@ lane's own loops once they are.
 | Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
 | Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
+| Acquisition from cold start, random phase, 17 runs over the three profiles at -150 to +150 ppm | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock at most 5.8e-4 over 10^6 symbols | `make test` (acq_*) |
+| Closed loop at +150 and -150 ppm | 54 UI wraps each, no slip, no `pi_code` step above `MAX_STEP`, BER 1.8e-4 | `make test` (cdr_wrap) |
+| Throughput through relocks | 8 relocks, one beat in every cycle, no symbol lost or repeated (width 32) | `make test` (throughput_relock) |
+| Taps and phase with adaptation and a detector offset, 10 adaptation time constants (40,960 cycles) | Mean phase moved 1.26 codes over the last 7 time constants, no tap at a limit, held taps unchanged, BER 1.4e-4 | `make test` (drift) |
+| Loss of signal and return | Relock with cause loss of signal, locked again 8,831 cycles after the return | `make test` (los_relock) |
 | MLSE blocks against a full-length Viterbi run | 20,986 blocks, 1,925 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 52, equal to the model | `make test` (mlse_viterbi) |
 | Backpressure within the sink contract | 21 stall cycles, no drop | `make test` (backpressure_in) |
 | Backpressure past the contract | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (backpressure_out) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants, 36 deliberate one-line faults on copies of the RTL | 30 killed, 4 proved equivalent by eqy, 1 waived, 1 open | `make mutants` |
+| Mutants, 44 deliberate one-line faults on copies of the RTL | 37 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | MLSE, one block (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
-| Level estimator | 8,727 cells, 961 um2, worst slack +698 ps at the slow corner | `make synth-level` |
 | FFE, one position, levels kept as modules (previous release) | 22,532 cells, 2,600.6 um2, worst slack +1,184 ps | `make synth-ffe` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
-| Area, `LANE_WIDTH` 224, lane without MLSE and level estimator, levels kept | 5,374,775 cells, 637,002 um2, of which the FFE 587,000 um2 | `make synth` (previous release) |
-| Worst setup slack, slow corner, 2.08 ns, `LANE_WIDTH` 32, lane without MLSE | +675 ps (FFE tree), every unit positive | `make synth` (previous release) |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
 
 The BER targets are measured at the SNR where the double-precision model
@@ -124,6 +131,39 @@ for the lane and the model. The SNR points are in
 | short | 19.33 | 1.265e-4 | 1.140e-4 | 1.11 | `make test` (ber_p0) |
 | long | 26.98 | 1.042e-4 | 1.037e-4 | 1.00 | `make test` (ber_p1) |
 | jittery | 21.54 | 9.90e-5 | 9.60e-5 | 1.03 | `make test` (ber_p2) |
+
+The same measurement with the lane's own loops running (acquisition from
+cold start, adaptation under its ownership) is given below.
+
+| Profile | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
+|---|---|---|---|---|
+| short | 1.377e-4 | 1.102e-4 | 1.25 | `make test` (ber_loops_p0) |
+| long | 1.485e-4 | 1.460e-4 | 1.02 | `make test` (ber_loops_p1) |
+| jittery | 1.912e-4 | 1.935e-4 | 0.99 | `make test` (ber_loops_p2) |
+
+Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
+pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20% port
+delays (`make synth`). The replicated FFE position and MLSE block are timed
+once and multiplied.
+
+| Unit | Cells | Area (um2) | Worst slack (ps) | How |
+|---|---|---|---|---|
+| Ingress | 176,917 | 22,981.1 | +1,055 | whole unit |
+| FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
+| FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
+| Slicer and delay line | 73,415 | 20,253.6 | +794 | whole unit |
+| Level estimator | 14,222 | 1,429.6 | +710 | whole unit |
+| MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
+| MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
+| Decoder | 14,850 | 2,471.8 | +970 | whole unit |
+| Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
+| Register file | 13,263 | 1,764.2 | +1,097 | whole unit |
+| Clock recovery | 108,562 | 13,727.6 | +6 | whole unit |
+| Adaptation | 48,233 | 6,597.9 | +257 | whole unit |
+| Link sequencer | 3,019 | 372.1 | +391 | whole unit |
+| Total in the lane | 11,543,825 | 1,355,508.4 | +6 | sum of the rows |
+| TI-ADC calibration, not in the lane | 88,734 | 10,429.0 | +361 | whole unit |
+| Monitor, not in the lane | 34,039 | 6,213.4 | +842 | whole unit |
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only.

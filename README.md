@@ -92,9 +92,7 @@ the preset, the slicer thresholds and margin from the channel's FFE design
 and then leave the lane to the sequencer. In every lane test the scoreboard
 compares `pi_code`, every observation point, every beat and every register
 read with the bit-true model in every cycle, and no loop test showed a
-mismatch. The full-width loop figures below were measured on the lane just
-before the clock recovery detector got its hold through MLSE enable; the same
-tests at width 32 gave the same lock cycles with and without the hold.
+mismatch. One `.ci/run` on a clean clone took 61 minutes on eight cores.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -104,10 +102,10 @@ tests at width 32 gave the same lock cycles with and without the hold.
 | Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
 | Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
-| Acquisition from cold start, random phase, 17 runs over the three profiles at -150 to +150 ppm | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock at most 5.8e-4 over 10^6 symbols | `make test` (acq_*) |
-| Closed loop at +150 and -150 ppm | 54 UI wraps each, no slip, no `pi_code` step above `MAX_STEP`, BER 1.8e-4 | `make test` (cdr_wrap) |
-| Throughput through relocks | 8 relocks, one beat in every cycle, no symbol lost or repeated (width 32) | `make test` (throughput_relock) |
-| Taps and phase with adaptation and a detector offset, 10 adaptation time constants (40,960 cycles) | Mean phase moved 1.26 codes over the last 7 time constants, no tap at a limit, held taps unchanged, BER 1.4e-4 | `make test` (drift) |
+| Acquisition from cold start, random phase, 17 runs over the three profiles at -150 to +150 ppm | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock at most 5.9e-4 over 10^6 symbols | `make test` (acq_*) |
+| Closed loop at +150 and -150 ppm | 54 UI wraps each, no slip, no `pi_code` step above `MAX_STEP`, BER 1.7e-4 | `make test` (cdr_wrap) |
+| Throughput through relocks | 8 relocks, 4,423 beats in 4,423 cycles, no symbol lost or repeated | `make test` (throughput_relock) |
+| Taps and phase with adaptation and a detector offset, 10 adaptation time constants (40,960 cycles) | Mean phase moved 1.70 codes over the last 7 time constants, no tap at a limit, held taps unchanged, BER 1.5e-4 | `make test` (drift) |
 | Loss of signal and return | Relock with cause loss of signal, locked again 8,831 cycles after the return | `make test` (los_relock) |
 | MLSE blocks against a full-length Viterbi run | 20,986 blocks, 1,925 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 52, equal to the model | `make test` (mlse_viterbi) |
 | Backpressure within the sink contract | 21 stall cycles, no drop | `make test` (backpressure_in) |
@@ -137,9 +135,9 @@ cold start, adaptation under its ownership) is given below.
 
 | Profile | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
 |---|---|---|---|---|
-| short | 1.377e-4 | 1.102e-4 | 1.25 | `make test` (ber_loops_p0) |
-| long | 1.485e-4 | 1.460e-4 | 1.02 | `make test` (ber_loops_p1) |
-| jittery | 1.912e-4 | 1.935e-4 | 0.99 | `make test` (ber_loops_p2) |
+| short | 1.377e-4 | 1.100e-4 | 1.25 | `make test` (ber_loops_p0) |
+| long | 1.475e-4 | 1.462e-4 | 1.01 | `make test` (ber_loops_p1) |
+| jittery | 1.907e-4 | 1.932e-4 | 0.99 | `make test` (ber_loops_p2) |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20% port
@@ -182,7 +180,7 @@ placement, on data pins only.
   monitor are timed as units outside the lane. Clock recovery meets 2.08 ns
   with only +6 ps of slack on its phase-step path.
 - Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes well over its ten-minute aim (see the figure above). The unrolled
+- CI takes 61 minutes on eight cores, far over its ten-minute aim. The unrolled
   MLSE makes about 600 MB of C++ for the full-width lane testbench, every
   mutant of a lane test builds the lane again at width 32, and the loop tests
   run up to about 45,000 full-width cycles each.

@@ -154,6 +154,8 @@ int tb_bt_open(int lanes) {
   return model ? 0 : -1;
 }
 
+dm_bt_t *dm_dpi_model(void) { return model; }
+
 void tb_bt_set_options(int options) { dm_bt_set_options(model, (uint32_t)options); }
 
 void tb_bt_begin(int rst_n, int presetn) { dm_bt_begin(model, rst_n, presetn); }

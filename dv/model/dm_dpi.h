@@ -1,9 +1,10 @@
 // =============================================================================
-// dm_dpi.h : C access to the testbench's channel instance
+// dm_dpi.h : C access to the testbench's channel and model
 // =============================================================================
 #ifndef DM_DPI_H
 #define DM_DPI_H
 
+#include "dm_bt.h"
 #include "dm_chan.h"
 
 #ifdef __cplusplus
@@ -12,6 +13,9 @@ extern "C" {
 
 // Channel opened by tb_chan_open, NULL before
 dm_chan_t *dm_dpi_chan(void);
+
+// Bit-true model opened by tb_bt_open, NULL before
+dm_bt_t *dm_dpi_model(void);
 
 #ifdef __cplusplus
 }

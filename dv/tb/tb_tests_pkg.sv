@@ -10,6 +10,8 @@ package tb_tests_pkg;
   import tb_lane_pkg::*;
   import tb_ber_pkg::*;
   import tb_loops_pkg::*;
+  import tb_cal_pkg::*;
+  import tb_mon_pkg::*;
 
   class tb_runner;
     lane_vif_t    vif;
@@ -99,7 +101,10 @@ package tb_tests_pkg;
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
         "host_relock", "seq_timeouts", "seq_resets", "throughput_relock": t_loops();
-        default:           tb_log::error($sformatf("unknown test '%s'", test));
+        default:
+          if (test.substr(0, 3) == "cal_") t_cal();
+          else if (test.substr(0, 3) == "mon_") t_mon();
+          else tb_log::error($sformatf("unknown test '%s'", test));
       endcase
       finish();
     endtask
@@ -1284,6 +1289,16 @@ package tb_tests_pkg;
     task t_loops();
       tb_loops loops = new(env);
       loops.run(test);
+    endtask
+
+    task t_cal();
+      tb_cal cal = new(env);
+      cal.run(test);
+    endtask
+
+    task t_mon();
+      tb_mon mon = new(env);
+      mon.run(test);
     endtask
 
     // -------------------------------------------------------------------------

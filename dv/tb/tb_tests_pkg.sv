@@ -13,6 +13,9 @@ package tb_tests_pkg;
   import tb_cal_pkg::*;
   import tb_mon_pkg::*;
 
+  // Calibration and monitor registers mapped in the model
+  localparam int MODEL_UNITS = 'h60;
+
   class tb_runner;
     lane_vif_t    vif;
     tb_env        env;
@@ -59,6 +62,7 @@ package tb_tests_pkg;
       tb_regs::load();
       load_fields();
       if (tb_bt_open(LANES) != 0) tb_log::error("bit-true model did not open");
+      tb_bt_set_options(MODEL_UNITS);
       $display("INFO    test %s, seed %0d, lane width %0d", test, seed, LANES);
 
       fork

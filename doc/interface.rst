@@ -20,12 +20,11 @@ output stream. Clock recovery, adaptation, level estimation and TI-ADC
 calibration run beside it and act on it only at vector boundaries. An APB4
 register file controls the lane.
 
-This release contains the ingress, the FFE with its coefficient banks, the
+The lane contains the ingress, the FFE with its coefficient banks, the
 slicer with the delay line, the level estimator, the MLSE, the path select,
 the decoder with the PRBS31 checker, the output stream, clock recovery, the
-adaptation engine, the link sequencer and the register file. The last
-section gives the rules for the units that are not built yet, at the level
-that fixes their interfaces and registers.
+adaptation engine, the link sequencer, the TI-ADC calibration, the monitor
+and the register file.
 
 Symbols, samples and vectors
 ----------------------------
@@ -676,6 +675,356 @@ same cycle, and wins over one. While the sequencer is not disabled,
 cycle in locked minus the first cycle of wait for signal, for the last
 acquisition that reached locked.
 
+TI-ADC calibration
+==================
+
+The calibration unit ``dm_tical`` equalizes the 32 ADC slices in the
+background. It measures the corrected samples at the ingress output, the
+samples the FFE sees, and moves the ingress offset and gain of every slice
+and the ``skew_trim`` code of every slice by small sign steps. The loop is
+closed, so every measurement already contains the corrections in use. The
+unit drives the corrections while ``CAL_CTRL.ENABLE`` is 1. While it is 0 the
+ingress takes ``INGRESS_SLICE`` and ``skew_trim`` follows ``SKEW_TRIM``.
+
+Each slice is estimated from one sample per vector, positions 0 to 31, as
+follows.
+
+=======  ============================================================  ====================================
+Value    Measure                                                       Drives
+=======  ============================================================  ====================================
+Offset   Sum of the error ``e`` of the slice's samples                 Ingress offset, toward a zero sum
+Gain     Sum of ``|x|``, against the mean over the updating slices     Ingress gain, toward equal sums
+Skew     Correlation of ``e`` with the signs of the two neighbours     ``skew_trim``, toward equal sums
+=======  ============================================================  ====================================
+
+The estimates are relative where they can be, and the common mode of the gains
+and trims is removed on every update, so neither can random-walk into its
+limits.
+
+Ports
+-----
+
+The ports of ``dm_tical`` are listed below. The unit is placed beside the
+FFE input.
+
+================  =====================  ===============================================
+Port              Type                   Description
+================  =====================  ===============================================
+``clk``           in                     Lane clock
+``rst_n``         in                     Lane reset, synchronous, active low
+``samples``       ``dm_sample_if.snk``   Corrected vector at the ingress output
+``los``           in                     ``STATUS.LOS``
+``csr``           ``dm_tical_csr_if``    Settings and status (``tical`` modport)
+``cal``           ``dm_cal_if.cal``      Enable, offset, gain and trim per slice
+================  =====================  ===============================================
+
+Cycles below are cycles at the unit input. Vector ``v`` of the ADC port is
+there in cycle ``v + 4``.
+
+Terms
+-----
+
+The vector at the input in cycle ``u`` gives one term per slice ``s`` in
+cycle ``u + 1``. Its sample ``x`` is position ``s``. The neighbour before
+is position ``s - 1``, or for slice 0 the last position of the vector of
+cycle ``u - 1``. The neighbour after is position ``s + 1``, or for slice 31
+position 32, which at a width of 32 is position 0 of the vector of cycle
+``u + 1``. The terms are valid when the input was valid and ``rst_n`` high in
+cycles ``u - 1``, ``u`` and ``u + 1``.
+
+The sample is decided against the thresholds ``-2L``, 0 and ``2L`` into
+``a`` of -3, -1, +1 or +3, a sample on a threshold taking the upper level,
+and its error is ``e = x - L a``. ``L`` is the decision level of the unit
+(``CAL_STATUS.LEVEL``), or 0 when ``CAL_CTRL.DECIDED`` is 0, in which case
+``e = x``. The skew term ``d`` is ``e`` when the neighbour after is at least
+0 and the neighbour before is negative, ``-e`` in the opposite case, and 0
+when both have one sign. A slice that samples late makes its sum of ``d``
+larger than that of the other slices. A hit is a term with ``|x|`` at least
+``CAL_SAT.LEVEL``, the level being read in the cycle of the term.
+
+The decided error removes most of the data from the offset and skew
+estimates, so they settle with much shorter windows. It needs an eye that
+is open at the ADC. On a channel as long as the long
+profile the decisions are wrong too often, and ``DECIDED`` must be 0 with a
+longer window.
+
+Period
+------
+
+A period counter ``t`` is 0 in the first cycle after ``rst_n`` and counts
+every cycle. With ``N = 2**WIN_LOG2`` (``WIN_LOG2`` from ``CAL_CTRL`` in the
+cycle with ``t = 0``, below 4 taken as 4), cycles ``t = 0`` to ``N - 1``
+accumulate and cycles ``N`` to ``N + 71`` process. The update is made at the
+edge ending cycle ``t = N + 71``, and ``t`` returns to 0. A period is
+``N + 72`` cycles.
+
+In every accumulation cycle each slice adds its valid term to four sums,
+which start from 0 at ``t = 0``: ``E[s]`` of ``e``, ``M[s]`` of ``|x|``,
+``D[s]`` of ``d`` and ``H[s]`` of hits.
+
+In the cycle with ``t = N`` the unit takes ``CAL_CTRL``, ``CAL_SAT.COUNT``
+and the ``MANUAL`` bits for the whole update. Slice ``s`` is saturated when
+``H[s] > COUNT``. The update is made when ``ENABLE`` is 1, ``FREEZE`` is 0
+and ``los`` was 0 in every accumulation cycle of the period.
+
+Update
+------
+
+Each correction is kept as a state with four fraction bits, 16 times the
+port value. The port carries ``(state + 8) >> 4``. The state ranges are
+-2048 to 2032 for the offset, 0 to 16368 for the gain and -512 to 496 for
+the trim, so rounding never leaves the port range.
+
+A slice updates its offset when ``OFFSET_EN`` is 1 and it is neither
+saturated nor manual, and its gain under ``GAIN_EN`` on the same terms. It
+updates its trim under ``SKEW_EN`` when, in addition, neither neighbour
+(``s - 1`` and ``s + 1`` modulo 32) is saturated. With ``nG`` and ``nT`` the
+numbers of slices that update their gain and their trim, and the sums taken
+over those slices, the steps are::
+
+    offset' = offset - sign(E[s]) * 2**OFFSET_STEP
+    gain'   = gain   - sign(nG * M[s] - sum M) * 2**GAIN_STEP
+    trim'   = trim   - sign(nT * D[s] - sum D) * 2**TRIM_STEP
+
+where ``sign`` is +1, 0 or -1. The common mode is then removed over the
+same slices with the constant table ``R[n] = round(4096 / n)``::
+
+    qG = (sum (gain' - 8192) * R[nG] + 2048) >> 12
+    qT = (sum trim' * R[nT] + 2048) >> 12
+    gain  = clamp(gain' - qG)
+    trim  = clamp(trim' - qT)
+    offset = clamp(offset')
+
+Shifts are arithmetic. Slices that do not update keep their state. After
+every update the mean gain state of the updating slices is 8192 (512 at the
+port) and their trim states sum to zero, each within half a state LSB per
+slice. The ports may differ from that by the rounding of each slice.
+
+At every update edge, made or not, ``CAL_SATURATED`` takes the saturated
+slices, ``CAL_UPDATES`` counts the update when it is made, and the decision
+level becomes::
+
+    L = min(127, (sum over all 32 slices of M[s]) >> (WIN_LOG2 + 6))
+
+which is half the mean ``|x|``, the level spacing of a PAM4 eye.
+
+Loads, manual slices and freeze
+-------------------------------
+
+In every cycle with ``t < N``, in the cycle with ``t = N + 71`` and in every
+cycle with ``rst_n`` low, each slice whose ``CAL_SLICE.MANUAL`` is 1, and
+every slice while ``ENABLE`` is 0, loads its state from ``CAL_SLICE``
+(16 times the register value). A load wins over the update at the same
+edge. A manual slice therefore carries its register values on the ports,
+takes no part in any sum or mean, and starts from them when ``MANUAL`` is
+cleared. A register change made during processing waits for the update
+edge, at most 72 cycles. ``FREEZE`` stops the updates while the periods,
+the saturation status and the level carry on.
+
+A state change at the edge ending cycle ``c`` applies to ADC vector
+``c + 2`` and later, for the ingress corrections and for ``skew_trim``
+alike, so every vector is corrected with one set.
+
+Saturation
+----------
+
+A slice stuck at or near an ADC limit gives no useful estimate and corrupts
+the skew terms of both neighbours. While it is saturated its own offset,
+gain and trim hold, the trims of its two neighbours hold, and it is left out
+of the gain mean and of both common-mode removals. The other slices carry
+on. ``CAL_SAT.LEVEL`` must sit above the largest corrected sample of a
+healthy slice and below the limit of a stuck slice after its gain
+correction. The defaults suit the channel profiles, whose outer levels are
+near 108 LSB.
+
+Resets
+------
+
+``rst_n`` restarts the period and clears the sums, the saturation status,
+``CAL_UPDATES`` and ``L``. An update in progress is dropped. The correction
+state is kept through ``rst_n``, like the trims, and only loads as above.
+``presetn`` resets the registers, so ``ENABLE`` is 0 and every slice loads
+offset 0, gain 512 and trim 0.
+
+Convergence
+-----------
+
+From random slice mismatches of up to 3 LSB of offset, 4 % of gain and
+0.02 UI of skew, calibration must converge within the cycles of the
+following table to residuals, against the channel's own mismatches, within
+its limits.
+
+=========  ========  =============  ========  =========  ==========  ==========
+Profile    DECIDED   WIN_LOG2       Offset    Gain       Skew        Cycles
+=========  ========  =============  ========  =========  ==========  ==========
+short      1         12             1.0 LSB   1.0 %      4/1024 UI   292,000
+jittery    1         12             1.0 LSB   1.0 %      4/1024 UI   292,000
+long       0         15             1.0 LSB   1.0 %      10/1024 UI  1,314,000
+=========  ========  =============  ========  =========  ==========  ==========
+
+Acquisition uses steps of one port LSB (``STEP`` 4) and tracking steps of
+1/8 LSB, or 1/4 LSB on the long profile.
+
+Monitor
+=======
+
+The monitor watches the lane and never acts on it. It keeps a histogram of
+FFE outputs from the early tap, estimates the SNR from the late tap against
+the target of section 4.1, compares the slicer decisions with the final
+decisions of the same vector, and counts reliability, symbol and link
+events. Software reads the counters and the SNR result as one set through a
+snapshot, and reads the histogram bin by bin once a collection has ended.
+
+Ports
+-----
+
+The module ``dm_monitor`` has the following ports. All are synchronous to
+``clk``.
+
+=================  =====  ==============================  ===================================================
+Port               Dir    Width                           Description
+=================  =====  ==============================  ===================================================
+``clk``            in     1                               Lane clock
+``rst_n``          in     1                               Lane reset, synchronous, active low
+``early_tap``      in     ``dm_decision_if``              Slicer output, vector ``v`` in cycle ``v + 10``
+``late_tap``       in     ``dm_decision_if``              Path select output, vector ``v`` in cycle ``v + 60``
+``target``         in     ``dm_target_if``                ``L`` and ``alpha`` of the adaptation engine
+``known_valid``    in     1                               ``known_sym`` holds the sent symbols of the late tap
+``known_sym``      in     ``LANE_WIDTH`` x 2              Sent symbols, aligned with the late tap
+``merges``         in     ``clog2(LANE_WIDTH/32 + 1)``    MLSE merge events in this cycle
+``relock``         in     1                               A relock started in this cycle
+``los_event``      in     1                               Loss of signal was asserted in this cycle
+``csr``            --     ``dm_monitor_csr_if``           Settings, commands and readback
+=================  =====  ==============================  ===================================================
+
+The early tap's ``rel`` and ``mlse`` are not used. Until a source of sent
+symbols exists in the lane, ``known_valid`` is tied to 0.
+
+Histogram
+---------
+
+The histogram has 256 bins of 32 bits. A collection starts with
+``MON_CMD.HIST_START`` in cycle ``t`` and takes ``HIST_CFG`` and ``HIST_POS``
+as they are in that cycle. The bins are cleared in cycles ``t + 1`` to
+``t + 128``, and the collection runs from cycle ``t + 129``.
+
+In every cycle of the collection in which the early tap carries a valid
+vector, one output ``y[p]`` of that vector is taken. The position ``p`` is
+``FIRST`` for the first sample, and after each sample becomes ``p + STRIDE``,
+or ``FIRST`` when ``p + STRIDE`` is above ``LAST``. ``FIRST`` and ``LAST``
+above ``LANE_WIDTH - 1`` act as ``LANE_WIDTH - 1``. With a ``STRIDE`` of 32
+and ``FIRST`` below 32, the histogram sees one ADC slice. The sample adds 1 to
+bin::
+
+    b = min( max( floor((y - BASE) / 2**SHIFT), 0 ), 255 )
+
+so samples below ``BASE`` land in bin 0 and samples above the range in bin
+255. The collection ends with its ``2**LOG2``-th sample. When that sample is
+taken in cycle ``s``, ``HIST_STATUS.STATE`` reads FLUSH in cycles ``s + 1`` to
+``s + 4`` and DONE from cycle ``s + 5``. A count cannot overflow, since
+``LOG2`` is at most 31.
+
+``HIST_DATA`` returns the bin named by ``HIST_INDEX`` while the state is DONE,
+and 0 in every other state. Each read of ``HIST_DATA`` then advances
+``HIST_INDEX`` by one, modulo 256, whatever the state, so the 256 bins are read
+with one write of ``HIST_INDEX`` and 256 reads. Strictly, ``HIST_DATA`` in
+cycle ``n`` is the bin named by ``HIST_INDEX`` in cycle ``n - 1``, which an
+APB read always meets because its setup phase precedes the access phase.
+
+A new ``HIST_START`` ends the running collection at once and starts over.
+``rst_n`` returns the histogram to IDLE and ``HIST_INDEX`` to 0. The states
+follow.
+
+=====  ========  ====================================================
+Value  State     Meaning
+=====  ========  ====================================================
+0      IDLE      No collection since ``rst_n``
+1      CLEAR     Bins being cleared, 128 cycles
+2      COLLECT   Samples being taken
+3      FLUSH     Last samples being written to the bins
+4      DONE      Bins complete and readable
+=====  ========  ====================================================
+
+SNR estimate
+------------
+
+The estimator takes one sample from every valid late-tap vector, at a
+position ``p`` that starts at 1 after ``rst_n`` and steps through 1 to
+``LANE_WIDTH - 1`` and back to 1. With ``y = y[p]``, ``a = sym[p]`` and
+``a' = sym[p-1]`` as level values, and ``L`` and ``alpha`` from ``target`` in
+the same cycle::
+
+    t = round(L (256 a + alpha a') / 256)
+    S = sum of t**2
+    E = sum of (y - t)**2
+
+The sums run over windows of ``2**LOG2`` consecutive samples. ``LOG2`` is
+``SNR_CFG.LOG2`` in the cycle of the window's first sample, and values below
+4 act as 4 and values above 24 as 24. Windows follow one another without gaps
+from the first sample after ``rst_n``. ``S`` and ``E`` are exact, since every
+term is below ``2**24``.
+
+When the last sample of a window is on the late tap in cycle ``c``, its
+``S``, ``E`` and dB value replace the result set, and the window count
+``SNR_RESULT.WINDOWS`` is incremented (modulo ``2**16``), all at the edge
+ending cycle ``c + 12``. The window is dropped if ``rst_n`` is low in any
+cycle from ``c`` to ``c + 12``. ``rst_n`` clears the sums, the position, the
+window and the result set.
+
+The dB value ``DB`` is signed, in units of 1/256 dB, and satisfies::
+
+    | DB / 256 - 10 log10(S / E) | <= 0.01
+
+It is 32767 when ``E`` is 0 and -32768 when ``S`` is 0 and ``E`` is not,
+and it saturates to these values. It is computed without a divider as
+``10 log10(2) (log2 S - log2 E)``, each logarithm from the position of the
+leading one and a 16-segment linear interpolation of the mantissa. Against
+double-precision sums with unrounded targets ``L (a + alpha a' / 256)``,
+``DB`` also carries the rounding of ``t``, which in windows of at least 256
+samples with an error power of at least 64 per sample stays below 0.1 dB.
+
+Counters and snapshot
+---------------------
+
+The monitor keeps nine counters of 32 bits. Each saturates at ``2**32 - 1``
+and is cleared by ``rst_n`` and by ``MON_CMD.CLEAR``. A vector on the late tap
+in cycle ``c`` is counted at the edge ending cycle ``c + 3`` when ``rst_n`` is
+high from cycle ``c`` to ``c + 3``. An event input in cycle ``t`` is counted at
+the edge ending cycle ``t + 1`` when ``rst_n`` is high in cycles ``t`` and
+``t + 1``. The counters follow.
+
+===================  ===================================================================
+Counter              Increment
+===================  ===================================================================
+``VECTORS``          1 for every valid late-tap vector
+``LOW_REL``          Positions of a valid late-tap vector with ``rel`` at 0
+``MLSE_VECTORS``     1 for every valid late-tap vector with ``mlse`` at 1 whose early-tap
+                     copy was seen
+``DISAGREE``         Positions of such a vector whose ``sym`` differs from the early tap
+``KNOWN_VECTORS``    1 for every valid late-tap vector with ``known_valid`` at 1
+``SYMBOL_ERRORS``    Positions of such a vector whose ``sym`` differs from ``known_sym``
+``MERGES``           The value of ``merges``
+``RELOCKS``          1 for every cycle with ``relock`` at 1
+``LOS_EVENTS``       1 for every cycle with ``los_event`` at 1
+===================  ===================================================================
+
+The early-tap copy of the late-tap vector in cycle ``c`` is the early tap in
+cycle ``c - 50``. It was seen when the early tap was valid in that cycle and
+``rst_n`` was high in every cycle from ``c - 50`` to ``c - 1``.
+
+The counters themselves are not readable. ``MON_CMD.SNAPSHOT`` in cycle
+``t`` copies every counter as it is in cycle ``t``, together with the SNR
+result set, into the readable registers at the edge ending cycle ``t``, so
+software reads one consistent set. The readable registers change only on a
+snapshot and on ``rst_n``, which clears them.
+
+A ``CLEAR`` in cycle ``t`` acts at the edge ending cycle ``t``, and an
+increment at that edge is lost. Increments that reach the counters at later
+edges count toward the new interval, even when their vector was on the late
+tap before the clear. ``SNAPSHOT`` and ``CLEAR`` in one write capture the
+values before the clear, so the increment of that edge is the only one
+missing from the two intervals.
+
 Resets
 ======
 
@@ -742,9 +1091,7 @@ exact.
 Map
 ---
 
-The map is 4 KB. The table lists every register of this release and the
-ranges kept for later units, which complete with ``PSLVERR`` until they are
-built.
+The map is 4 KB. The table lists every register.
 
 ===========  ===================  ======  =====================================
 Offset       Name                 Type    Description
@@ -809,8 +1156,34 @@ Offset       Name                 Type    Description
 0x744        LEVEL_INIT           RW      Scale and alpha for the initial table
 0x748        LEVEL_CMD            WO      Level table initialisation
 0x780-0x7BC  LEVEL_TABLE[16]      RW      Level table entries
-0x800-0x9FC  (calibration)        --      Kept, not built
-0xA00-0xBFC  (monitor)            --      Kept, not built
+0x800        CAL_CTRL             RW      Calibration control and steps
+0x804        CAL_SAT              RW      Saturation level and count
+0x808        CAL_STATUS           RO      Decision level
+0x80C        CAL_SATURATED        RO      Saturated slices of the last period
+0x810        CAL_UPDATES          RO      Updates made
+0x880-0x8FC  CAL_SLICE[32]        RW      Start and manual values per slice
+0x900-0x97C  CAL_VALUE[32]        RO      Corrections on the ports per slice
+0xA00        MON_CMD              WO      Snapshot, clear and histogram start
+0xA04        HIST_CFG             RW      Histogram bins and window
+0xA08        HIST_POS             RW      Histogram position subset
+0xA0C        HIST_STATUS          RO      Histogram state
+0xA10        HIST_INDEX           RW      Bin read by ``HIST_DATA``
+0xA14        HIST_DATA            RO      Bin count, advances ``HIST_INDEX``
+0xA20        SNR_CFG              RW      SNR window
+0xA40        MON_VECTORS          RO      Late-tap vectors, snapshot
+0xA44        MON_LOW_REL          RO      Symbols with reliability 0, snapshot
+0xA48        MON_MLSE_VECTORS     RO      MLSE vectors compared, snapshot
+0xA4C        MON_DISAGREE         RO      Slicer and MLSE disagreements, snapshot
+0xA50        MON_KNOWN_VECTORS    RO      Vectors with known symbols, snapshot
+0xA54        MON_SYMBOL_ERRORS    RO      Symbol errors, snapshot
+0xA58        MON_MERGES           RO      MLSE merge events, snapshot
+0xA5C        MON_RELOCKS          RO      Relocks, snapshot
+0xA60        MON_LOS_EVENTS       RO      Loss-of-signal events, snapshot
+0xA64        SNR_SIGNAL_LO        RO      Signal power ``S``, bits 31:0, snapshot
+0xA68        SNR_SIGNAL_HI        RO      Signal power ``S``, bits 47:32, snapshot
+0xA6C        SNR_ERROR_LO         RO      Error power ``E``, bits 31:0, snapshot
+0xA70        SNR_ERROR_HI         RO      Error power ``E``, bits 47:32, snapshot
+0xA74        SNR_RESULT           RO      SNR in dB and window count, snapshot
 ===========  ===================  ======  =====================================
 
 Fields
@@ -935,6 +1308,56 @@ LEVEL_INIT         8:0      SCALE            RW      64          Level scale ``L
 LEVEL_INIT         23:16    ALPHA            RW      0           Target ``alpha`` for ``INIT``, 256 is 1.0
 LEVEL_CMD          0        INIT             WO      0           Load the table from ``LEVEL_INIT``
 LEVEL_TABLE        15:0     ENTRY            RW      see below   Signed accumulator ``E[i]``, 1/64 LSB
+CAL_CTRL           0        ENABLE           RW      0           Corrections and trims from the calibration
+CAL_CTRL           1        FREEZE           RW      0           Updates stopped
+CAL_CTRL           4        OFFSET_EN        RW      1           Offsets update
+CAL_CTRL           5        GAIN_EN          RW      1           Gains update
+CAL_CTRL           6        SKEW_EN          RW      1           Trims update
+CAL_CTRL           7        DECIDED          RW      1           Error from decisions, 0 for the plain sample
+CAL_CTRL           11:8     WIN_LOG2         RW      12          Accumulation of ``2**WIN_LOG2`` cycles, 4 to 15
+CAL_CTRL           18:16    OFFSET_STEP      RW      2           Step ``2**OFFSET_STEP`` in 1/16 offset LSB
+CAL_CTRL           22:20    GAIN_STEP        RW      2           Step ``2**GAIN_STEP`` in 1/16 gain LSB
+CAL_CTRL           26:24    TRIM_STEP        RW      2           Step ``2**TRIM_STEP`` in 1/16 trim LSB
+CAL_SAT            7:0      LEVEL            RW      120         Smallest ``|x|`` that counts as a hit
+CAL_SAT            31:16    COUNT            RW      256         Most hits per period of a slice not saturated
+CAL_STATUS         6:0      LEVEL            RO      0           Decision level ``L``
+CAL_SATURATED      31:0     SLICE            RO      0           One bit per slice
+CAL_UPDATES        31:0     COUNT            RO      0           Saturating
+CAL_SLICE          7:0      OFFSET           RW      0           Signed, half-LSB units
+CAL_SLICE          13:8     TRIM             RW      0           Signed, 1/1024 UI
+CAL_SLICE          25:16    GAIN             RW      512         Unsigned, 512 is unity
+CAL_SLICE          31       MANUAL           RW      0           Slice takes these values and is not calibrated
+CAL_VALUE          7:0      OFFSET           RO      0           Offset on the port
+CAL_VALUE          13:8     TRIM             RO      0           Trim on the port
+CAL_VALUE          25:16    GAIN             RO      512         Gain on the port
+MON_CMD            0        SNAPSHOT         WO      0           Copy the counters and SNR result
+MON_CMD            1        CLEAR            WO      0           Clear the counters
+MON_CMD            2        HIST_START       WO      0           Clear the bins and start a collection
+HIST_CFG           9:0      BASE             RW      0x200       Signed lower edge of bin 0, -512
+HIST_CFG           14:12    SHIFT            RW      2           Bin width ``2**SHIFT``
+HIST_CFG           20:16    LOG2             RW      16          Collection of ``2**LOG2`` samples
+HIST_POS           7:0      FIRST            RW      0           First position
+HIST_POS           15:8     LAST             RW      255         Last position
+HIST_POS           23:16    STRIDE           RW      1           Position step
+HIST_STATUS        2:0      STATE            RO      0           Histogram state (below)
+HIST_INDEX         7:0      BIN              RW      0           Bin of the next ``HIST_DATA`` read
+HIST_DATA          31:0     COUNT            RO      0           Bin count, 0 unless DONE
+SNR_CFG            4:0      LOG2             RW      16          Window of ``2**LOG2`` samples, 4 to 24
+MON_VECTORS        31:0     COUNT            RO      0           Saturating
+MON_LOW_REL        31:0     COUNT            RO      0           Saturating
+MON_MLSE_VECTORS   31:0     COUNT            RO      0           Saturating
+MON_DISAGREE       31:0     COUNT            RO      0           Saturating
+MON_KNOWN_VECTORS  31:0     COUNT            RO      0           Saturating
+MON_SYMBOL_ERRORS  31:0     COUNT            RO      0           Saturating
+MON_MERGES         31:0     COUNT            RO      0           Saturating
+MON_RELOCKS        31:0     COUNT            RO      0           Saturating
+MON_LOS_EVENTS     31:0     COUNT            RO      0           Saturating
+SNR_SIGNAL_LO      31:0     SUM              RO      0
+SNR_SIGNAL_HI      15:0     SUM              RO      0
+SNR_ERROR_LO       31:0     SUM              RO      0
+SNR_ERROR_HI       15:0     SUM              RO      0
+SNR_RESULT         15:0     DB               RO      0           Signed, 1/256 dB
+SNR_RESULT         31:16    WINDOWS          RO      0           Windows completed, wraps at 2**16
 =================  =======  ===============  ======  ==========  ==================================================
 
 Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
@@ -977,7 +1400,18 @@ disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
 -12288, -4096, 4096 and 12288 for current symbols 0 to 3. It reads back
 sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
 strobes allow. The addresses of the range 0x700 to 0x7FC that name no
-register complete with ``PSLVERR`` like the kept ranges.
+register complete with ``PSLVERR``.
+
+``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by
+``rst_n``. ``CAL_VALUE`` reads back sign-extended in its offset and trim
+fields like ``INGRESS_SLICE``, and shows the calibration ports whether or not
+``ENABLE`` is 1. Addresses of the range 0x800 to 0x9FC that name no register
+complete with ``PSLVERR``.
+
+``HIST_INDEX``, ``HIST_STATUS`` and every snapshot register are reset by
+``rst_n``, and ``HIST_CFG``, ``HIST_POS`` and ``SNR_CFG`` by ``presetn``.
+``SNR_RESULT.DB`` is not sign-extended, because ``WINDOWS`` shares the
+register. Every read of ``HIST_DATA`` advances ``HIST_INDEX`` once.
 
 Interrupts
 ----------
@@ -1029,6 +1463,17 @@ Relock and a lock-test window end, one cycle       The relock wins
 ``MLSE_CTRL`` or ``PATH_MLSE`` with ``AUTO`` at 1  Written and read back, ignored until ``AUTO`` is 0
 Sequencer and host ``LEVEL_CMD.INIT``, one cycle   The sequencer's scale and alpha are loaded
 ``CDR_CTRL`` written between update edges          Acts from the next update edge
+``MANUAL`` or ``ENABLE`` changed in processing      Loads at the update edge, and the load wins over the update
+``MANUAL`` set on a slice that saturates            The register values apply, the slice is left out of every sum
+``rst_n`` during processing                        The update is dropped, the corrections are kept
+Loss of signal in one accumulation cycle           No update for that period, status and level still taken
+``WIN_LOG2`` written during a period               Applies from the next period
+Monitor clear in the cycle of an increment         The clear wins, the increment is lost
+``SNAPSHOT`` and ``CLEAR`` in one write            The snapshot takes the values before the clear
+``HIST_START`` during a collection                 The collection ends, the bins clear and a new one starts
+``HIST_DATA`` read outside DONE                    Reads 0, ``HIST_INDEX`` advances
+``HIST_CFG`` or ``HIST_POS`` written in a run      Used from the next ``HIST_START``
+``SNR_CFG`` written within a window                Used from the next window
 Access in the first cycle after ``presetn``        Completes normally
 Access in the first cycle after ``rst_n``          Completes normally, lane requests accepted
 =================================================  ==================================================================
@@ -1049,18 +1494,3 @@ Instance       Type                Contents                                     
 =============  ==================  =========================================================  ==========
 
 The last column gives the cycle in which vector ``v`` is at the instance.
-
-Units not yet built
-===================
-
-The following rules fix how the later units meet this release. Their
-registers go into the ranges kept in the map.
-
-TI-ADC calibration estimates offset, gain and skew per slice and drives the
-ingress corrections and ``skew_trim``. The common mode is removed on every
-update over the slices that are updating. While a slice saturates, its own
-estimates and the skew estimates of its two neighbours are held, and it is
-left out of the all-slice mean.
-
-The monitor follows the architecture and changes no port or register of
-this release.

@@ -573,7 +573,10 @@ package tb_loops_pkg;
         // MAX_STEP below the rate the loop must follow: every update clamps,
         // the phase falls behind, and no step may pass the limit
         if (i == 1) begin
+          // The update edge of the write cycle still takes the old limit, and
+          // pi_code shows it two cycles later
           env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 2, 1));
+          env.run(8);
           env.pi_max_step = 1;
           env.pi_largest  = 0;
           env.run(400);

@@ -763,7 +763,8 @@ which start from 0 at ``t = 0``: ``E[s]`` of ``e``, ``M[s]`` of ``|x|``,
 ``D[s]`` of ``d`` and ``H[s]`` of hits.
 
 In the cycle with ``t = N`` the unit takes ``CAL_CTRL``, ``CAL_SAT.COUNT``
-and the ``MANUAL`` bits for the whole update. Slice ``s`` is saturated when
+and the ``MANUAL`` bits for the whole update. ``DECIDED`` and
+``CAL_SAT.LEVEL`` are not held, and act in the cycle of each term. Slice ``s`` is saturated when
 ``H[s] > COUNT``. The update is made when ``ENABLE`` is 1, ``FREEZE`` is 0
 and ``los`` was 0 in every accumulation cycle of the period.
 
@@ -801,12 +802,13 @@ port) and their trim states sum to zero, each within half a state LSB per
 slice. The ports may differ from that by the rounding of each slice.
 
 At every update edge, made or not, ``CAL_SATURATED`` takes the saturated
-slices, ``CAL_UPDATES`` counts the update when it is made, and the decision
-level becomes::
+slices, ``CAL_UPDATES`` counts the update when it is made, even if every
+slice is masked, and the decision level becomes::
 
     L = min(127, (sum over all 32 slices of M[s]) >> (WIN_LOG2 + 6))
 
-which is half the mean ``|x|``, the level spacing of a PAM4 eye.
+with the ``WIN_LOG2`` of the period, taken at ``t = 0``. This is half the
+mean ``|x|``, the level spacing of a PAM4 eye.
 
 Loads, manual slices and freeze
 -------------------------------
@@ -912,7 +914,8 @@ In every cycle of the collection in which the early tap carries a valid
 vector, one output ``y[p]`` of that vector is taken. The position ``p`` is
 ``FIRST`` for the first sample, and after each sample becomes ``p + STRIDE``,
 or ``FIRST`` when ``p + STRIDE`` is above ``LAST``. ``FIRST`` and ``LAST``
-above ``LANE_WIDTH - 1`` act as ``LANE_WIDTH - 1``. With a ``STRIDE`` of 32
+above ``LANE_WIDTH - 1`` act as ``LANE_WIDTH - 1``. With ``FIRST`` above
+``LAST`` or a ``STRIDE`` of 0, every sample is taken at ``FIRST``. With a ``STRIDE`` of 32
 and ``FIRST`` below 32, the histogram sees one ADC slice. The sample adds 1 to
 bin::
 
@@ -958,7 +961,7 @@ the same cycle::
     S = sum of t**2
     E = sum of (y - t)**2
 
-The sums run over windows of ``2**LOG2`` consecutive samples. ``LOG2`` is
+The rounding of ``t`` is that of section 1, so a tie rounds up. The sums run over windows of ``2**LOG2`` consecutive samples. ``LOG2`` is
 ``SNR_CFG.LOG2`` in the cycle of the window's first sample, and values below
 4 act as 4 and values above 24 as 24. Windows follow one another without gaps
 from the first sample after ``rst_n``. ``S`` and ``E`` are exact, since every

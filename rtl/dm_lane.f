@@ -2,6 +2,8 @@
 // dm_lane.f : synthesizable lane sources in compile order
 // =============================================================================
 rtl/pkg/dm_pkg.sv
+rtl/tical/dm_tical_pkg.sv
+rtl/monitor/dm_monitor_pkg.sv
 rtl/if/dm_sample_if.sv
 rtl/if/dm_ffe_if.sv
 rtl/if/dm_decision_if.sv
@@ -16,6 +18,8 @@ rtl/if/dm_level_host_if.sv
 rtl/if/dm_seq_if.sv
 rtl/if/dm_target_if.sv
 rtl/if/dm_loop_csr_if.sv
+rtl/if/dm_tical_csr_if.sv
+rtl/if/dm_monitor_csr_if.sv
 rtl/common/dm_ram_1r1w.sv
 rtl/ingress/dm_ingress_correct.sv
 rtl/ingress/dm_ingress_los.sv
@@ -51,9 +55,20 @@ rtl/decoder/dm_adder_tree.sv
 rtl/decoder/dm_prbs31_check.sv
 rtl/decoder/dm_decoder.sv
 rtl/stream/dm_stream_out.sv
+rtl/tical/dm_tical_measure.sv
+rtl/tical/dm_tical_engine.sv
+rtl/tical/dm_tical.sv
+rtl/monitor/dm_monitor_log2.sv
+rtl/monitor/dm_monitor_hist.sv
+rtl/monitor/dm_monitor_snr.sv
+rtl/monitor/dm_monitor_compare.sv
+rtl/monitor/dm_monitor_counters.sv
+rtl/monitor/dm_monitor.sv
 rtl/regs/dm_regs_pkg.sv
 rtl/regs/dm_regs_apb.sv
 rtl/regs/dm_regs_irq.sv
 rtl/regs/dm_regs_loops.sv
+rtl/regs/dm_regs_cal.sv
+rtl/regs/dm_regs_monitor.sv
 rtl/regs/dm_regs.sv
 rtl/top/dm_lane.sv

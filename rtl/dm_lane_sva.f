@@ -17,6 +17,10 @@ rtl/checkers/dm_adapt_checker.sv
 rtl/checkers/dm_adapt_bind.sv
 rtl/checkers/dm_seq_checker.sv
 rtl/checkers/dm_seq_bind.sv
+rtl/checkers/dm_tical_checker.sv
+rtl/checkers/dm_tical_bind.sv
+rtl/checkers/dm_monitor_checker.sv
+rtl/checkers/dm_monitor_bind.sv
 rtl/checkers/dm_regs_checker.sv
 rtl/checkers/dm_regs_bind.sv
 rtl/checkers/dm_lane_checker.sv

@@ -5,7 +5,8 @@
 module dm_mlse_wrap
   import dm_pkg::*;
 #(
-    parameter int LANES = MLSE_BLOCK
+    parameter  int LANES   = MLSE_BLOCK,
+    localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -21,7 +22,8 @@ module dm_mlse_wrap
     output logic                                     out_mlse,
     output logic      [        LANES-1:0][  Y_W-1:0] out_y,
     output logic      [        LANES-1:0][SYM_W-1:0] out_sym,
-    output logic      [        LANES-1:0]            out_rel
+    output logic      [        LANES-1:0]            out_rel,
+    output logic      [      MERGE_W-1:0]            out_merges
 );
 
   dm_ffe_if #(.LANES(LANES)) ffe_in ();
@@ -44,7 +46,8 @@ module dm_mlse_wrap
       .ffe_in  (ffe_in),
       .level   (level),
       .csr     (csr),
-      .mlse_out(mlse_out)
+      .mlse_out(mlse_out),
+      .merges  (out_merges)
   );
 
   assign mlse_merges  = csr.mlse_merges;

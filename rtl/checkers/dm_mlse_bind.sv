@@ -21,5 +21,6 @@ bind dm_mlse dm_mlse_checker #(
     .out_sym   (mlse_out.sym),
     .out_rel   (mlse_out.rel),
     .merges    (csr.mlse_merges),
-    .vectors   (csr.mlse_vectors)
+    .vectors   (csr.mlse_vectors),
+    .out_merges(merges)
 );

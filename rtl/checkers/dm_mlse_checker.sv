@@ -5,7 +5,8 @@
 module dm_mlse_checker
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,8 @@ module dm_mlse_checker
     input logic [  LANES-1:0][SYM_W-1:0] out_sym,
     input logic [  LANES-1:0]            out_rel,
     input logic [COUNT_W-1:0]            merges,
-    input logic [COUNT_W-1:0]            vectors
+    input logic [COUNT_W-1:0]            vectors,
+    input logic [MERGE_W-1:0]            out_merges
 );
 
   localparam int BLOCKS = LANES / MLSE_BLOCK;
@@ -118,6 +120,19 @@ module dm_mlse_checker
       out_valid
   )))
   else $error("MLSE_MERGES moved backwards, too far or without a vector");
+
+  a_out_merges_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_merges == '0)
+  else $error("merge count without a vector");
+
+  a_out_merges_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && merges <= '1 - MERGE_STEP |=> merges == $past(
+      merges
+  ) + COUNT_W'($past(
+      out_merges
+  )))
+  else $error("MLSE_MERGES did not add the merge count of the vector");
 
   // ---------------------------------------------------------------------------
   // Input registers

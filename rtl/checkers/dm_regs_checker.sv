@@ -32,7 +32,10 @@ module dm_regs_checker
     input logic                                  cal_enable,
     input logic     [    SLICES-1:0][TRIM_W-1:0] cal_trim,
     input logic     [    SLICES-1:0][TRIM_W-1:0] trim,
-    input logic     [    SLICES-1:0][TRIM_W-1:0] skew_trim
+    input logic     [    SLICES-1:0][TRIM_W-1:0] skew_trim,
+    input logic                                  monitor_command,
+    input logic                                  hist_index_write,
+    input logic                                  hist_data_read
 );
 
   // ---------------------------------------------------------------------------
@@ -161,6 +164,24 @@ module dm_regs_checker
 
   a_relock_cmd_on_write :
   assert property (disable iff (!started || !presetn) relock_cmd |-> done && pwrite && !pslverr);
+
+  // ---------------------------------------------------------------------------
+  // Monitor requests
+  // ---------------------------------------------------------------------------
+  a_monitor_command_on_write :
+  assert property (disable iff (!started || !presetn)
+      monitor_command |-> done && pwrite && !pslverr && write[REG_MON_CMD]);
+
+  a_hist_index_on_write :
+  assert property (disable iff (!started || !presetn) hist_index_write |-> write[REG_HIST_INDEX]);
+
+  a_hist_data_read :
+  assert property (disable iff (!started || !presetn)
+      hist_data_read == (done && !pwrite && select[REG_HIST_DATA]));
+
+  a_hist_data_no_error :
+  assert property (disable iff (!started || !presetn)
+      done && select[REG_HIST_DATA] && !pwrite |-> !pslverr);
 
   // ---------------------------------------------------------------------------
   // Port registers

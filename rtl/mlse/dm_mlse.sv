@@ -5,14 +5,16 @@
 module dm_mlse
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          dm_ffe_if.snk      ffe_in,
-          dm_level_if.mlse   level,
-          dm_csr_if.mlse     csr,
-          dm_decision_if.src mlse_out
+    input  logic                            clk,
+    input  logic                            rst_n,
+           dm_ffe_if.snk                    ffe_in,
+           dm_level_if.mlse                 level,
+           dm_csr_if.mlse                   csr,
+           dm_decision_if.src               mlse_out,
+    output logic              [MERGE_W-1:0] merges
 );
 
   // ---------------------------------------------------------------------------
@@ -20,7 +22,6 @@ module dm_mlse
   // ---------------------------------------------------------------------------
   localparam int BLOCKS = LANES / MLSE_BLOCK;
   localparam int STAGES = MLSE_STEPS / 2;
-  localparam int MERGE_W = $clog2(BLOCKS + 1);
 
   // Settings in cycle c apply to the vector at the FFE output in cycle
   // c + CFG_STAGES, as in the slicer core.
@@ -204,12 +205,12 @@ module dm_mlse
   logic    [MERGE_W-1:0]            out_merges_q;
 
   always_comb begin
-    int merges;
-    merges = 0;
+    int merge_count;
+    merge_count = 0;
     for (int b = 0; b < BLOCKS; b++) begin
-      merges += int'(block_merge[b]);
+      merge_count += int'(block_merge[b]);
     end
-    result.merges = MERGE_W'(merges);
+    result.merges = MERGE_W'(merge_count);
     result.sym    = block_sym;
     result.rel    = block_rel;
   end
@@ -246,6 +247,7 @@ module dm_mlse
   assign mlse_out.y     = '0;
   assign mlse_out.sym   = out_sym_q;
   assign mlse_out.rel   = out_rel_q;
+  assign merges         = out_merges_q;
 
   // ---------------------------------------------------------------------------
   // Counters

@@ -6,30 +6,32 @@ module dm_regs
   import dm_pkg::*;
   import dm_regs_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              presetn,
-    input  logic                                              rst_n,
-    input  logic                                              psel,
-    input  logic                                              penable,
-    input  logic                                              pwrite,
-    input  logic                 [APB_ADDR_W-1:0]             paddr,
-    input  logic                 [APB_DATA_W-1:0]             pwdata,
-    input  logic                 [APB_STRB_W-1:0]             pstrb,
-    input  logic                 [           2:0]             pprot,
-    output logic                 [APB_DATA_W-1:0]             prdata,
-    output logic                                              pready,
-    output logic                                              pslverr,
-           dm_csr_if.regs                                     csr,
-           dm_coef_host_if.regs                               coef_host,
-           dm_phase_if.unit                                   phase,
-           dm_cal_if.unit                                     cal,
-           dm_level_host_if.regs                              level_host,
-           dm_loop_csr_if.regs                                loop_csr,
-           dm_seq_if.unit                                     seq,
-           dm_target_if.unit                                  target,
-    output logic                 [      PI_W-1:0]             pi_code,
-    output logic                 [    SLICES-1:0][TRIM_W-1:0] skew_trim,
-    output logic                                              irq
+    input  logic                                               clk,
+    input  logic                                               presetn,
+    input  logic                                               rst_n,
+    input  logic                                               psel,
+    input  logic                                               penable,
+    input  logic                                               pwrite,
+    input  logic                  [APB_ADDR_W-1:0]             paddr,
+    input  logic                  [APB_DATA_W-1:0]             pwdata,
+    input  logic                  [APB_STRB_W-1:0]             pstrb,
+    input  logic                  [           2:0]             pprot,
+    output logic                  [APB_DATA_W-1:0]             prdata,
+    output logic                                               pready,
+    output logic                                               pslverr,
+           dm_csr_if.regs                                      csr,
+           dm_coef_host_if.regs                                coef_host,
+           dm_phase_if.unit                                    phase,
+           dm_cal_if.unit                                      cal,
+           dm_tical_csr_if.regs                                tical_csr,
+           dm_monitor_csr_if.regs                              monitor_csr,
+           dm_level_host_if.regs                               level_host,
+           dm_loop_csr_if.regs                                 loop_csr,
+           dm_seq_if.unit                                      seq,
+           dm_target_if.unit                                   target,
+    output logic                  [      PI_W-1:0]             pi_code,
+    output logic                  [    SLICES-1:0][TRIM_W-1:0] skew_trim,
+    output logic                                               irq
 );
 
   // ---------------------------------------------------------------------------
@@ -180,6 +182,43 @@ module dm_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Calibration registers
+  // ---------------------------------------------------------------------------
+  logic [CAL_REGS-1:0][APB_DATA_W-1:0] cal_word;
+
+  dm_regs_cal u_cal (
+      .clk       (clk),
+      .presetn   (presetn),
+      .write     (write[CAL_FIRST+:CAL_REGS]),
+      .index     (index),
+      .pwdata    (pwdata),
+      .write_mask(write_mask),
+      .tical_csr (tical_csr),
+      .cal       (cal),
+      .word      (cal_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Monitor registers
+  // ---------------------------------------------------------------------------
+  // A read of HIST_DATA advances HIST_INDEX and is strobed like a write.
+  logic [MON_REGS-1:0][APB_DATA_W-1:0] monitor_word;
+  logic                                hist_read;
+
+  assign hist_read = psel & penable & presetn & ~pwrite & select[REG_HIST_DATA];
+
+  dm_regs_monitor u_monitor (
+      .clk        (clk),
+      .presetn    (presetn),
+      .write      (write[MON_FIRST+:MON_REGS]),
+      .data_read  (hist_read),
+      .pwdata     (pwdata),
+      .write_mask (write_mask),
+      .monitor_csr(monitor_csr),
+      .word       (monitor_word)
+  );
+
+  // ---------------------------------------------------------------------------
   // Register words
   // ---------------------------------------------------------------------------
   logic [APB_DATA_W-1:0] word     [REG_COUNT];
@@ -269,6 +308,14 @@ module dm_regs
     // Loops
     for (int r = 0; r < LOOP_REGS; r++) begin
       word[LOOP_FIRST+r] = loop_word[r];
+    end
+
+    // Calibration and monitor
+    for (int r = 0; r < CAL_REGS; r++) begin
+      word[CAL_FIRST+r] = cal_word[r];
+    end
+    for (int r = 0; r < MON_REGS; r++) begin
+      word[MON_FIRST+r] = monitor_word[r];
     end
   end
 
@@ -521,8 +568,6 @@ module dm_regs
   // ---------------------------------------------------------------------------
   // Port registers
   // ---------------------------------------------------------------------------
-  // Calibration takes over skew_trim once it is built, and its enable is
-  // held low at the top in this release.
   always_ff @(posedge clk) begin
     if (!presetn) begin
       pi_code   <= '0;

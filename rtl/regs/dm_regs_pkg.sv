@@ -5,6 +5,9 @@
 package dm_regs_pkg;
 
   import dm_pkg::*;
+  import dm_tical_pkg::tical_cfg_t;
+  import dm_monitor_pkg::hist_cfg_t;
+  import dm_monitor_pkg::SNR_LOG2_W;
 
   // ---------------------------------------------------------------------------
   // Register selects
@@ -70,6 +73,34 @@ package dm_regs_pkg;
     REG_LEVEL_INIT,
     REG_LEVEL_CMD,
     REG_LEVEL_TABLE,
+    REG_CAL_CTRL,
+    REG_CAL_SAT,
+    REG_CAL_STATUS,
+    REG_CAL_SATURATED,
+    REG_CAL_UPDATES,
+    REG_CAL_SLICE,
+    REG_CAL_VALUE,
+    REG_MON_CMD,
+    REG_HIST_CFG,
+    REG_HIST_POS,
+    REG_HIST_STATUS,
+    REG_HIST_INDEX,
+    REG_HIST_DATA,
+    REG_SNR_CFG,
+    REG_MON_VECTORS,
+    REG_MON_LOW_REL,
+    REG_MON_MLSE_VECTORS,
+    REG_MON_DISAGREE,
+    REG_MON_KNOWN_VECTORS,
+    REG_MON_SYMBOL_ERRORS,
+    REG_MON_MERGES,
+    REG_MON_RELOCKS,
+    REG_MON_LOS_EVENTS,
+    REG_SNR_SIGNAL_LO,
+    REG_SNR_SIGNAL_HI,
+    REG_SNR_ERROR_LO,
+    REG_SNR_ERROR_HI,
+    REG_SNR_RESULT,
     REG_COUNT
   } reg_e;
 
@@ -78,6 +109,12 @@ package dm_regs_pkg;
   // The loop registers are one run of selects, handled by dm_regs_loops
   localparam int LOOP_FIRST = REG_CDR_CTRL;
   localparam int LOOP_REGS = REG_SEQ_LOCK_TIME - REG_CDR_CTRL + 1;
+
+  // Calibration and monitor registers, handled by dm_regs_cal and dm_regs_monitor
+  localparam int CAL_FIRST = REG_CAL_CTRL;
+  localparam int CAL_REGS = REG_CAL_VALUE - REG_CAL_CTRL + 1;
+  localparam int MON_FIRST = REG_MON_CMD;
+  localparam int MON_REGS = REG_SNR_RESULT - REG_MON_CMD + 1;
 
   // ---------------------------------------------------------------------------
   // Byte offsets
@@ -142,6 +179,34 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_INIT = 12'h744;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_CMD = 12'h748;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_TABLE = 12'h780;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_CTRL = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_SAT = 12'h804;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_STATUS = 12'h808;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_SATURATED = 12'h80C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_UPDATES = 12'h810;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_SLICE = 12'h880;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CAL_VALUE = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_CMD = 12'hA00;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIST_CFG = 12'hA04;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIST_POS = 12'hA08;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIST_STATUS = 12'hA0C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIST_INDEX = 12'hA10;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIST_DATA = 12'hA14;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_CFG = 12'hA20;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_VECTORS = 12'hA40;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_LOW_REL = 12'hA44;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_MLSE_VECTORS = 12'hA48;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_DISAGREE = 12'hA4C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_KNOWN_VECTORS = 12'hA50;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_SYMBOL_ERRORS = 12'hA54;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_MERGES = 12'hA58;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_RELOCKS = 12'hA5C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MON_LOS_EVENTS = 12'hA60;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_SIGNAL_LO = 12'hA64;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_SIGNAL_HI = 12'hA68;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_ERROR_LO = 12'hA6C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_ERROR_HI = 12'hA70;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SNR_RESULT = 12'hA74;
 
   // Per-slice arrays are 32 words of 4 bytes, one 128-byte block each. The
   // level table fills the first half of its block.
@@ -153,74 +218,102 @@ package dm_regs_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic [APB_ADDR_W-1:0] reg_address(reg_e r);
     case (r)
-      REG_ID:             return ADDR_ID;
-      REG_CTRL:           return ADDR_CTRL;
-      REG_DP_CTRL:        return ADDR_DP_CTRL;
-      REG_UPDATE:         return ADDR_UPDATE;
-      REG_STATUS:         return ADDR_STATUS;
-      REG_IRQ_STATUS:     return ADDR_IRQ_STATUS;
-      REG_IRQ_ENABLE:     return ADDR_IRQ_ENABLE;
-      REG_LOS_THRESH:     return ADDR_LOS_THRESH;
-      REG_LOS_TIME:       return ADDR_LOS_TIME;
-      REG_SLICER_THR_LO:  return ADDR_SLICER_THR_LO;
-      REG_SLICER_THR_MID: return ADDR_SLICER_THR_MID;
-      REG_SLICER_THR_HI:  return ADDR_SLICER_THR_HI;
-      REG_SLICER_CFG:     return ADDR_SLICER_CFG;
-      REG_PRBS_CFG:       return ADDR_PRBS_CFG;
-      REG_PRBS_ERRORS:    return ADDR_PRBS_ERRORS;
-      REG_PRBS_BEATS:     return ADDR_PRBS_BEATS;
-      REG_PRBS_CTRL:      return ADDR_PRBS_CTRL;
-      REG_OUT_STATUS:     return ADDR_OUT_STATUS;
-      REG_OUT_DROPS:      return ADDR_OUT_DROPS;
-      REG_OUT_CTRL:       return ADDR_OUT_CTRL;
-      REG_PI_MANUAL:      return ADDR_PI_MANUAL;
-      REG_COEF_CMD:       return ADDR_COEF_CMD;
-      REG_COEF_STATUS:    return ADDR_COEF_STATUS;
-      REG_SHADOW_CURSOR:  return ADDR_SHADOW_CURSOR;
-      REG_STAGING_CURSOR: return ADDR_STAGING_CURSOR;
-      REG_ACTIVE_CURSOR:  return ADDR_ACTIVE_CURSOR;
-      REG_PRESET_CURSOR:  return ADDR_PRESET_CURSOR;
-      REG_INGRESS_SLICE:  return ADDR_INGRESS_SLICE;
-      REG_SKEW_TRIM:      return ADDR_SKEW_TRIM;
-      REG_SHADOW_COEF:    return ADDR_SHADOW_COEF;
-      REG_STAGING_COEF:   return ADDR_STAGING_COEF;
-      REG_ACTIVE_COEF:    return ADDR_ACTIVE_COEF;
-      REG_PRESET_COEF:    return ADDR_PRESET_COEF;
-      REG_CDR_CTRL:       return ADDR_CDR_CTRL;
-      REG_CDR_GAIN:       return ADDR_CDR_GAIN;
-      REG_CDR_OFFSET:     return ADDR_CDR_OFFSET;
-      REG_CDR_FREQ:       return ADDR_CDR_FREQ;
-      REG_CDR_PHASE:      return ADDR_CDR_PHASE;
-      REG_ADAPT_CTRL:     return ADDR_ADAPT_CTRL;
-      REG_ADAPT_INIT:     return ADDR_ADAPT_INIT;
-      REG_ADAPT_TARGET:   return ADDR_ADAPT_TARGET;
-      REG_ADAPT_UPDATES:  return ADDR_ADAPT_UPDATES;
-      REG_SEQ_CTRL:       return ADDR_SEQ_CTRL;
-      REG_SEQ_LOCK:       return ADDR_SEQ_LOCK;
-      REG_SEQ_FREQ:       return ADDR_SEQ_FREQ;
-      REG_SEQ_TIME:       return ADDR_SEQ_TIME;
-      REG_SEQ_LIMIT:      return ADDR_SEQ_LIMIT;
-      REG_SEQ_STATUS:     return ADDR_SEQ_STATUS;
-      REG_SEQ_RELOCKS:    return ADDR_SEQ_RELOCKS;
-      REG_SEQ_CMD:        return ADDR_SEQ_CMD;
-      REG_SEQ_LOCK_TIME:  return ADDR_SEQ_LOCK_TIME;
-      REG_MLSE_CTRL:      return ADDR_MLSE_CTRL;
-      REG_MLSE_CFG:       return ADDR_MLSE_CFG;
-      REG_MLSE_MERGES:    return ADDR_MLSE_MERGES;
-      REG_MLSE_VECTORS:   return ADDR_MLSE_VECTORS;
-      REG_MLSE_CMD:       return ADDR_MLSE_CMD;
-      REG_LEVEL_CTRL:     return ADDR_LEVEL_CTRL;
-      REG_LEVEL_INIT:     return ADDR_LEVEL_INIT;
-      REG_LEVEL_CMD:      return ADDR_LEVEL_CMD;
-      REG_LEVEL_TABLE:    return ADDR_LEVEL_TABLE;
-      default:            return '0;
+      REG_ID:                return ADDR_ID;
+      REG_CTRL:              return ADDR_CTRL;
+      REG_DP_CTRL:           return ADDR_DP_CTRL;
+      REG_UPDATE:            return ADDR_UPDATE;
+      REG_STATUS:            return ADDR_STATUS;
+      REG_IRQ_STATUS:        return ADDR_IRQ_STATUS;
+      REG_IRQ_ENABLE:        return ADDR_IRQ_ENABLE;
+      REG_LOS_THRESH:        return ADDR_LOS_THRESH;
+      REG_LOS_TIME:          return ADDR_LOS_TIME;
+      REG_SLICER_THR_LO:     return ADDR_SLICER_THR_LO;
+      REG_SLICER_THR_MID:    return ADDR_SLICER_THR_MID;
+      REG_SLICER_THR_HI:     return ADDR_SLICER_THR_HI;
+      REG_SLICER_CFG:        return ADDR_SLICER_CFG;
+      REG_PRBS_CFG:          return ADDR_PRBS_CFG;
+      REG_PRBS_ERRORS:       return ADDR_PRBS_ERRORS;
+      REG_PRBS_BEATS:        return ADDR_PRBS_BEATS;
+      REG_PRBS_CTRL:         return ADDR_PRBS_CTRL;
+      REG_OUT_STATUS:        return ADDR_OUT_STATUS;
+      REG_OUT_DROPS:         return ADDR_OUT_DROPS;
+      REG_OUT_CTRL:          return ADDR_OUT_CTRL;
+      REG_PI_MANUAL:         return ADDR_PI_MANUAL;
+      REG_COEF_CMD:          return ADDR_COEF_CMD;
+      REG_COEF_STATUS:       return ADDR_COEF_STATUS;
+      REG_SHADOW_CURSOR:     return ADDR_SHADOW_CURSOR;
+      REG_STAGING_CURSOR:    return ADDR_STAGING_CURSOR;
+      REG_ACTIVE_CURSOR:     return ADDR_ACTIVE_CURSOR;
+      REG_PRESET_CURSOR:     return ADDR_PRESET_CURSOR;
+      REG_INGRESS_SLICE:     return ADDR_INGRESS_SLICE;
+      REG_SKEW_TRIM:         return ADDR_SKEW_TRIM;
+      REG_SHADOW_COEF:       return ADDR_SHADOW_COEF;
+      REG_STAGING_COEF:      return ADDR_STAGING_COEF;
+      REG_ACTIVE_COEF:       return ADDR_ACTIVE_COEF;
+      REG_PRESET_COEF:       return ADDR_PRESET_COEF;
+      REG_CDR_CTRL:          return ADDR_CDR_CTRL;
+      REG_CDR_GAIN:          return ADDR_CDR_GAIN;
+      REG_CDR_OFFSET:        return ADDR_CDR_OFFSET;
+      REG_CDR_FREQ:          return ADDR_CDR_FREQ;
+      REG_CDR_PHASE:         return ADDR_CDR_PHASE;
+      REG_ADAPT_CTRL:        return ADDR_ADAPT_CTRL;
+      REG_ADAPT_INIT:        return ADDR_ADAPT_INIT;
+      REG_ADAPT_TARGET:      return ADDR_ADAPT_TARGET;
+      REG_ADAPT_UPDATES:     return ADDR_ADAPT_UPDATES;
+      REG_SEQ_CTRL:          return ADDR_SEQ_CTRL;
+      REG_SEQ_LOCK:          return ADDR_SEQ_LOCK;
+      REG_SEQ_FREQ:          return ADDR_SEQ_FREQ;
+      REG_SEQ_TIME:          return ADDR_SEQ_TIME;
+      REG_SEQ_LIMIT:         return ADDR_SEQ_LIMIT;
+      REG_SEQ_STATUS:        return ADDR_SEQ_STATUS;
+      REG_SEQ_RELOCKS:       return ADDR_SEQ_RELOCKS;
+      REG_SEQ_CMD:           return ADDR_SEQ_CMD;
+      REG_SEQ_LOCK_TIME:     return ADDR_SEQ_LOCK_TIME;
+      REG_MLSE_CTRL:         return ADDR_MLSE_CTRL;
+      REG_MLSE_CFG:          return ADDR_MLSE_CFG;
+      REG_MLSE_MERGES:       return ADDR_MLSE_MERGES;
+      REG_MLSE_VECTORS:      return ADDR_MLSE_VECTORS;
+      REG_MLSE_CMD:          return ADDR_MLSE_CMD;
+      REG_LEVEL_CTRL:        return ADDR_LEVEL_CTRL;
+      REG_LEVEL_INIT:        return ADDR_LEVEL_INIT;
+      REG_LEVEL_CMD:         return ADDR_LEVEL_CMD;
+      REG_LEVEL_TABLE:       return ADDR_LEVEL_TABLE;
+      REG_CAL_CTRL:          return ADDR_CAL_CTRL;
+      REG_CAL_SAT:           return ADDR_CAL_SAT;
+      REG_CAL_STATUS:        return ADDR_CAL_STATUS;
+      REG_CAL_SATURATED:     return ADDR_CAL_SATURATED;
+      REG_CAL_UPDATES:       return ADDR_CAL_UPDATES;
+      REG_CAL_SLICE:         return ADDR_CAL_SLICE;
+      REG_CAL_VALUE:         return ADDR_CAL_VALUE;
+      REG_MON_CMD:           return ADDR_MON_CMD;
+      REG_HIST_CFG:          return ADDR_HIST_CFG;
+      REG_HIST_POS:          return ADDR_HIST_POS;
+      REG_HIST_STATUS:       return ADDR_HIST_STATUS;
+      REG_HIST_INDEX:        return ADDR_HIST_INDEX;
+      REG_HIST_DATA:         return ADDR_HIST_DATA;
+      REG_SNR_CFG:           return ADDR_SNR_CFG;
+      REG_MON_VECTORS:       return ADDR_MON_VECTORS;
+      REG_MON_LOW_REL:       return ADDR_MON_LOW_REL;
+      REG_MON_MLSE_VECTORS:  return ADDR_MON_MLSE_VECTORS;
+      REG_MON_DISAGREE:      return ADDR_MON_DISAGREE;
+      REG_MON_KNOWN_VECTORS: return ADDR_MON_KNOWN_VECTORS;
+      REG_MON_SYMBOL_ERRORS: return ADDR_MON_SYMBOL_ERRORS;
+      REG_MON_MERGES:        return ADDR_MON_MERGES;
+      REG_MON_RELOCKS:       return ADDR_MON_RELOCKS;
+      REG_MON_LOS_EVENTS:    return ADDR_MON_LOS_EVENTS;
+      REG_SNR_SIGNAL_LO:     return ADDR_SNR_SIGNAL_LO;
+      REG_SNR_SIGNAL_HI:     return ADDR_SNR_SIGNAL_HI;
+      REG_SNR_ERROR_LO:      return ADDR_SNR_ERROR_LO;
+      REG_SNR_ERROR_HI:      return ADDR_SNR_ERROR_HI;
+      REG_SNR_RESULT:        return ADDR_SNR_RESULT;
+      default:               return '0;
     endcase
   endfunction
 
   // Address bits that select the entry of an array, 0 for a single register
   function automatic int reg_index_w(reg_e r);
     if (r inside {REG_INGRESS_SLICE, REG_SKEW_TRIM, REG_SHADOW_COEF, REG_STAGING_COEF,
-                  REG_ACTIVE_COEF, REG_PRESET_COEF}) begin
+                  REG_ACTIVE_COEF, REG_PRESET_COEF, REG_CAL_SLICE, REG_CAL_VALUE}) begin
       return SLICE_W;
     end
     if (r == REG_LEVEL_TABLE) begin
@@ -276,6 +369,46 @@ package dm_regs_pkg;
       REG_MLSE_MERGES
   ) | one_hot(
       REG_MLSE_VECTORS
+  ) | one_hot(
+      REG_CAL_STATUS
+  ) | one_hot(
+      REG_CAL_SATURATED
+  ) | one_hot(
+      REG_CAL_UPDATES
+  ) | one_hot(
+      REG_CAL_VALUE
+  ) | one_hot(
+      REG_HIST_STATUS
+  ) | one_hot(
+      REG_HIST_DATA
+  ) | one_hot(
+      REG_MON_VECTORS
+  ) | one_hot(
+      REG_MON_LOW_REL
+  ) | one_hot(
+      REG_MON_MLSE_VECTORS
+  ) | one_hot(
+      REG_MON_DISAGREE
+  ) | one_hot(
+      REG_MON_KNOWN_VECTORS
+  ) | one_hot(
+      REG_MON_SYMBOL_ERRORS
+  ) | one_hot(
+      REG_MON_MERGES
+  ) | one_hot(
+      REG_MON_RELOCKS
+  ) | one_hot(
+      REG_MON_LOS_EVENTS
+  ) | one_hot(
+      REG_SNR_SIGNAL_LO
+  ) | one_hot(
+      REG_SNR_SIGNAL_HI
+  ) | one_hot(
+      REG_SNR_ERROR_LO
+  ) | one_hot(
+      REG_SNR_ERROR_HI
+  ) | one_hot(
+      REG_SNR_RESULT
   );
 
   // ---------------------------------------------------------------------------
@@ -368,6 +501,36 @@ package dm_regs_pkg;
   localparam int LEVEL_SCALE_LSB = 0;
   localparam int LEVEL_ALPHA_LSB = 16;
 
+  localparam int CAL_ENABLE = 0;
+  localparam int CAL_FREEZE = 1;
+  localparam int CAL_OFFSET_EN = 4;
+  localparam int CAL_GAIN_EN = 5;
+  localparam int CAL_SKEW_EN = 6;
+  localparam int CAL_DECIDED = 7;
+  localparam int CAL_WIN_LSB = 8;
+  localparam int CAL_OFFSET_STEP_LSB = 16;
+  localparam int CAL_GAIN_STEP_LSB = 20;
+  localparam int CAL_TRIM_STEP_LSB = 24;
+  localparam int CAL_SAT_LEVEL_LSB = 0;
+  localparam int CAL_SAT_COUNT_LSB = 16;
+  localparam int CAL_SLICE_OFFSET_LSB = 0;
+  localparam int CAL_SLICE_TRIM_LSB = 8;
+  localparam int CAL_SLICE_GAIN_LSB = 16;
+  localparam int CAL_SLICE_MANUAL = 31;
+  localparam int CAL_VALUE_TRIM_W = 8;  // trim sign-extended through its byte
+
+  localparam int MON_SNAPSHOT = 0;
+  localparam int MON_CLEAR = 1;
+  localparam int MON_HIST_START = 2;
+  localparam int HIST_BASE_LSB = 0;
+  localparam int HIST_SHIFT_LSB = 12;
+  localparam int HIST_LOG2_LSB = 16;
+  localparam int HIST_FIRST_LSB = 0;
+  localparam int HIST_LAST_LSB = 8;
+  localparam int HIST_STRIDE_LSB = 16;
+  localparam int SNR_DB_LSB = 0;
+  localparam int SNR_WINDOWS_LSB = 16;
+
   localparam int COEF_INDEX_W = CURSOR_W + 1;
   localparam logic [COEF_INDEX_W-1:0] COEF_INDEX_CURSOR = COEF_INDEX_W'(TAPS);
 
@@ -398,6 +561,32 @@ package dm_regs_pkg;
   localparam logic [LEVEL_STEP_W-1:0] LEVEL_STEP_RESET = 3'd2;
   localparam logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 9'd64;
   localparam logic [ALPHA_W-1:0] LEVEL_ALPHA_RESET = 8'd0;
+
+  localparam tical_cfg_t CAL_RESET = '{
+      enable: 1'b0,
+      freeze: 1'b0,
+      offset_en: 1'b1,
+      gain_en: 1'b1,
+      skew_en: 1'b1,
+      decided: 1'b1,
+      win_log2: 4'd12,
+      offset_step: 3'd2,
+      gain_step: 3'd2,
+      trim_step: 3'd2,
+      sat_level: 8'd120,
+      sat_count: 16'd256
+  };
+
+  localparam hist_cfg_t HIST_RESET = '{
+      base: 10'h200,
+      shift: 3'd2,
+      log2: 5'd16,
+      first: 8'd0,
+      last: 8'd255,
+      stride: 8'd1
+  };
+
+  localparam logic [SNR_LOG2_W-1:0] SNR_LOG2_RESET = 5'd16;
 
   localparam cdr_cfg_t CDR_RESET = '{
       freeze: 1'b0,

@@ -50,21 +50,19 @@ module dm_lane
   dm_seq_if seq ();
   dm_target_if target ();
   dm_loop_csr_if loop_csr ();
+  dm_tical_csr_if tical_csr ();
+  dm_monitor_csr_if monitor_csr ();
+
+  // MLSE merge events for the monitor
+  localparam int MERGE_W = $clog2(LANE_WIDTH / MLSE_BLOCK + 1);
+
+  logic [MERGE_W-1:0] mlse_merges;
 
   // ---------------------------------------------------------------------------
   // ADC port
   // ---------------------------------------------------------------------------
-  assign raw.valid               = rst_n;
-  assign raw.sample              = adc_sample;
-
-  // ---------------------------------------------------------------------------
-  // Units not built in this release
-  // ---------------------------------------------------------------------------
-  // TI-ADC calibration
-  assign cal.enable = 1'b0;
-  assign cal.offset = '0;
-  assign cal.gain   = '0;
-  assign cal.trim   = '0;
+  assign raw.valid  = rst_n;
+  assign raw.sample = adc_sample;
 
   // ---------------------------------------------------------------------------
   // Data path
@@ -100,7 +98,8 @@ module dm_lane
       .ffe_in  (ffe_out),
       .level   (level),
       .csr     (csr),
-      .mlse_out(mlse_out)
+      .mlse_out(mlse_out),
+      .merges  (mlse_merges)
   );
 
   dm_slicer #(
@@ -199,33 +198,85 @@ module dm_lane
   );
 
   // ---------------------------------------------------------------------------
+  // TI-ADC calibration
+  // ---------------------------------------------------------------------------
+  dm_tical #(
+      .LANES(LANE_WIDTH)
+  ) u_tical (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .samples(ingress_out),
+      .los    (csr.los),
+      .csr    (tical_csr),
+      .cal    (cal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  // The lane has no source of sent symbols. known_valid is tied low and the
+  // known-symbol counters stay at 0.
+  logic                             los_q;
+  logic                             los_event;
+  logic [LANE_WIDTH-1:0][SYM_W-1:0] known_sym;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      los_q <= 1'b1;
+    end else begin
+      los_q <= csr.los;
+    end
+  end
+
+  assign los_event = csr.los & ~los_q;
+  assign known_sym = '0;
+
+  dm_monitor #(
+      .LANES(LANE_WIDTH)
+  ) u_monitor (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .early_tap  (early_tap),
+      .late_tap   (late_tap),
+      .target     (target),
+      .known_valid(1'b0),
+      .known_sym  (known_sym),
+      .merges     (mlse_merges),
+      .relock     (loop_csr.seq_relock),
+      .los_event  (los_event),
+      .csr        (monitor_csr)
+  );
+
+  // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
   dm_regs u_regs (
-      .clk       (clk),
-      .presetn   (presetn),
-      .rst_n     (rst_n),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .paddr     (paddr),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr),
-      .csr       (csr),
-      .coef_host (coef_host),
-      .phase     (phase),
-      .cal       (cal),
-      .level_host(level_host),
-      .loop_csr  (loop_csr),
-      .seq       (seq),
-      .target    (target),
-      .pi_code   (pi_code),
-      .skew_trim (skew_trim),
-      .irq       (irq)
+      .clk        (clk),
+      .presetn    (presetn),
+      .rst_n      (rst_n),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .csr        (csr),
+      .coef_host  (coef_host),
+      .phase      (phase),
+      .cal        (cal),
+      .tical_csr  (tical_csr),
+      .monitor_csr(monitor_csr),
+      .level_host (level_host),
+      .loop_csr   (loop_csr),
+      .seq        (seq),
+      .target     (target),
+      .pi_code    (pi_code),
+      .skew_trim  (skew_trim),
+      .irq        (irq)
   );
 
 endmodule

@@ -51,6 +51,8 @@ module tb_mlse #(
   dm_csr_if csr ();
   dm_decision_if #(.LANES(LANES)) mlse_out ();
 
+  logic [$clog2(LANES / MLSE_BLOCK + 1)-1:0] merge_count;
+
   dm_mlse #(
       .LANES(LANES)
   ) dut (
@@ -59,7 +61,8 @@ module tb_mlse #(
       .ffe_in  (ffe_in),
       .level   (level),
       .csr     (csr),
-      .mlse_out(mlse_out)
+      .mlse_out(mlse_out),
+      .merges  (merge_count)
   );
 
   always #(HALF_PERIOD) clk = ~clk;

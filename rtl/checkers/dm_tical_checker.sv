@@ -25,6 +25,7 @@ module dm_tical_checker
     input logic [COUNT_W-1:0]                     updates
 );
 
+  localparam int OFFSET_MAX = ((1 << (OFFSET_W - 1)) - 1) << TICAL_FRAC;
   localparam int GAIN_MAX = ((1 << GAIN_W) - 1) << TICAL_FRAC;
   localparam int TRIM_MAX = ((1 << (TRIM_W - 1)) - 1) << TICAL_FRAC;
 
@@ -78,6 +79,14 @@ module dm_tical_checker
         TICAL_TRIM_W'(TRIM_MAX)
     ))
     else $error("trim state of slice %0d above its limit", s);
+
+    a_offset_range :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(
+        offset_state[s]
+    ) <= $signed(
+        TICAL_OFFSET_W'(OFFSET_MAX)
+    ))
+    else $error("offset state of slice %0d above its limit", s);
 
     // Register values reach the port one cycle after a load
     a_load :

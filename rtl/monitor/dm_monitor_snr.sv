@@ -124,7 +124,7 @@ module dm_monitor_snr
   logic        [ SCALE_W-1:0] scale_1;
   level_t                     level_1;
 
-  // Levels -3, -1, +1 and +3: the MSB is the sign, the LSB selects 3 or 1
+  // Levels -3, -1, +1 and +3: the MSB is the sign, equal bits mean magnitude 3
   assign alpha_magnitude = previous_0[0] ^ previous_0[1] ? ALPHA3_W'(alpha_0) :
                            ALPHA3_W'(alpha_0) + ALPHA3_W'({alpha_0, 1'b0});
   assign alpha_term = previous_0[1] ? level_t'(alpha_magnitude) : -level_t'(alpha_magnitude);

@@ -87,7 +87,7 @@ mutate() {
       sub { $_[0] =~ s/1\x27b([01])/"1\x27b" . (1 - $1)/e
             || $_[0] =~ s/(?<![\w\x27])\x27([01])\b/"\x27" . (1 - $1)/e },    # swap a constant 0/1
       sub { $_[0] =~ s/ (?:&&|\|\|) (?:!?[\w.\[\]:]+|!?$paren)// },     # drop a term
-      sub { $_[0] =~ s/ - 1\b// || $_[0] =~ s/ \+ 1\b/ + 2/ },         # off-by-one in a bound
+      sub { $_[0] =~ s/ - 1\b(?!\x27)// || $_[0] =~ s/ \+ 1\b(?!\x27)/ + 2/ }, # off-by-one in a bound
     );
     my @results;
     for my $i (0 .. $#operators) {

@@ -25,6 +25,13 @@
 // Acquisition with one-code steps, then tracking with smaller ones
 #define STEP_ACQUIRE    4
 
+// Limit cases, one slice far from the rest
+#define BULK_GAIN_HIGH  600
+#define BULK_GAIN_LOW   400
+#define BULK_TRIM       20
+#define SAT_COUNT_NEVER 0xFFFF
+#define SAT_COUNT_RESET 256
+
 typedef struct {
   int    profile;
   int    decided;
@@ -58,6 +65,8 @@ enum {
   STAGE_FREEZE,
   STAGE_DISABLE,
   STAGE_RESET_MID,
+  STAGE_FLOOR,
+  STAGE_CEILING,
   STAGE_RANDOM,
   STAGE_DONE
 };
@@ -93,6 +102,7 @@ static int        held_offset;
 static int        held_gain;
 static int        held_trim[3];
 static uint32_t   held_updates;
+static int        outlier_slice;
 
 // Long run
 static double     long_gain_start;
@@ -163,7 +173,7 @@ static void default_cfg(void) {
   c->gain_step   = STEP_ACQUIRE;
   c->trim_step   = STEP_ACQUIRE;
   c->sat_level   = 120;
-  c->sat_count   = 256;
+  c->sat_count   = SAT_COUNT_RESET;
   for (int s = 0; s < SLICES; s++) {
     drive.host.manual[s] = 0;
     drive.host.offset[s] = 0;
@@ -266,6 +276,24 @@ static void start_round(void) {
   held_slice          = -1;
   reset_left         = RESET_CYCLES;
   enter(STAGE_START);
+}
+
+// Start values for the limit cases, loaded while disabled. The common mode
+// of the first update, set by the other 31 slices, carries the outlier past
+// its limit in gain and in trim.
+static void load_outlier(int high) {
+  outlier_slice = between(0, SLICES - 1);
+  for (int s = 0; s < SLICES; s++) {
+    if (s == outlier_slice) {
+      drive.host.gain[s] = high ? TM_GAIN_MAX : 0;
+      drive.host.trim[s] = high ? TM_TRIM_MAX : TM_TRIM_MIN;
+    } else {
+      drive.host.gain[s] = high ? BULK_GAIN_LOW : BULK_GAIN_HIGH;
+      drive.host.trim[s] = high ? -BULK_TRIM : BULK_TRIM;
+    }
+  }
+  drive.cfg.sat_count = SAT_COUNT_NEVER;
+  drive.cfg.enable    = 0;
 }
 
 // Called after every commit of the model
@@ -428,6 +456,32 @@ static void on_commit(void) {
       if (stage_periods >= 2 && model.updates > 2) fail("update counter not cleared by rst_n");
       if (stage_periods == 3) {
         drive.cfg.win_log2 = 4;
+        load_outlier(0);
+        enter(STAGE_FLOOR);
+      }
+      break;
+
+    // Enabled after the first snapshot, so the second period makes the update
+    case STAGE_FLOOR:
+      if (stage_periods == 2 &&
+          (model.gain[outlier_slice] != 0 || model.trim[outlier_slice] != TM_TRIM_MIN))
+        fail("outlier slice not clamped at its lower limits");
+      if (stage_periods == 3) {
+        load_outlier(1);
+        enter(STAGE_CEILING);
+      }
+      break;
+
+    case STAGE_CEILING:
+      if (stage_periods == 2 &&
+          (model.gain[outlier_slice] != TM_GAIN_MAX || model.trim[outlier_slice] != TM_TRIM_MAX))
+        fail("outlier slice not clamped at its upper limits");
+      if (stage_periods == 3) {
+        for (int s = 0; s < SLICES; s++) {
+          drive.host.gain[s] = TM_GAIN_UNITY;
+          drive.host.trim[s] = 0;
+        }
+        drive.cfg.sat_count = SAT_COUNT_RESET;
         enter(STAGE_RANDOM);
       }
       break;
@@ -469,6 +523,11 @@ static void per_cycle(void) {
         reset_left = 3;
         reset_done = 1;
       }
+      break;
+
+    case STAGE_FLOOR:
+    case STAGE_CEILING:
+      if (stage_cycles == 20) drive.cfg.enable = 1;
       break;
 
     // Settings and manual slices changed at random cycles, short windows
@@ -585,6 +644,13 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
     printf("tb_tical: %lld cycles, %ld periods, %ld updates, %ld with a saturated slice, "
            "%ld manual checks\n",
            (long long)cycle, cover_commits, cover_updates, cover_saturated, cover_manual);
+    printf("tb_tical: clamps at the low and high limit: offset %ld %ld, gain %ld %ld, trim %ld %ld\n",
+           model.offset_clamps[0], model.offset_clamps[1], model.gain_clamps[0], model.gain_clamps[1],
+           model.trim_clamps[0], model.trim_clamps[1]);
+    for (int k = 0; k < 2; k++) {
+      if (!model.offset_clamps[k] || !model.gain_clamps[k] || !model.trim_clamps[k])
+        fail("a correction never reached one of its limits");
+    }
     return failures ? -1 : 1;
   }
   drive.rst_n = reset_left > 0 ? 0 : 1;

@@ -12,6 +12,13 @@ static int clamp(int64_t value, int low, int high) {
   return value < low ? low : value > high ? high : (int)value;
 }
 
+// Clamp that also counts the limit it took
+static int clamp_counted(int64_t value, int low, int high, long counts[2]) {
+  if (value < low) counts[0]++;
+  if (value > high) counts[1]++;
+  return clamp(value, low, high);
+}
+
 static int sign64(int64_t value) { return value > 0 ? 1 : value < 0 ? -1 : 0; }
 
 static int window_length(int win_log2) {
@@ -84,8 +91,8 @@ static void commit(tm_t *m) {
     trim_next[s] = m->trim_state[s];
     if (omask >> s & 1) {
       int step           = -sign64(m->sum_offset[s]) * (1 << m->snap.offset_step);
-      m->offset_state[s] = clamp((int64_t)m->offset_state[s] + step, TM_OFFSET_MIN * (1 << TM_FRAC),
-                                 TM_OFFSET_MAX << TM_FRAC);
+      m->offset_state[s] = clamp_counted((int64_t)m->offset_state[s] + step, TM_OFFSET_MIN * (1 << TM_FRAC),
+                                         TM_OFFSET_MAX << TM_FRAC, m->offset_clamps);
     }
     if (gmask >> s & 1) {
       int step     = -sign64((int64_t)ng * m->sum_magnitude[s] - msum) * (1 << m->snap.gain_step);
@@ -104,9 +111,11 @@ static void commit(tm_t *m) {
   int64_t trim_mean = mean_of(trim_total, nt);
 
   for (int s = 0; s < TM_SLICES; s++) {
-    if (gmask >> s & 1) m->gain_state[s] = clamp(gain_next[s] - gain_mean, 0, TM_GAIN_MAX << TM_FRAC);
+    if (gmask >> s & 1)
+      m->gain_state[s] = clamp_counted(gain_next[s] - gain_mean, 0, TM_GAIN_MAX << TM_FRAC, m->gain_clamps);
     if (tmask >> s & 1)
-      m->trim_state[s] = clamp(trim_next[s] - trim_mean, TM_TRIM_MIN * (1 << TM_FRAC), TM_TRIM_MAX << TM_FRAC);
+      m->trim_state[s] = clamp_counted(trim_next[s] - trim_mean, TM_TRIM_MIN * (1 << TM_FRAC),
+                                       TM_TRIM_MAX << TM_FRAC, m->trim_clamps);
   }
 }
 

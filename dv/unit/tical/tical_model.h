@@ -103,6 +103,10 @@ typedef struct {
   int      commit_update;
   uint32_t gain_mask;
   uint32_t skew_mask;
+  // Clamps taken by the commits, low and high limit
+  long     offset_clamps[2];
+  long     gain_clamps[2];
+  long     trim_clamps[2];
 } tm_t;
 
 void tm_init(tm_t *m, int lanes);

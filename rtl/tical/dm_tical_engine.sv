@@ -147,7 +147,9 @@ module dm_tical_engine
   logic los_seen_q;
 
   always_ff @(posedge clk) begin
-    if (accumulate) begin
+    if (!rst_n) begin
+      los_seen_q <= 1'b0;
+    end else if (accumulate) begin
       los_seen_q <= first ? los : (los_seen_q || los);
     end
   end
@@ -169,7 +171,17 @@ module dm_tical_engine
   assign snapshot = processing_q && (step_q == '0);
 
   always_ff @(posedge clk) begin
-    if (snapshot) begin
+    if (!rst_n) begin
+      update_q       <= 1'b0;
+      offset_en_q    <= 1'b0;
+      gain_en_q      <= 1'b0;
+      skew_en_q      <= 1'b0;
+      offset_shift_q <= '0;
+      gain_shift_q   <= '0;
+      trim_shift_q   <= '0;
+      manual_q       <= '0;
+      saturated_q    <= '0;
+    end else if (snapshot) begin
       update_q       <= csr.cfg.enable && !csr.cfg.freeze && !los_seen_q;
       offset_en_q    <= csr.cfg.offset_en;
       gain_en_q      <= csr.cfg.gain_en;

@@ -52,9 +52,9 @@ extern "C" {
 #define DM_BT_OPT_COPY_SAME_CYCLE        0x10 // a commit copies a shadow write of
                                               // its own cycle
 
-// Units that the lane may not contain yet. Without these bits their register
-// ranges complete with PSLVERR like the kept ranges, and the calibration can
-// never be enabled, so the lane behaves as without the units.
+// Calibration and monitor. Without these bits their register ranges complete
+// with PSLVERR and the calibration can never be enabled, as in a lane built
+// without the units.
 #define DM_BT_OPT_TICAL                  0x20 // calibration registers mapped
 #define DM_BT_OPT_MONITOR                0x40 // monitor registers mapped
 
@@ -76,105 +76,6 @@ extern "C" {
 #define DM_HIST_COLLECT         2
 #define DM_HIST_FLUSH           3
 #define DM_HIST_DONE            4
-
-// -----------------------------------------------------------------------------
-// Calibration and monitor registers, while the register header lacks them
-// -----------------------------------------------------------------------------
-#include "../../sw/dm_lane_regs.h"
-
-#ifndef DM_CAL_CTRL
-#define DM_CAL_RANGE_BASE             0x800u
-#define DM_CAL_RANGE_END              0xA00u
-#define DM_CAL_CTRL                   0x800u
-#define DM_CAL_SAT                    0x804u
-#define DM_CAL_STATUS                 0x808u
-#define DM_CAL_SATURATED              0x80Cu
-#define DM_CAL_UPDATES                0x810u
-#define DM_CAL_SLICE(i)               (0x880u + 4u * (unsigned)(i))
-#define DM_CAL_VALUE(i)               (0x900u + 4u * (unsigned)(i))
-
-#define DM_CAL_CTRL_ENABLE            (1u << 0)
-#define DM_CAL_CTRL_FREEZE            (1u << 1)
-#define DM_CAL_CTRL_OFFSET_EN         (1u << 4)
-#define DM_CAL_CTRL_GAIN_EN           (1u << 5)
-#define DM_CAL_CTRL_SKEW_EN           (1u << 6)
-#define DM_CAL_CTRL_DECIDED           (1u << 7)
-#define DM_CAL_CTRL_WIN_LOG2_LSB      8
-#define DM_CAL_CTRL_WIN_LOG2_MASK     0x00000F00u
-#define DM_CAL_CTRL_OFFSET_STEP_LSB   16
-#define DM_CAL_CTRL_OFFSET_STEP_MASK  0x00070000u
-#define DM_CAL_CTRL_GAIN_STEP_LSB     20
-#define DM_CAL_CTRL_GAIN_STEP_MASK    0x00700000u
-#define DM_CAL_CTRL_TRIM_STEP_LSB     24
-#define DM_CAL_CTRL_TRIM_STEP_MASK    0x07000000u
-#define DM_CAL_CTRL_MASK              0x07770FF3u
-#define DM_CAL_CTRL_RESET             0x02220CF0u
-#define DM_CAL_SAT_LEVEL_LSB          0
-#define DM_CAL_SAT_LEVEL_MASK         0x000000FFu
-#define DM_CAL_SAT_COUNT_LSB          16
-#define DM_CAL_SAT_COUNT_MASK         0xFFFF0000u
-#define DM_CAL_SAT_MASK               0xFFFF00FFu
-#define DM_CAL_SAT_RESET              0x01000078u
-#define DM_CAL_STATUS_LEVEL_MASK      0x0000007Fu
-#define DM_CAL_SLICE_OFFSET_MASK      0x000000FFu
-#define DM_CAL_SLICE_TRIM_LSB         8
-#define DM_CAL_SLICE_TRIM_MASK        0x00003F00u
-#define DM_CAL_SLICE_GAIN_LSB         16
-#define DM_CAL_SLICE_GAIN_MASK        0x03FF0000u
-#define DM_CAL_SLICE_MANUAL           (1u << 31)
-#define DM_CAL_SLICE_MASK             0x83FF3FFFu
-#define DM_CAL_SLICE_RESET            0x02000000u
-#define DM_CAL_VALUE_RESET            0x02000000u
-
-#define DM_MON_RANGE_BASE             0xA00u
-#define DM_MON_RANGE_END              0xC00u
-#define DM_MON_CMD                    0xA00u
-#define DM_HIST_CFG                   0xA04u
-#define DM_HIST_POS                   0xA08u
-#define DM_HIST_STATUS                0xA0Cu
-#define DM_HIST_INDEX                 0xA10u
-#define DM_HIST_DATA                  0xA14u
-#define DM_SNR_CFG                    0xA20u
-#define DM_MON_VECTORS                0xA40u
-#define DM_MON_LOW_REL                0xA44u
-#define DM_MON_MLSE_VECTORS           0xA48u
-#define DM_MON_DISAGREE               0xA4Cu
-#define DM_MON_KNOWN_VECTORS          0xA50u
-#define DM_MON_SYMBOL_ERRORS          0xA54u
-#define DM_MON_MERGES                 0xA58u
-#define DM_MON_RELOCKS                0xA5Cu
-#define DM_MON_LOS_EVENTS             0xA60u
-#define DM_SNR_SIGNAL_LO              0xA64u
-#define DM_SNR_SIGNAL_HI              0xA68u
-#define DM_SNR_ERROR_LO               0xA6Cu
-#define DM_SNR_ERROR_HI               0xA70u
-#define DM_SNR_RESULT                 0xA74u
-
-#define DM_MON_CMD_SNAPSHOT           (1u << 0)
-#define DM_MON_CMD_CLEAR              (1u << 1)
-#define DM_MON_CMD_HIST_START         (1u << 2)
-#define DM_HIST_CFG_BASE_LSB          0
-#define DM_HIST_CFG_BASE_MASK         0x000003FFu
-#define DM_HIST_CFG_SHIFT_LSB         12
-#define DM_HIST_CFG_SHIFT_MASK        0x00007000u
-#define DM_HIST_CFG_LOG2_LSB          16
-#define DM_HIST_CFG_LOG2_MASK         0x001F0000u
-#define DM_HIST_CFG_MASK              0x001F73FFu
-#define DM_HIST_CFG_RESET             0x00102200u
-#define DM_HIST_POS_FIRST_LSB         0
-#define DM_HIST_POS_FIRST_MASK        0x000000FFu
-#define DM_HIST_POS_LAST_LSB          8
-#define DM_HIST_POS_LAST_MASK         0x0000FF00u
-#define DM_HIST_POS_STRIDE_LSB        16
-#define DM_HIST_POS_STRIDE_MASK       0x00FF0000u
-#define DM_HIST_POS_MASK              0x00FFFFFFu
-#define DM_HIST_POS_RESET             0x0001FF00u
-#define DM_HIST_INDEX_MASK            0x000000FFu
-#define DM_SNR_CFG_LOG2_LSB           0
-#define DM_SNR_CFG_LOG2_MASK          0x0000001Fu
-#define DM_SNR_CFG_MASK               0x0000001Fu
-#define DM_SNR_CFG_RESET              0x00000010u
-#endif
 
 typedef struct dm_bt dm_bt_t;
 

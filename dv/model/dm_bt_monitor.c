@@ -564,3 +564,13 @@ uint32_t dm_bt_mon_snr_windows(const dm_bt_t *m) { return m->monitor->live.windo
 uint32_t dm_bt_mon_hist(const dm_bt_t *m, int bin) { return m->monitor->bins[bin & (HIST_BINS - 1)]; }
 
 int dm_bt_mon_hist_state(const dm_bt_t *m) { return m->monitor->state; }
+
+// -----------------------------------------------------------------------------
+// Testbench deposit
+// -----------------------------------------------------------------------------
+// Sets a live counter as it is in the cycle about to run, the same moment at
+// which the testbench deposits into the design's counter.
+void dm_bt_mon_deposit(dm_bt_t *m, int index, uint32_t value) {
+  if (index < 0 || index >= DM_BT_MON_COUNTERS) return;
+  m->monitor->live.count[index] = value;
+}

@@ -93,6 +93,8 @@ struct dm_chan {
   int       ideal;
   double   *pulse;
   double   *analog;
+  int       reference_on;
+  double   *reference;
 };
 
 // -----------------------------------------------------------------------------
@@ -333,6 +335,7 @@ void dm_chan_free(dm_chan_t *c) {
   free(c->symbol);
   free(c->bits);
   free(c->analog);
+  free(c->reference);
   free(c->pulse);
   free(c);
 }
@@ -419,6 +422,41 @@ void dm_chan_set_slice_saturate(dm_chan_t *c, int slice, int mode) {
   if (slice_ok(slice)) c->slice_saturate[slice] = mode;
 }
 
+// A generator of its own, so the draw leaves the noise and data streams as
+// they were
+void dm_chan_draw_mismatch(dm_chan_t *c, uint32_t seed, double offset_lsb, double gain_spread,
+                           double skew_ui) {
+  uint64_t state[4];
+  uint64_t x = ((uint64_t)seed << 24) ^ 0x3c6ef372fe94f82bull;
+  rng_seed(state, splitmix64(&x));
+  for (int s = 0; s < DM_CHAN_SLICES; s++) {
+    c->slice_offset[s] = offset_lsb * (2.0 * rng_uniform(state) - 1.0);
+    c->slice_gain[s]   = 1.0 + gain_spread * (2.0 * rng_uniform(state) - 1.0);
+    c->slice_skew[s]   = skew_ui * (2.0 * rng_uniform(state) - 1.0);
+  }
+}
+
+double dm_chan_slice_offset(const dm_chan_t *c, int slice) {
+  return slice_ok(slice) ? c->slice_offset[slice] : 0.0;
+}
+
+double dm_chan_slice_gain(const dm_chan_t *c, int slice) {
+  return slice_ok(slice) ? c->slice_gain[slice] : 1.0;
+}
+
+double dm_chan_slice_skew(const dm_chan_t *c, int slice) {
+  return slice_ok(slice) ? c->slice_skew[slice] : 0.0;
+}
+
+int dm_chan_set_reference(dm_chan_t *c, int on) {
+  if (on && !c->reference) {
+    c->reference = (double *)calloc((size_t)c->lanes, sizeof(double));
+    if (!c->reference) return -1;
+  }
+  c->reference_on = on != 0;
+  return 0;
+}
+
 // -----------------------------------------------------------------------------
 // Sampling
 // -----------------------------------------------------------------------------
@@ -480,8 +518,16 @@ void dm_chan_step(dm_chan_t *c, int pi_code, const int *skew_trim, int8_t *sampl
 
     // analog front end
     double x = received(c, n, offset);
+    double noise = c->noise_rms > 0.0 ? c->noise_rms * gauss(c) : 0.0;
     if (c->los) x *= LOS_SCALE;
-    if (c->noise_rms > 0.0) x += c->noise_rms * gauss(c);
+    x += noise;
+
+    // same noise and jitter at the nominal instant, no slice error
+    if (c->reference_on) {
+      double nominal = received(c, n, offset - c->slice_skew[s] - trim);
+      if (c->los) nominal *= LOS_SCALE;
+      c->reference[p] = (nominal + noise) * scale;
+    }
 
     // slice gain, offset and quantizer
     double analog = x * scale * c->slice_gain[s] + c->slice_offset[s];
@@ -503,6 +549,12 @@ void dm_chan_step(dm_chan_t *c, int pi_code, const int *skew_trim, int8_t *sampl
 
 void dm_chan_last_analog(const dm_chan_t *c, double *analog) {
   memcpy(analog, c->analog, sizeof(double) * (size_t)c->lanes);
+}
+
+int dm_chan_last_reference(const dm_chan_t *c, double *analog) {
+  if (!c->reference_on) return -1;
+  memcpy(analog, c->reference, sizeof(double) * (size_t)c->lanes);
+  return 0;
 }
 
 int64_t dm_chan_vector_count(const dm_chan_t *c) { return c->vectors; }

@@ -92,6 +92,14 @@ void        dm_chan_set_slice_skew(dm_chan_t *c, int slice, double ui);
 void        dm_chan_set_slice_latency(dm_chan_t *c, int slice, int early);
 void        dm_chan_set_slice_saturate(dm_chan_t *c, int slice, int mode);
 
+// Uniform offset, gain and skew mismatch of every slice within the given
+// spreads (LSB, fraction of unity, UI), drawn from seed alone
+void        dm_chan_draw_mismatch(dm_chan_t *c, uint32_t seed, double offset_lsb,
+                                  double gain_spread, double skew_ui);
+double      dm_chan_slice_offset(const dm_chan_t *c, int slice);
+double      dm_chan_slice_gain(const dm_chan_t *c, int slice);
+double      dm_chan_slice_skew(const dm_chan_t *c, int slice);
+
 // -----------------------------------------------------------------------------
 // Sampling
 // -----------------------------------------------------------------------------
@@ -106,6 +114,13 @@ void        dm_chan_step(dm_chan_t *c, int pi_code, const int *skew_trim,
 // ADC input of the last step in LSB, before rounding and saturation, at the
 // same positions as the samples (early slices included)
 void        dm_chan_last_analog(const dm_chan_t *c, double *analog);
+
+// Ideal-ADC reference of every step while it is on: the same signal, noise
+// and jitter at the nominal instant, without slice offset, gain, skew, trim
+// or saturation. It costs a second pulse sum per sample. last_reference
+// returns -1 while the reference is off.
+int         dm_chan_set_reference(dm_chan_t *c, int on);
+int         dm_chan_last_reference(const dm_chan_t *c, double *analog);
 
 int64_t     dm_chan_vector_count(const dm_chan_t *c);
 int64_t     dm_chan_phase_codes(const dm_chan_t *c);

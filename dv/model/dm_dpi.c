@@ -108,6 +108,14 @@ void tb_chan_set_saturate(int slice, int mode) { dm_chan_set_slice_saturate(chan
 void tb_chan_set_early(int slice, int early) { dm_chan_set_slice_latency(chan, slice, early); }
 void tb_chan_set_slice_offset(int slice, double lsb) { dm_chan_set_slice_offset(chan, slice, lsb); }
 void tb_chan_set_slice_gain(int slice, double gain) { dm_chan_set_slice_gain(chan, slice, gain); }
+void tb_chan_set_slice_skew(int slice, double ui) { dm_chan_set_slice_skew(chan, slice, ui); }
+
+// Slice mismatch within the spreads of the calibration datasheet
+void tb_chan_draw_mismatch(unsigned seed) { dm_chan_draw_mismatch(chan, seed, 3.0, 0.04, 0.02); }
+
+double tb_chan_slice_offset(int slice) { return dm_chan_slice_offset(chan, slice); }
+double tb_chan_slice_gain(int slice) { return dm_chan_slice_gain(chan, slice); }
+double tb_chan_slice_skew(int slice) { return dm_chan_slice_skew(chan, slice); }
 
 // One lane cycle at the commanded phase and trims
 void tb_chan_step(int pi_code, const svBitVecVal *skew_trim, svBitVecVal *samples) {
@@ -314,6 +322,7 @@ int      tb_bt_cal_trim(int slice) { return dm_bt_cal_trim(model, slice); }
 int      tb_bt_cal_saturated(int slice) { return dm_bt_cal_saturated(model, slice); }
 int      tb_bt_cal_level(void) { return dm_bt_cal_level(model); }
 unsigned tb_bt_cal_updates(void) { return dm_bt_cal_updates(model); }
+int      tb_bt_cal_period(void) { return dm_bt_cal_period(model); }
 unsigned tb_bt_mon_counter(int index) { return dm_bt_mon_counter(model, index); }
 int      tb_bt_mon_snr_db(void) { return dm_bt_mon_snr_db(model); }
 unsigned tb_bt_mon_hist(int bin) { return dm_bt_mon_hist(model, bin); }
@@ -326,6 +335,10 @@ int      tb_bt_mon_hist_state(void) { return dm_bt_mon_hist_state(model); }
 // a renamed or moved register breaks this build. The access types are not in
 // the header and follow the register map of the datasheet.
 enum { ACC_RW, ACC_RO, ACC_WO, ACC_W1C };
+
+// CAL_VALUE carries the trim sign-extended through bits 15:14
+#define CAL_VALUE_BITS  (DM_CAL_SLICE_OFFSET_MASK | 0x0000FF00u | DM_CAL_SLICE_GAIN_MASK)
+#define MON_CMD_BITS    (DM_MON_CMD_SNAPSHOT | DM_MON_CMD_CLEAR | DM_MON_CMD_HIST_START)
 
 typedef struct {
   const char *name;
@@ -414,6 +427,36 @@ static const reg_entry_t regs[] = {
   {"SEQ_RELOCKS",    DM_SEQ_RELOCKS,      1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_RELOCKS_RESET,    0, 0},
   {"SEQ_CMD",        DM_SEQ_CMD,          1,         ACC_WO,  DM_SEQ_CMD_RELOCK, 0,                 0, 0},
   {"SEQ_LOCK_TIME",  DM_SEQ_LOCK_TIME,    1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_LOCK_TIME_RESET,  0, 0},
+  {"CAL_CTRL",       DM_CAL_CTRL,         1,         ACC_RW,  DM_CAL_CTRL_MASK, DM_CAL_CTRL_RESET,   0, 0},
+  {"CAL_SAT",        DM_CAL_SAT,          1,         ACC_RW,  DM_CAL_SAT_MASK, DM_CAL_SAT_RESET,     0, 0},
+  {"CAL_STATUS",     DM_CAL_STATUS,       1,         ACC_RO,  DM_CAL_STATUS_LEVEL_MASK, 0,          0, 0},
+  {"CAL_SATURATED",  DM_CAL_SATURATED,    1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"CAL_UPDATES",    DM_CAL_UPDATES,      1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"CAL_SLICE",      DM_CAL_SLICE(0),     DM_SLICES, ACC_RW,  DM_CAL_SLICE_MASK, DM_CAL_SLICE_RESET,
+   DM_CAL_SLICE_RESET, 0},
+  {"CAL_VALUE",      DM_CAL_VALUE(0),     DM_SLICES, ACC_RO,  CAL_VALUE_BITS, DM_CAL_VALUE_RESET,
+   DM_CAL_VALUE_RESET, 0},
+  {"MON_CMD",        DM_MON_CMD,          1,         ACC_WO,  MON_CMD_BITS, 0,                     0, 0},
+  {"HIST_CFG",       DM_HIST_CFG,         1,         ACC_RW,  DM_HIST_CFG_MASK, DM_HIST_CFG_RESET,   0, 0},
+  {"HIST_POS",       DM_HIST_POS,         1,         ACC_RW,  DM_HIST_POS_MASK, DM_HIST_POS_RESET,   0, 0},
+  {"HIST_STATUS",    DM_HIST_STATUS,      1,         ACC_RO,  0x00000007u, 0,                      0, 0},
+  {"HIST_INDEX",     DM_HIST_INDEX,       1,         ACC_RW,  DM_HIST_INDEX_MASK, 0,               0, 0},
+  {"HIST_DATA",      DM_HIST_DATA,        1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"SNR_CFG",        DM_SNR_CFG,          1,         ACC_RW,  DM_SNR_CFG_MASK, DM_SNR_CFG_RESET,     0, 0},
+  {"MON_VECTORS",    DM_MON_VECTORS,      1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_LOW_REL",    DM_MON_LOW_REL,      1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_MLSE_VECTORS", DM_MON_MLSE_VECTORS, 1,       ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_DISAGREE",   DM_MON_DISAGREE,     1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_KNOWN_VECTORS", DM_MON_KNOWN_VECTORS, 1,     ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_SYMBOL_ERRORS", DM_MON_SYMBOL_ERRORS, 1,     ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_MERGES",     DM_MON_MERGES,       1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_RELOCKS",    DM_MON_RELOCKS,      1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"MON_LOS_EVENTS", DM_MON_LOS_EVENTS,   1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"SNR_SIGNAL_LO",  DM_SNR_SIGNAL_LO,    1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"SNR_SIGNAL_HI",  DM_SNR_SIGNAL_HI,    1,         ACC_RO,  0x0000FFFFu, 0,                      0, 0},
+  {"SNR_ERROR_LO",   DM_SNR_ERROR_LO,     1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
+  {"SNR_ERROR_HI",   DM_SNR_ERROR_HI,     1,         ACC_RO,  0x0000FFFFu, 0,                      0, 0},
+  {"SNR_RESULT",     DM_SNR_RESULT,       1,         ACC_RO,  0xFFFFFFFFu, 0,                      0, 0},
 };
 
 #define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
@@ -521,6 +564,26 @@ static const field_entry_t fields[] = {
   {"SEQ_RELOCKS.COUNT",          0xFFFFFFFFu},
   {"SEQ_CMD.RELOCK",             DM_SEQ_CMD_RELOCK},
   {"SEQ_LOCK_TIME.CYCLES",       0xFFFFFFFFu},
+  {"CAL_CTRL.ENABLE",            DM_CAL_CTRL_ENABLE},
+  {"CAL_CTRL.FREEZE",            DM_CAL_CTRL_FREEZE},
+  {"CAL_CTRL.OFFSET_EN",         DM_CAL_CTRL_OFFSET_EN},
+  {"CAL_CTRL.GAIN_EN",           DM_CAL_CTRL_GAIN_EN},
+  {"CAL_CTRL.SKEW_EN",           DM_CAL_CTRL_SKEW_EN},
+  {"CAL_CTRL.DECIDED",           DM_CAL_CTRL_DECIDED},
+  {"CAL_CTRL.WIN_LOG2",          DM_CAL_CTRL_WIN_LOG2_MASK},
+  {"CAL_CTRL.OFFSET_STEP",       DM_CAL_CTRL_OFFSET_STEP_MASK},
+  {"CAL_CTRL.GAIN_STEP",         DM_CAL_CTRL_GAIN_STEP_MASK},
+  {"CAL_CTRL.TRIM_STEP",         DM_CAL_CTRL_TRIM_STEP_MASK},
+  {"CAL_SAT.LEVEL",              DM_CAL_SAT_LEVEL_MASK},
+  {"CAL_SAT.COUNT",              DM_CAL_SAT_COUNT_MASK},
+  {"CAL_STATUS.LEVEL",           DM_CAL_STATUS_LEVEL_MASK},
+  {"CAL_SLICE.OFFSET",           DM_CAL_SLICE_OFFSET_MASK},
+  {"CAL_SLICE.TRIM",             DM_CAL_SLICE_TRIM_MASK},
+  {"CAL_SLICE.GAIN",             DM_CAL_SLICE_GAIN_MASK},
+  {"CAL_SLICE.MANUAL",           DM_CAL_SLICE_MANUAL},
+  {"MON_CMD.SNAPSHOT",           DM_MON_CMD_SNAPSHOT},
+  {"MON_CMD.CLEAR",              DM_MON_CMD_CLEAR},
+  {"MON_CMD.HIST_START",         DM_MON_CMD_HIST_START},
 };
 
 #define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))

@@ -42,6 +42,7 @@ typedef struct {
 
 static dm_float_t   *receiver;
 static int           receiver_lanes;
+static int           ideal_adc;
 static fed_vector_t *fed;
 static int64_t       fed_count;
 static int           fed_size;
@@ -74,13 +75,22 @@ void tb_float_restart(void) {
   fed_count = 0;
 }
 
+// The receiver takes the channel's ideal-ADC reference instead of the ADC
+// input, for a lane that calibrates its own slices
+int tb_float_ideal_adc(int on) {
+  dm_chan_t *chan = dm_dpi_chan();
+  if (!chan || dm_chan_set_reference(chan, on)) return -1;
+  ideal_adc = on != 0;
+  return 0;
+}
+
 int tb_float_train_apply(void) { return dm_float_train_apply(receiver); }
 int tb_float_delay(void) { return dm_float_delay(receiver); }
 
-// Feeds the ADC input of the channel's last step. With train set, the FFE
-// output that step completes adds to the level training. Returns 1 when a
-// vector was decided, with its tag and its bit errors against the source
-// bits (-1 when a symbol has left the history).
+// Feeds the ADC input of the channel's last step, or its reference. With
+// train set, the FFE output that step completes adds to the level training.
+// Returns 1 when a vector was decided, with its tag and its bit errors
+// against the source bits (-1 when a symbol has left the history).
 int tb_float_feed(int64_t tag, int64_t first, int train, int64_t *decided_tag, int *errors) {
   dm_chan_t *chan = dm_dpi_chan();
   double     analog[LANES_MAX];
@@ -91,7 +101,7 @@ int tb_float_feed(int64_t tag, int64_t first, int train, int64_t *decided_tag, i
 
   *decided_tag = -1;
   *errors      = 0;
-  dm_chan_last_analog(chan, analog);
+  if (!ideal_adc || dm_chan_last_reference(chan, analog)) dm_chan_last_analog(chan, analog);
   fed[fed_count % fed_size].tag   = tag;
   fed[fed_count % fed_size].first = first;
   fed_count++;

@@ -317,6 +317,56 @@ static void test_los_and_ppm(void) {
   dm_chan_free(c);
 }
 
+// -----------------------------------------------------------------------------
+// Slice mismatch draw and the ideal-ADC reference
+// -----------------------------------------------------------------------------
+static void test_mismatch(void) {
+  dm_chan_t *a = dm_chan_create(DM_CHAN_SHORT, 5, 32);
+  dm_chan_t *b = dm_chan_create(DM_CHAN_SHORT, 5, 32);
+  int8_t     sa[32], sb[32];
+  double     analog[32], reference[32];
+  int        inside = 1, same = 1, spread = 0;
+  double     worst = 0.0;
+  char       detail[96];
+
+  // the draw leaves the noise stream alone, so both channels stay in step
+  dm_chan_draw_mismatch(a, 77, 3.0, 0.04, 0.02);
+  dm_chan_draw_mismatch(b, 77, 3.0, 0.04, 0.02);
+  for (int s = 0; s < DM_CHAN_SLICES; s++) {
+    double offset = dm_chan_slice_offset(a, s);
+    double gain   = dm_chan_slice_gain(a, s);
+    double skew   = dm_chan_slice_skew(a, s);
+    inside &= fabs(offset) <= 3.0 && fabs(gain - 1.0) <= 0.04 && fabs(skew) <= 0.02;
+    same &= offset == dm_chan_slice_offset(b, s) && skew == dm_chan_slice_skew(b, s);
+    spread |= fabs(offset) > 1.5;
+  }
+  check(inside && same && spread, "slice mismatch draw", "within 3 LSB, 4 %, 0.02 UI, repeatable");
+
+  dm_chan_set_reference(b, 1);
+  for (int v = 0; v < 50; v++) {
+    dm_chan_step(a, 0, NULL, sa);
+    dm_chan_step(b, 0, NULL, sb);
+    same &= memcmp(sa, sb, sizeof(sa)) == 0;
+  }
+  check(same, "reference leaves the samples alone", "50 vectors identical");
+
+  // with no slice error the reference is the ADC input itself
+  dm_chan_t *c = dm_chan_create(DM_CHAN_SHORT, 5, 32);
+  dm_chan_set_reference(c, 1);
+  for (int v = 0; v < 50; v++) {
+    dm_chan_step(c, 0, NULL, sa);
+    dm_chan_last_analog(c, analog);
+    dm_chan_last_reference(c, reference);
+    for (int p = 0; p < 32; p++)
+      if (fabs(analog[p] - reference[p]) > worst) worst = fabs(analog[p] - reference[p]);
+  }
+  snprintf(detail, sizeof(detail), "largest difference %.2e LSB", worst);
+  check(worst < 1e-9, "reference without slice error", detail);
+  dm_chan_free(a);
+  dm_chan_free(b);
+  dm_chan_free(c);
+}
+
 static void test_ber(int profile, int precoder) {
   dm_chan_t *c  = dm_chan_create(profile, 0, LANES);
   lane_rx_t *rx = calloc(1, sizeof(*rx));
@@ -364,6 +414,7 @@ int main(void) {
   test_precoder();
   test_prbs();
   test_los_and_ppm();
+  test_mismatch();
   for (int profile = 0; profile < 3; profile++) test_ber(profile, 0);
   for (int profile = 0; profile < 3; profile++) test_ber(profile, 1);
   for (int profile = 0; profile < 3; profile++) test_float_ber(profile);

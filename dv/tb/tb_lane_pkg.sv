@@ -46,6 +46,11 @@ package tb_lane_pkg;
   import "DPI-C" function void tb_chan_set_early(input int slice, input int early);
   import "DPI-C" function void tb_chan_set_slice_offset(input int slice, input real lsb);
   import "DPI-C" function void tb_chan_set_slice_gain(input int slice, input real gain);
+  import "DPI-C" function void tb_chan_set_slice_skew(input int slice, input real ui);
+  import "DPI-C" function void tb_chan_draw_mismatch(input int unsigned seed);
+  import "DPI-C" function real tb_chan_slice_offset(input int slice);
+  import "DPI-C" function real tb_chan_slice_gain(input int slice);
+  import "DPI-C" function real tb_chan_slice_skew(input int slice);
   import "DPI-C" function void tb_chan_step(input int pi_code, input bit [TRIMS_W-1:0] skew_trim,
                                             output bit [ADC_W-1:0] samples);
   import "DPI-C" function longint tb_chan_vectors();
@@ -188,6 +193,8 @@ package tb_lane_pkg;
     static int ACTIVE_COEF, PRESET_COEF;
     static int MLSE_CTRL, MLSE_CFG, MLSE_MERGES, MLSE_VECTORS, MLSE_CMD;
     static int LEVEL_CTRL, LEVEL_INIT, LEVEL_CMD, LEVEL_TABLE;
+    static int CAL_CTRL, CAL_SAT, CAL_STATUS, CAL_SATURATED, CAL_UPDATES;
+    static int CAL_SLICE, CAL_VALUE;
 
     static function int need(string name);
       int address = tb_reg_addr(name);
@@ -238,6 +245,13 @@ package tb_lane_pkg;
       LEVEL_INIT     = need("LEVEL_INIT");
       LEVEL_CMD      = need("LEVEL_CMD");
       LEVEL_TABLE    = need("LEVEL_TABLE");
+      CAL_CTRL       = need("CAL_CTRL");
+      CAL_SAT        = need("CAL_SAT");
+      CAL_STATUS     = need("CAL_STATUS");
+      CAL_SATURATED  = need("CAL_SATURATED");
+      CAL_UPDATES    = need("CAL_UPDATES");
+      CAL_SLICE      = need("CAL_SLICE");
+      CAL_VALUE      = need("CAL_VALUE");
     endfunction
 
     // Field value placed at its position, by "REGISTER.FIELD"

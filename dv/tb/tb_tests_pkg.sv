@@ -513,7 +513,9 @@ package tb_tests_pkg;
         if (lane_kept && (name == "IRQ_STATUS" || name == "PRBS_ERRORS" ||
                           name == "PRBS_BEATS" || name == "OUT_DROPS" ||
                           name == "MLSE_MERGES" || name == "MLSE_VECTORS" ||
-                          name == "ADAPT_TARGET"))
+                          name == "ADAPT_TARGET" || name == "CAL_STATUS" ||
+                          name == "CAL_SATURATED" || name == "CAL_UPDATES" ||
+                          name == "CAL_VALUE"))
           continue;
         mask = 32'hffff_ffff;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
@@ -562,8 +564,11 @@ package tb_tests_pkg;
       env.run(3);
       env.rst_n = 1;
       env.run(2);
-      foreach (pattern[addr]) env.read_check(addr, readback(names[addr], pattern[addr]),
-                                              {"kept through rst_n ", names[addr]});
+      // HIST_INDEX is the one writable register that rst_n resets
+      foreach (pattern[addr]) begin
+        int unsigned kept = names[addr] == "HIST_INDEX" ? 0 : readback(names[addr], pattern[addr]);
+        env.read_check(addr, kept, {"kept through rst_n ", names[addr]});
+      end
 
       env.presetn = 0;
       env.run(3);
@@ -634,7 +639,8 @@ package tb_tests_pkg;
         if (access == ACC_RO) begin
           env.read(addr, prior);
           env.write_check(addr, ~prior, 1, {"RO write ", name});
-          if (name != "STATUS" && name != "OUT_STATUS")
+          if (!(name inside {"STATUS", "OUT_STATUS", "CAL_STATUS", "CAL_SATURATED", "CAL_UPDATES",
+                             "CAL_VALUE"}))
             env.read_check(addr, prior, {"RO unchanged ", name});
         end
         if (access == ACC_WO) env.read_check(addr, 0, {"WO reads 0 ", name});
@@ -646,10 +652,9 @@ package tb_tests_pkg;
       env.read_check(tb_regs::PI_MANUAL, prior, "no strobe leaves PI_MANUAL");
       env.write_check(tb_regs::COEF_CMD, COMMIT, 0, "commit without strobe", 4'b1110);
 
-      // Unmapped holes and kept ranges
+      // Unmapped holes
       unmapped = '{'h01c, 'h028, 'h02c, 'h05c, 'h064, 'h068, 'h06c, 'h088, 'h0fc, 'hc00, 'hffc,
-                   'h414, 'h4fc, 'h510, 'h5fc, 'h624, 'h6fc, 'h800, 'h9fc, 'ha00,
-                   tb_reg_kept_end() - 4};
+                   'h414, 'h4fc, 'h510, 'h5fc, 'h624, 'h6fc};
       repeat (10) unmapped.push_back(tb_rand_range('h088, 'h0fc) & ~3);
       repeat (20) begin
         int addr = tb_rand_range('h400, 'hffc) & ~3;
@@ -662,6 +667,7 @@ package tb_tests_pkg;
       end
 
       check_mlse_range();
+      check_unit_ranges();
       check_level_strobes();
       check_path_writable();
 
@@ -1325,6 +1331,34 @@ package tb_tests_pkg;
         holes++;
       end
       tb_log::info($sformatf("%0d holes of the 0x700 range complete with PSLVERR", holes));
+    endtask
+
+    // Calibration and monitor ranges, from the register map of the datasheet
+    function bit unit_range_mapped(int addr);
+      if (addr inside {['h800 : 'h810], ['h880 : 'h97c]}) return 1;
+      return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha74]};
+    endfunction
+
+    task check_unit_ranges();
+      int          holes = 0;
+      int unsigned prior;
+      for (int addr = 'h800; addr < 'hc00; addr += 4) begin
+        if (tb_reg_mapped(addr) != unit_range_mapped(addr))
+          tb_log::error($sformatf("0x%03h mapped %0d in the header table, datasheet %0d", addr,
+                                  tb_reg_mapped(addr), unit_range_mapped(addr)));
+        if (unit_range_mapped(addr)) continue;
+        env.write_check(addr, tb_rand_u32(), 1, $sformatf("hole 0x%03h", addr));
+        env.read_check(addr, 0, $sformatf("hole 0x%03h", addr), 32'hffff_ffff, 1);
+        holes++;
+      end
+      tb_log::info($sformatf("%0d holes of the 0x800 to 0xBFC ranges complete with PSLVERR",
+                             holes));
+
+      // A write without strobes to a read-only register completes cleanly
+      env.read(tb_regs::CAL_UPDATES, prior);
+      env.write_check(tb_regs::CAL_UPDATES, ~prior, 0, "CAL_UPDATES without strobe", 4'b0000);
+      env.write_check(tb_regs::CAL_VALUE + 4 * tb_rand_range(0, SLICES - 1), 0, 0,
+                      "CAL_VALUE without strobe", 4'b0000);
     endtask
 
     // Only bytes 0 and 1 of an entry hold state

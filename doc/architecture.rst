@@ -37,6 +37,13 @@ datasheet, and this document does not repeat them.
    +---------------------------------------------------------------+
    |  dm_regs: APB4, shadowed fields, banks access, interrupts     |----> pi_code, skew_trim, irq
    +---------------------------------------------------------------+
+        ^                              ^
+   +----------------------+       +-----------------------------------------+
+   | TI-ADC calibration   |       | monitor: histogram of the early tap,    |
+   | reads the ingress    |       | SNR of the late tap, slicer and MLSE    |
+   | output, drives its   |       | disagreements, event counters           |
+   | offset, gain, trims  |       +-----------------------------------------+
+   +----------------------+
 
 Units
 =====
@@ -203,13 +210,36 @@ flags of positions 0 to 31 of the selected tap in a registered popcount, and
 sums the proportional terms of the clock recovery updates into a 36-bit
 drift sum, so the compare is exact for any window length.
 
-Units not yet built in the lane
-===============================
+Calibration and monitor
+=======================
 
-TI-ADC calibration (``dm_tical``) and the monitor (``dm_monitor``) are built
-and tested as units with testbenches of their own, but are not wired into
-``dm_lane`` in this release. The calibration interface ``dm_cal_if`` is tied
-off at the top, and the register ranges of both are kept.
+TI-ADC calibration
+------------------
+
+The calibration reads positions 0 to 31 of the ingress output, one sample of
+every slice in every vector, so its size does not grow with the lane width.
+Each slice has four accumulators (error, magnitude, skew term and hits).
+After the accumulation window the sums are read out one slice per cycle
+through one shared pipeline in 72 processing cycles. A first pass forms the
+sums over the updating slices, and a second pass forms every slice's sign
+step and removes the common mode with a constant table of ``round(4096 / n)``,
+so no divider is needed. The corrections are kept with four fraction bits
+and change only at the update edge, so the ingress and ``skew_trim`` switch
+between two vectors.
+
+Monitor
+-------
+
+The histogram keeps two 32-bit bins per word in a 128-word RAM through the
+wrapper. A sample is binned in two register stages and then read, added and
+written back, with the last written word forwarded, so samples of
+consecutive cycles that fall into one word are counted correctly. The
+comparison of slicer and final decisions holds the early-tap symbols for
+50 cycles in a RAM through the wrapper and counts the differences, the
+unreliable flags and the symbol errors in a two-stage tree of popcounts over
+groups of 32 positions. The SNR estimate squares one sample per vector, and
+its dB value comes from two piecewise-linear base-2 logarithms of the
+window sums, so it needs no divider either.
 
 Latency
 =======

@@ -38,8 +38,8 @@ R5    A warm-up merge check does not prove a block equals the     Medium    Over
       full-length Viterbi run                                               failures counted in hardware                                counted) and the ``mlse`` unit test
 R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                ``level_write`` and the ``mlse`` unit test (table changed
       two tables inside one block                                                                                                           every cycle)
-R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  ``tical`` unit test (trim and gain means over a long run);
-      random-walk into their limits                                         LOS, saturated slice holds its estimates                    calibration is not yet in the lane
+R7    Relative calibration estimates let a common trim and gain   Medium    Common mode removed on every update, updates paused during  ``tical`` unit test (trim and gain means over a long run),
+      random-walk into their limits                                         LOS, saturated slice holds its estimates                    ``cal_conv_p0..p2``, ``cal_los``
 R8    An adaptation commit that loses to a relock's preset load   High      Sources exclusive by ownership, preset load cancels every   ``ffe`` unit test and ``relock_commit``, commits at offsets
       overwrites the preset one cycle later                                 pending and same-cycle commit                               -2 to +2 around a relock under each ownership
 R9    A relock in the middle of a host preset update loads a      High      Preset written through a staging bank and published in one  ``ffe`` unit test, ``ownership`` and ``relock_publish``
@@ -77,7 +77,7 @@ S2    A host-owned lane trained at alpha 0.5 relocks with the     High      A re
 S3    With precoding on, the symbol after a wrong one is also     Medium    With precoding on, flag ``n`` is the AND of detected flags  ``precode_burst``
       wrong but is flagged reliable                                         ``n`` and ``n-1``, carried across vectors
 S4    A saturated slice drives the skew trims of its neighbours   Medium    Neighbours' skew estimates held, saturated slice left out   ``tical`` unit test (saturated slice, neighbours' trims and
-      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    own gain held); calibration is not yet in the lane
+      to their limits and moves its own held gain                           of the all-slice mean, common mode removed over updating    own gain held) and ``cal_sat_slice`` (lock kept)
                                                                             slices only
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit

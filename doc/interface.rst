@@ -764,8 +764,9 @@ which start from 0 at ``t = 0``: ``E[s]`` of ``e``, ``M[s]`` of ``|x|``,
 
 In the cycle with ``t = N`` the unit takes ``CAL_CTRL``, ``CAL_SAT.COUNT``
 and the ``MANUAL`` bits for the whole update. ``DECIDED`` and
-``CAL_SAT.LEVEL`` are not held, and act in the cycle of each term. Slice ``s`` is saturated when
-``H[s] > COUNT``. The update is made when ``ENABLE`` is 1, ``FREEZE`` is 0
+``CAL_SAT.LEVEL`` are not held, and act in the cycle of each term. Slice
+``s`` is saturated when ``H[s] > COUNT``, so ``COUNT`` must be below ``N``
+for a slice to be flagged at all. The update is made when ``ENABLE`` is 1, ``FREEZE`` is 0
 and ``los`` was 0 in every accumulation cycle of the period.
 
 Update
@@ -865,7 +866,9 @@ long       0         15             1.0 LSB   1.0 %      10/1024 UI  1,314,000
 =========  ========  =============  ========  =========  ==========  ==========
 
 Acquisition uses steps of one port LSB (``STEP`` 4) and tracking steps of
-1/8 LSB, or 1/4 LSB on the long profile.
+1/8 LSB, or 1/4 LSB on the long profile. The cycles are those of 30
+acquisition and 40 tracking periods, or 16 and 24 on the long profile,
+counted from the write that sets ``ENABLE``.
 
 Monitor
 =======
@@ -900,7 +903,11 @@ Port               Dir    Width                           Description
 =================  =====  ==============================  ===================================================
 
 The early tap's ``rel`` and ``mlse`` are not used. Until a source of sent
-symbols exists in the lane, ``known_valid`` is tied to 0.
+symbols exists in the lane, ``known_valid`` is tied to 0. In the lane,
+``merges`` is the merge count of the vector on ``mlse_out`` in the same
+cycle, ``relock`` is 1 in the first cycle of wait for signal after every
+relock (the cycle after a ``SEQ_CMD.RELOCK`` access), and ``los_event`` is 1
+in the first cycle in which ``STATUS.LOS`` reads 1.
 
 Histogram
 ---------
@@ -1406,8 +1413,8 @@ strobes allow. The addresses of the range 0x700 to 0x7FC that name no
 register complete with ``PSLVERR``.
 
 ``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by
-``rst_n``. ``CAL_VALUE`` reads back sign-extended in its offset and trim
-fields like ``INGRESS_SLICE``, and shows the calibration ports whether or not
+``rst_n``. ``CAL_VALUE`` reads back its offset sign-extended through bit 7
+and its trim sign-extended through bit 15, and shows the calibration ports whether or not
 ``ENABLE`` is 1. Addresses of the range 0x800 to 0x9FC that name no register
 complete with ``PSLVERR``.
 

@@ -125,6 +125,33 @@ Test                      Content
                           an access in the first cycle after each
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
+``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
+                          with the lane's own loops, residuals of the datasheet
+                          table within its cycles, BER at most twice that of the
+                          double-precision model with an ideal ADC (width 32)
+``cal_sat_slice``         One slice stuck at full scale with calibration running,
+                          ``CAL_SATURATED``, its own values and its neighbours'
+                          trims held, the other slices carry on, lock kept
+``cal_los``               Loss of signal with calibration running, no update
+                          during it, updates resume after
+``cal_override_freeze``   ``MANUAL`` slices, ``FREEZE``, ``ENABLE`` off and on
+``mon_hist``              Histograms over several bin and position settings
+                          against the testbench's own count of the early tap,
+                          state timing, restart during a collection
+``mon_snr``               SNR result against a double-precision sum of the same
+                          samples, window count, window change within a window
+``mon_counters``          The nine counters in slicer and MLSE mode with relocks
+                          and LOS events against the testbench's own counts
+``mon_snapshot``          Snapshots under traffic, snapshot with clear, clear in
+                          the cycle of a relock or LOS event
+``mon_saturation``        Counters deposited near their limit in the design and
+                          the model, saturation, clear, ``rst_n``
+``octal/eight_lanes``     Eight lanes at width 32 on one clock with their own
+                          channels, APB ports and sinks acquire, calibrate and
+                          deliver BER below 1e-3. A lane reset, a loss of signal
+                          and a host relock on three lanes, one at a time, each
+                          recover while the other seven stay bit-identical to an
+                          undisturbed run of the same seeds
 ========================  =========================================================
 
 With the sequencer running, the scoreboard still compares every observation
@@ -133,18 +160,17 @@ cycle, so every loop test is also a closed-loop exactness test. The loop tests
 program the search grid and gains for the lane width they run at, because
 the reset values suit width 224.
 
+The calibration convergence tests run on a second lane testbench built at
+width 32 (``dv/tests/tests_w32.list``), because they take up to 1.3 million
+cycles. The calibration sees one sample per slice and vector at any width.
+
 Planned tests
 =============
 
-The cases below wait for the calibration and the monitor to join the lane,
-or for the formal target.
+The case below waits for the formal target.
 
 ============  ===================================================================
 Case          Planned test
 ============  ===================================================================
-R7, S4        Calibration in the lane: convergence, long run, a saturated slice
-              with the lane keeping its lock, LOS, override, freeze
 R13           Formal progress of the sequencer within its bound at small sizes
-Monitor       Monitor registers against the model under traffic in the lane
-Eight lanes   Eight lanes on one clock with their own channels and APB ports
 ============  ===================================================================

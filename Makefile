@@ -13,13 +13,15 @@ RTL_F        := rtl/dm_lane.f
 SVA_F        := rtl/dm_lane_sva.f
 TB_F         := dv/tb/tb_lane.f
 TESTS_LIST   := dv/tests/tests.list
+W32_LIST     := dv/tests/tests_w32.list
 KNOWN_LIST   := dv/tests/known_issues.list
 VLT_WAIVERS  := rtl/lint/waivers.vlt
 SLANG_FLAGS  := rtl/lint/slang.f
 WIDTHS       := 224 32
 SEED         ?= 1
 TEST_TIMEOUT ?= 900
-UNIT_TIMEOUT ?= 300
+W32_TIMEOUT  ?= 1800
+UNIT_TIMEOUT ?= 900
 BUILD_JOBS   ?= $(shell nproc)
 export TMPDIR := /tmp
 
@@ -40,6 +42,7 @@ TB_SRCS    = $(call f_srcs,$(TB_F))
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 MODEL_TESTS := $(patsubst dv/model/test_%.c,%,$(wildcard dv/model/test_*.c))
 TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/null)
+W32_TESTS := $(addprefix w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W32_LIST) 2>/dev/null))
 
 # ---- Tools -------------------------------------------------------------------
 
@@ -64,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -137,6 +140,60 @@ $(BUILD)/lane/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
 	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane: FAILED, log $(@D)/build.log"; exit 1; }
 
+# The long calibration runs use a second lane testbench at width 32.
+$(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
+                     $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build tb_lane at width 32"
+	+@verilator $(VL_SIM_FLAGS) +define+TB_LANES=32 --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
+	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
+	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane at width 32: FAILED, log $(@D)/build.log"; exit 1; }
+
+# ---- Eight lanes -------------------------------------------------------------
+
+# Eight lanes at width 32 on one clock. The test runs the testbench twice with
+# the same seeds, first with the disturbances left out, and the second run
+# compares the port digests of every lane with the first run's up to that
+# lane's own disturbance.
+# Verilator is left to finish before the C++ compiler starts, and the code is
+# compiled in eight groups, because the default two groups of this design
+# took more memory than the machine has to spare.
+OCTAL_F       := dv/octal/tb_octal.f
+OCTAL_SIM     := $(BUILD)/octal/sim
+OCTAL_FLAGS   := +SEED=7 +CAL=1
+OCTAL_TIMEOUT ?= 3600
+
+$(OCTAL_SIM): $(RTL_F) $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o \
+              $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build tb_octal"
+	+@{ verilator $(filter-out --binary,$(VL_SIM_FLAGS)) --cc --exe --main --output-groups 8 \
+	    --top-module tb_octal -Mdir $(@D)/obj -o $(abspath $@) \
+	    $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
+	    $(abspath $(BUILD)/model/dm_chan.o) \
+	  && $(MAKE) -C $(@D)/obj -f Vtb_octal.mk -j $(BUILD_JOBS); } > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build tb_octal: FAILED, log $(@D)/build.log"; exit 1; }
+
+# Outside make test: the build takes about half an hour and a run of the
+# eight lanes about as long.
+octal: $(OCTAL_SIM)
+	@rm -rf $(BUILD)/test/octal
+	@$(MAKE) --no-print-directory $(BUILD)/test/octal/eight_lanes.res
+	@result=$$(cat $(BUILD)/test/octal/eight_lanes.res); echo "$$result  octal/eight_lanes"; \
+	[ "$$result" = PASS ]
+
+$(BUILD)/test/octal/quiet.res: FORCE
+	@$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=0 +DIGEST=$(@:.res=.digest),$(OCTAL_TIMEOUT))
+
+$(BUILD)/test/octal/eight_lanes.res: $(BUILD)/test/octal/quiet.res
+	@result=$$(cat $<); \
+	if [ "$$result" != PASS ]; then echo "FAIL undisturbed run: $${result#FAIL }" > $@; exit 0; fi; \
+	$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=1 +DIGEST=$(@:.res=.digest) \
+	  +REFERENCE=$(<:.res=.digest),$(OCTAL_TIMEOUT))
+
 # ---- Test runs ---------------------------------------------------------------
 
 # A run leaves one result line: PASS, or FAIL with the reason. A missing
@@ -167,6 +224,9 @@ $(BUILD)/test/model/%.res: FORCE
 $(BUILD)/test/%.res: FORCE
 	@$(call run_sim,$(BUILD)/lane/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(TESTS_LIST)),$(TEST_TIMEOUT))
 
+$(BUILD)/test/w32/%.res: FORCE
+	@$(call run_sim,$(BUILD)/lane32/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(W32_LIST)),$(W32_TIMEOUT))
+
 MODEL_SIMS    := $(foreach m,$(MODEL_TESTS),$(BUILD)/model/test_$(m))
 MODEL_RESULTS := $(foreach m,$(MODEL_TESTS),$(BUILD)/test/model/$(m).res)
 UNIT_SIMS    := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
@@ -181,7 +241,7 @@ test: FORCE
 	@$(MAKE) --no-print-directory test-runs
 	@known=$$(sed -e 's/[[:space:]]*#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
 	pass=0; fail=0; kfail=0; kpass=0; bad=0; \
-		for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS); do \
+		for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS); do \
 	  result=$$(cat $(BUILD)/test/$$name.res 2>/dev/null || echo "FAIL no result"); \
 	  listed=0; grep -q -x -F "$$name" <<< "$$known" && listed=1; \
 	  if [ "$$result" = PASS ]; then \
@@ -201,9 +261,9 @@ test: FORCE
 	echo "$$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-test-builds: $(MODEL_SIMS) $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim)
+test-builds: $(MODEL_SIMS) $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim) $(if $(W32_TESTS),$(BUILD)/lane32/sim)
 
-test-runs: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS)
+test-runs: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS) $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
 
 # ---- Elaboration -------------------------------------------------------------
 

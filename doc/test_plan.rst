@@ -151,7 +151,8 @@ Test                      Content
                           deliver BER below 1e-3. A lane reset, a loss of signal
                           and a host relock on three lanes, one at a time, each
                           recover while the other seven stay bit-identical to an
-                          undisturbed run of the same seeds
+                          undisturbed run of the same seeds (``make octal``,
+                          outside ``make test``, not yet run to a result)
 ========================  =========================================================
 
 With the sequencer running, the scoreboard still compares every observation

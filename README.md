@@ -18,6 +18,9 @@ testbench checks it against a C reference model over DPI-C.
                   |        ^              clock recovery <-----+ early/late tap -> pi_code
                   +--> link sequencer: LOS, lock test, search, training, MLSE enable, relock
  APB4 ------> dm_regs ------ shadowed fields, loop settings, interrupts ---> skew_trim, irq
+                  ^
+ ingress output -> TI-ADC calibration -> ingress offset and gain, skew_trim
+ early, late tap -> monitor: histogram, SNR, disagreements, event counters
 ```
 
 ## Features
@@ -57,12 +60,18 @@ The following units are built and tested in this release.
   test on unreliable flags and on the proportional phase movement, phase
   lock, FFE training, MLSE enable with the level table initialised, locked,
   and relock on loss of signal, loss of lock, a timeout or a command.
+- TI-ADC background calibration: offset, gain and timing skew of every
+  slice estimated from one decimated sample per slice and vector, sign-step
+  updates at vector boundaries, the common mode removed over the updating
+  slices, per-slice override and freeze, pause on loss of signal, and a
+  saturated slice held together with its neighbours' trims.
+- A monitor: a 256-bin histogram of FFE outputs over a programmable position
+  subset in a RAM, an SNR estimate in dB from piecewise-linear base-2
+  logarithms, slicer-versus-MLSE disagreement counts through a pipelined
+  tree, and saturating counters of reliability, merge, relock and LOS events
+  read as one set through a snapshot.
 - An APB4 register file with shadowed fields and W1C interrupts, described
   for software in `sw/dm_lane_regs.h`.
-
-TI-ADC background calibration (`dm_tical`) and the monitor (`dm_monitor`)
-are built and pass testbenches of their own, but are not yet wired into the
-lane, so their registers are not in the map.
 
 The datasheet is in `doc/`. It holds the interface (`interface.rst`), the
 architecture, the channel profiles used by the tests and the design review.
@@ -76,7 +85,8 @@ at full width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
 `make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
 one FFE position, all outside CI. `make acq-model` runs the bit-true model
 closed loop against the channel model at nine corners of profile and
-offset. `make snr-points`
+offset. `make octal` builds and runs the eight-lane testbench (eight lanes
+at width 32, each with its own channel and APB port). `make snr-points`
 reruns the double-precision search for the SNR points of the BER tests,
 which are kept in `dv/tests/cases/snr_points.txt`. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
 and the OpenROAD flow scripts with ASAP7, as installed on the build machine.
@@ -142,7 +152,10 @@ cold start, adaptation under its ownership) is given below.
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20% port
 delays (`make synth`). The replicated FFE position and MLSE block are timed
-once and multiplied.
+once and multiplied. The register file, the calibration, the monitor and the
+MLSE shared logic were synthesized again once the calibration and the
+monitor were in the lane (`make synth-unit-<name>`). The other rows are from
+the previous run of `make synth`, and their sources have not changed since.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
@@ -155,30 +168,37 @@ once and multiplied.
 | MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
 | Decoder | 14,850 | 2,471.8 | +970 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
-| Register file | 13,263 | 1,764.2 | +1,097 | whole unit |
+| Register file | 21,053 | 2,759.4 | +1,059 | whole unit |
 | Clock recovery | 108,562 | 13,727.6 | +6 | whole unit |
 | Adaptation | 48,233 | 6,597.9 | +257 | whole unit |
 | Link sequencer | 3,019 | 372.1 | +391 | whole unit |
-| Total in the lane | 11,543,825 | 1,355,508.4 | +6 | sum of the rows |
-| TI-ADC calibration, not in the lane | 88,734 | 10,429.0 | +361 | whole unit |
-| Monitor, not in the lane | 34,039 | 6,213.4 | +842 | whole unit |
+| TI-ADC calibration | 86,908 | 10,224.1 | +396 | whole unit |
+| Monitor | 34,039 | 6,213.4 | +842 | whole unit |
+| Total in the lane | 11,672,562 | 1,372,941.1 | +6 | sum of the rows |
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only.
 
 ## Known issues
 
-- TI-ADC calibration and the monitor are built and pass their own unit
-  testbenches, and the bit-true model carries both behind option bits, but
-  they are not wired into the lane or the register file. The eight-lane
-  top-level test is not built.
+- The eight-lane test (`make octal`) is built but has not yet run to a
+  result, and it is not part of `make test`. It runs eight lanes at width 32,
+  because eight full-width lanes do not fit the build machine's memory and
+  time, and its build alone takes about half an hour.
+- The calibration convergence tests run on a lane testbench at width 32. At
+  full width they would take about 41 minutes (short and jittery profiles)
+  and about 3 hours (long profile).
+- The default `CAL_SAT.LEVEL` of 120 is close to the largest sample of a
+  slice whose gain is corrected down by 4 % with a 3 LSB offset, so such a
+  slice stuck at a rail may not be flagged. `cal_sat_slice` uses a slice and
+  rail that clearly reach the level.
 - `make coverage`, `make formal` and `make pnr` do not exist yet. The
   sequencer's progress bound is asserted in its bound checker in simulation
   only.
 - `make synth` runs unit by unit at full width. The replicated FFE position
-  and MLSE block are timed once and multiplied, and the calibration and the
-  monitor are timed as units outside the lane. Clock recovery meets 2.08 ns
-  with only +6 ps of slack on its phase-step path.
+  and MLSE block are timed once and multiplied, so paths between units are
+  not timed. Clock recovery meets 2.08 ns with only +6 ps of slack on its
+  phase-step path.
 - Layout at `LANE_WIDTH = 32` has not been run.
 - CI takes 61 minutes on eight cores, far over its ten-minute aim. The unrolled
   MLSE makes about 600 MB of C++ for the full-width lane testbench, every

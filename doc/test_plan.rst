@@ -152,7 +152,7 @@ Test                      Content
                           and a host relock on three lanes, one at a time, each
                           recover while the other seven stay bit-identical to an
                           undisturbed run of the same seeds (``make octal``,
-                          outside ``make test``, not yet run to a result)
+                          outside ``make test``, does not pass yet)
 ========================  =========================================================
 
 With the sequencer running, the scoreboard still compares every observation

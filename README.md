@@ -102,7 +102,7 @@ the preset, the slicer thresholds and margin from the channel's FFE design
 and then leave the lane to the sequencer. In every lane test the scoreboard
 compares `pi_code`, every observation point, every beat and every register
 read with the bit-true model in every cycle, and no loop test showed a
-mismatch. One `.ci/run` on a clean clone took 61 minutes on eight cores.
+mismatch. One `.ci/run` on a clean clone took 69 minutes on eight cores.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -120,9 +120,13 @@ mismatch. One `.ci/run` on a clean clone took 61 minutes on eight cores.
 | MLSE blocks against a full-length Viterbi run | 20,986 blocks, 1,925 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 52, equal to the model | `make test` (mlse_viterbi) |
 | Backpressure within the sink contract | 21 stall cycles, no drop | `make test` (backpressure_in) |
 | Backpressure past the contract | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (backpressure_out) |
+| Calibration from random slice mismatches, lane at width 32, datasheet settings and cycles (292,000; long profile 1,314,000) | Residual offset, gain and skew: short 0.43 LSB, 0.45 %, 1.6/1024 UI; long 0.52 LSB, 0.78 %, 6.2/1024 UI; jittery 0.68 LSB, 0.49 %, 1.7/1024 UI (limits 1.0 LSB, 1.0 %, 4/1024 UI and 10/1024 UI on the long profile) | `make test` (w32/cal_conv_p0 to p2) |
+| BER with calibration on against the double-precision model with an ideal ADC, 2x10^6 symbols | Ratio 1.22 short, 1.11 long, 1.01 jittery (test limit 2) | `make test` (w32/cal_conv_p0 to p2) |
+| One ADC slice stuck at full scale with calibration running, short profile 6 dB above its BER point | Lock kept, BER 1.5e-2 while stuck and 0 over 208,992 symbols after, the slice's values and its neighbours' trims held | `make test` (cal_sat_slice) |
+| Monitor SNR against a double-precision 10 log10(S/E) of the same samples | Largest difference 0.0024 dB over 59 results (datasheet bound 0.01 dB) | `make test` (mon_snr) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants, 44 deliberate one-line faults on copies of the RTL | 37 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
+| Mutants, 60 deliberate one-line faults on copies of the RTL | 53 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | MLSE, one block (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels kept as modules (previous release) | 22,532 cells, 2,600.6 um2, worst slack +1,184 ps | `make synth-ffe` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
@@ -181,10 +185,32 @@ placement, on data pins only.
 
 ## Known issues
 
-- The eight-lane test (`make octal`) is built but has not yet run to a
-  result, and it is not part of `make test`. It runs eight lanes at width 32,
-  because eight full-width lanes do not fit the build machine's memory and
-  time, and its build alone takes about half an hour.
+- The eight-lane test (`make octal`) is not part of `make test` and does not
+  pass yet. It runs eight lanes at width 32, because eight full-width lanes
+  do not fit the build machine's memory and time. Its build takes about half
+  an hour and its undisturbed pass 2,378 s for 280,000 cycles, so the
+  disturbed pass was not run. In the undisturbed pass every lane locked and
+  decoded with a BER of 7.6e-5 to 1.8e-4 against its transmitted bits, but
+  the test failed its own checks on seven lanes. Six PRBS31 checkers, enabled
+  before lock, counted about half of all bits as errors after lock while the
+  decoded bits matched the transmitter, which fits a checker locked during
+  acquisition on an all-zero stream (not confirmed on a waveform), and on three lanes the
+  calibration had not cut the RMS mismatch to 0.7 of its start after 12 to
+  39 updates with the test's short windows.
+- The calibration unit test runs at its default width of 64 in `make test`.
+  At 224 it passes but takes 12 to 23 minutes. In the lane tests, that a
+  manual slice is left out of the common-mode removal is checked only within
+  a loose bound, because rounding is correlated across slices.
+- The lane's monitor tests do not cover early-tap gaps during a histogram
+  collection (only `rst_n` makes the early tap invalid in the lane, and it
+  also resets the monitor) or SNR windows above 2**24 samples. The bit-true
+  model accepts a span of values for `MON_MERGES`, `MON_RELOCKS` and
+  `MON_LOS_EVENTS` and a read lag for `HIST_STATUS` and `HIST_DATA`, so only
+  the `mon_*` tests check those exactly.
+- The PRBS31 checker can lock on an all-zero stream, because the zero state
+  meets the recurrence, and with `PRBS_CFG.BURST` at 0 it never unlocks. The
+  loop tests enable it at lane enable but check the decoded bits against the
+  transmitter, not the PRBS counters.
 - The calibration convergence tests run on a lane testbench at width 32. At
   full width they would take about 41 minutes (short and jittery profiles)
   and about 3 hours (long profile).
@@ -200,7 +226,7 @@ placement, on data pins only.
   not timed. Clock recovery meets 2.08 ns with only +6 ps of slack on its
   phase-step path.
 - Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes 61 minutes on eight cores, far over its ten-minute aim. The unrolled
+- CI takes 69 minutes on eight cores, far over its ten-minute aim. The unrolled
   MLSE makes about 600 MB of C++ for the full-width lane testbench, every
   mutant of a lane test builds the lane again at width 32, and the loop tests
   run up to about 45,000 full-width cycles each.

@@ -116,11 +116,6 @@
 #define DM_MON_RANGE_BASE           0xA00u
 #define DM_MON_RANGE_END            0xC00u
 
-/* Earlier names of the calibration and monitor ranges */
-#define DM_KEPT_CAL_BASE            DM_CAL_RANGE_BASE
-#define DM_KEPT_MONITOR_BASE        DM_MON_RANGE_BASE
-#define DM_KEPT_END                 DM_MON_RANGE_END
-
 /* -----------------------------------------------------------------------------
  * Fields
  * ---------------------------------------------------------------------------*/
@@ -163,12 +158,12 @@
 #define DM_LOS_THRESH_HIGH_LSB      8
 #define DM_LOS_THRESH_HIGH_MASK     0x0000FF00u
 
-#define DM_LOS_TIME_WIN_LOG2_LSB    0
-#define DM_LOS_TIME_WIN_LOG2_MASK   0x0000000Fu
-#define DM_LOS_TIME_ASSERT_LSB      8
-#define DM_LOS_TIME_ASSERT_MASK     0x0000FF00u
-#define DM_LOS_TIME_RELEASE_LSB     16
-#define DM_LOS_TIME_RELEASE_MASK    0x00FF0000u
+#define DM_LOS_TIME_WIN_LOG2_LSB        0
+#define DM_LOS_TIME_WIN_LOG2_MASK       0x0000000Fu
+#define DM_LOS_TIME_ASSERT_COUNT_LSB    8
+#define DM_LOS_TIME_ASSERT_COUNT_MASK   0x0000FF00u
+#define DM_LOS_TIME_RELEASE_COUNT_LSB   16
+#define DM_LOS_TIME_RELEASE_COUNT_MASK  0x00FF0000u
 
 /* Thresholds are signed 10-bit and read back sign-extended */
 #define DM_SLICER_THR_LSB           0
@@ -185,8 +180,8 @@
 
 #define DM_PRBS_CTRL_CLEAR          (1u << 0)
 
-#define DM_OUT_STATUS_OCC_LSB       0
-#define DM_OUT_STATUS_OCC_MASK      0x00000007u
+#define DM_OUT_STATUS_OCCUPANCY_LSB   0
+#define DM_OUT_STATUS_OCCUPANCY_MASK  0x00000007u
 
 #define DM_OUT_CTRL_CLEAR           (1u << 0)
 
@@ -196,11 +191,11 @@
 #define DM_COEF_CMD_COMMIT          (1u << 0)
 #define DM_COEF_CMD_PUBLISH         (1u << 1)
 
-#define DM_COEF_STATUS_PENDING      (1u << 0)
-#define DM_COEF_STATUS_SOURCE_LSB   1
-#define DM_COEF_STATUS_SOURCE_MASK  0x0000000Eu
-#define DM_COEF_STATUS_COUNT_LSB    16
-#define DM_COEF_STATUS_COUNT_MASK   0xFFFF0000u
+#define DM_COEF_STATUS_PENDING           (1u << 0)
+#define DM_COEF_STATUS_LAST_SOURCE_LSB   1
+#define DM_COEF_STATUS_LAST_SOURCE_MASK  0x0000000Eu
+#define DM_COEF_STATUS_COUNT_LSB         16
+#define DM_COEF_STATUS_COUNT_MASK        0xFFFF0000u
 
 /* Values of COEF_STATUS.LAST_SOURCE */
 #define DM_SOURCE_NONE              0u
@@ -213,12 +208,12 @@
 #define DM_CURSOR_MASK              0x0000001Fu
 
 /* Offset is signed within its byte, bits 15:8 read 0 */
-#define DM_SLICE_OFFSET_LSB         0
-#define DM_SLICE_OFFSET_MASK        0x000000FFu
-#define DM_SLICE_GAIN_LSB           16
-#define DM_SLICE_GAIN_MASK          0x03FF0000u
-#define DM_SLICE_ALIGN              (1u << 31)
-#define DM_SLICE_MASK               0x83FF00FFu
+#define DM_INGRESS_SLICE_OFFSET_LSB   0
+#define DM_INGRESS_SLICE_OFFSET_MASK  0x000000FFu
+#define DM_INGRESS_SLICE_GAIN_LSB     16
+#define DM_INGRESS_SLICE_GAIN_MASK    0x03FF0000u
+#define DM_INGRESS_SLICE_ALIGN        (1u << 31)
+#define DM_INGRESS_SLICE_MASK         0x83FF00FFu
 
 #define DM_SKEW_TRIM_LSB            0
 #define DM_SKEW_TRIM_MASK           0x0000003Fu
@@ -229,12 +224,12 @@
 #define DM_COEF_BITS                10
 #define DM_COEF_UNITY               0x100u
 
-#define DM_CDR_CTRL_FREEZE          (1u << 0)
-#define DM_CDR_CTRL_UPDATE_LSB      4
-#define DM_CDR_CTRL_UPDATE_MASK     0x00000070u
-#define DM_CDR_CTRL_MAX_STEP_LSB    8
-#define DM_CDR_CTRL_MAX_STEP_MASK   0x00003F00u
-#define DM_CDR_CTRL_MASK            0x00003F71u
+#define DM_CDR_CTRL_FREEZE            (1u << 0)
+#define DM_CDR_CTRL_UPDATE_LOG2_LSB   4
+#define DM_CDR_CTRL_UPDATE_LOG2_MASK  0x00000070u
+#define DM_CDR_CTRL_MAX_STEP_LSB      8
+#define DM_CDR_CTRL_MAX_STEP_MASK     0x00003F00u
+#define DM_CDR_CTRL_MASK              0x00003F71u
 
 #define DM_CDR_GAIN_KP_ACQ_LSB      0
 #define DM_CDR_GAIN_KP_ACQ_MASK     0x0000001Fu
@@ -259,15 +254,15 @@
 #define DM_CDR_PHASE_CODE_LSB       12
 #define DM_CDR_PHASE_CODE_MASK      0x0007F000u
 
-#define DM_ADAPT_CTRL_FREEZE        (1u << 0)
-#define DM_ADAPT_CTRL_ALPHA_EN      (1u << 1)
-#define DM_ADAPT_CTRL_MU_LSB        4
-#define DM_ADAPT_CTRL_MU_MASK       0x000000F0u
-#define DM_ADAPT_CTRL_TARGET_LSB    8
-#define DM_ADAPT_CTRL_TARGET_MASK   0x00000F00u
-#define DM_ADAPT_CTRL_COMMIT_LSB    12
-#define DM_ADAPT_CTRL_COMMIT_MASK   0x0000F000u
-#define DM_ADAPT_CTRL_MASK          0x0000FFF3u
+#define DM_ADAPT_CTRL_FREEZE            (1u << 0)
+#define DM_ADAPT_CTRL_ALPHA_EN          (1u << 1)
+#define DM_ADAPT_CTRL_MU_LSB            4
+#define DM_ADAPT_CTRL_MU_MASK           0x000000F0u
+#define DM_ADAPT_CTRL_MU_TARGET_LSB     8
+#define DM_ADAPT_CTRL_MU_TARGET_MASK    0x00000F00u
+#define DM_ADAPT_CTRL_COMMIT_LOG2_LSB   12
+#define DM_ADAPT_CTRL_COMMIT_LOG2_MASK  0x0000F000u
+#define DM_ADAPT_CTRL_MASK              0x0000FFF3u
 
 /* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0 */
 #define DM_ADAPT_SCALE_LSB          0
@@ -302,11 +297,11 @@
 #define DM_SEQ_TIME_MLSE_LSB        24
 #define DM_SEQ_TIME_MLSE_MASK       0xFF000000u
 
-#define DM_SEQ_LIMIT_TIMEOUT_LSB    0
-#define DM_SEQ_LIMIT_TIMEOUT_MASK   0x000000FFu
-#define DM_SEQ_LIMIT_LOL_LSB        8
-#define DM_SEQ_LIMIT_LOL_MASK       0x0000FF00u
-#define DM_SEQ_LIMIT_MASK           0x0000FFFFu
+#define DM_SEQ_LIMIT_PHASE_TIMEOUT_LSB   0
+#define DM_SEQ_LIMIT_PHASE_TIMEOUT_MASK  0x000000FFu
+#define DM_SEQ_LIMIT_LOL_COUNT_LSB       8
+#define DM_SEQ_LIMIT_LOL_COUNT_MASK      0x0000FF00u
+#define DM_SEQ_LIMIT_MASK                0x0000FFFFu
 
 #define DM_SEQ_STATUS_STATE_LSB     0
 #define DM_SEQ_STATUS_STATE_MASK    0x00000007u
@@ -420,8 +415,15 @@
 #define DM_HIST_POS_MASK              0x00FFFFFFu
 
 #define DM_HIST_STATUS_STATE_MASK     0x00000007u
-#define DM_HIST_INDEX_MASK            0x000000FFu
+#define DM_HIST_INDEX_BIN_MASK        0x000000FFu
 #define DM_HIST_BINS                  256u
+
+/* Values of HIST_STATUS.STATE */
+#define DM_HIST_STATE_IDLE            0u
+#define DM_HIST_STATE_CLEAR           1u
+#define DM_HIST_STATE_COLLECT         2u
+#define DM_HIST_STATE_FLUSH           3u
+#define DM_HIST_STATE_DONE            4u
 
 #define DM_SNR_CFG_LOG2_LSB           0
 #define DM_SNR_CFG_LOG2_MASK          0x0000001Fu
@@ -486,11 +488,31 @@
 #define DM_SEQ_LOCK_TIME_RESET      0x00000000u
 #define DM_CAL_CTRL_RESET             0x02220CF0u
 #define DM_CAL_SAT_RESET              0x01000078u
+#define DM_CAL_STATUS_RESET           0x00000000u
+#define DM_CAL_SATURATED_RESET        0x00000000u
+#define DM_CAL_UPDATES_RESET          0x00000000u
 #define DM_CAL_SLICE_RESET            0x02000000u
 #define DM_CAL_VALUE_RESET            0x02000000u
 #define DM_HIST_CFG_RESET             0x00102200u
 #define DM_HIST_POS_RESET             0x0001FF00u
+#define DM_HIST_STATUS_RESET          0x00000000u
+#define DM_HIST_INDEX_RESET           0x00000000u
+#define DM_HIST_DATA_RESET            0x00000000u
 #define DM_SNR_CFG_RESET              0x00000010u
+#define DM_MON_VECTORS_RESET          0x00000000u
+#define DM_MON_LOW_REL_RESET          0x00000000u
+#define DM_MON_MLSE_VECTORS_RESET     0x00000000u
+#define DM_MON_DISAGREE_RESET         0x00000000u
+#define DM_MON_KNOWN_VECTORS_RESET    0x00000000u
+#define DM_MON_SYMBOL_ERRORS_RESET    0x00000000u
+#define DM_MON_MERGES_RESET           0x00000000u
+#define DM_MON_RELOCKS_RESET          0x00000000u
+#define DM_MON_LOS_EVENTS_RESET       0x00000000u
+#define DM_SNR_SIGNAL_LO_RESET        0x00000000u
+#define DM_SNR_SIGNAL_HI_RESET        0x00000000u
+#define DM_SNR_ERROR_LO_RESET         0x00000000u
+#define DM_SNR_ERROR_HI_RESET         0x00000000u
+#define DM_SNR_RESULT_RESET           0x00000000u
 /* LEVEL_TABLE entry i resets to 4096 times the level -3, -1, +1, +3 of its
  * current symbol i / 4 (SCALE 64, ALPHA 0) */
 #define DM_LEVEL_TABLE_RESET(i)     ((unsigned)(4096 * (2 * ((int)(i) >> 2) - 3)))

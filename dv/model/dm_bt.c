@@ -190,7 +190,7 @@ static void image_capture(dm_bt_t *m) {
   im->occupancy = (uint32_t)m->fifo_count;
   im->out_drops = m->out_drops;
   im->coef_status = (pending ? DM_COEF_STATUS_PENDING : 0) |
-                    ((uint32_t)m->last_src << DM_COEF_STATUS_SOURCE_LSB) |
+                    ((uint32_t)m->last_src << DM_COEF_STATUS_LAST_SOURCE_LSB) |
                     ((uint32_t)(m->commit_count & 0xFFFF) << DM_COEF_STATUS_COUNT_LSB);
   im->active = m->active;
   im->preset = m->preset;

@@ -486,7 +486,7 @@ int bt_monitor_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata, uint32_
     case DM_HIST_CFG:   u->reg.hist_cfg = merge(u->reg.hist_cfg, wdata, strb, DM_HIST_CFG_MASK); break;
     case DM_HIST_POS:   u->reg.hist_pos = merge(u->reg.hist_pos, wdata, strb, DM_HIST_POS_MASK); break;
     case DM_SNR_CFG:    u->reg.snr_cfg = merge(u->reg.snr_cfg, wdata, strb, DM_SNR_CFG_MASK); break;
-    case DM_HIST_INDEX: u->hist_index = merge(u->hist_index, wdata, strb, DM_HIST_INDEX_MASK); break;
+    case DM_HIST_INDEX: u->hist_index = merge(u->hist_index, wdata, strb, DM_HIST_INDEX_BIN_MASK); break;
     default:            break;
   }
   return 1;

@@ -42,9 +42,9 @@ void bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg) {
   cfg->align = 0;
   for (int s = 0; s < DM_BT_SLICES; s++) {
     uint32_t word = m->act_slice[s];
-    if (word & DM_SLICE_ALIGN) cfg->align |= 1u << s;
-    cfg->offset[s] = bt_sext(word & DM_SLICE_OFFSET_MASK, 8);
-    cfg->gain[s] = (int)((word & DM_SLICE_GAIN_MASK) >> DM_SLICE_GAIN_LSB);
+    if (word & DM_INGRESS_SLICE_ALIGN) cfg->align |= 1u << s;
+    cfg->offset[s] = bt_sext(word & DM_INGRESS_SLICE_OFFSET_MASK, 8);
+    cfg->gain[s] = (int)((word & DM_INGRESS_SLICE_GAIN_MASK) >> DM_INGRESS_SLICE_GAIN_LSB);
   }
   cfg->precode = (m->act_dp_ctrl & DM_DP_CTRL_PRECODE_EN) != 0;
   cfg->path_mlse = (m->act_dp_ctrl & DM_DP_CTRL_PATH_MLSE) != 0;
@@ -59,14 +59,14 @@ void bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg) {
   cfg->los_low = (int)(m->los_thresh & DM_LOS_THRESH_LOW_MASK);
   cfg->los_high = (int)((m->los_thresh & DM_LOS_THRESH_HIGH_MASK) >> DM_LOS_THRESH_HIGH_LSB);
   cfg->los_win_log2 = (int)(m->los_time & DM_LOS_TIME_WIN_LOG2_MASK);
-  cfg->los_assert = (int)((m->los_time & DM_LOS_TIME_ASSERT_MASK) >> DM_LOS_TIME_ASSERT_LSB);
-  cfg->los_release = (int)((m->los_time & DM_LOS_TIME_RELEASE_MASK) >> DM_LOS_TIME_RELEASE_LSB);
+  cfg->los_assert = (int)((m->los_time & DM_LOS_TIME_ASSERT_COUNT_MASK) >> DM_LOS_TIME_ASSERT_COUNT_LSB);
+  cfg->los_release = (int)((m->los_time & DM_LOS_TIME_RELEASE_COUNT_MASK) >> DM_LOS_TIME_RELEASE_COUNT_LSB);
 }
 
 // -----------------------------------------------------------------------------
 // Decode
 // -----------------------------------------------------------------------------
-enum { KIND_NONE, KIND_RW, KIND_RO, KIND_WO, KIND_W1C, KIND_KEPT };
+enum { KIND_NONE, KIND_RW, KIND_RO, KIND_WO, KIND_W1C, KIND_UNIT_ABSENT };
 
 static int kind_of(uint32_t addr) {
   switch (addr) {
@@ -129,7 +129,7 @@ static int kind_of(uint32_t addr) {
   if (addr >= 0x100 && addr < 0x200) return KIND_RW;
   if (addr >= 0x200 && addr < 0x300) return KIND_RW;
   if (addr >= 0x300 && addr < 0x400) return KIND_RO;
-  if (addr >= DM_KEPT_CAL_BASE && addr < DM_KEPT_END) return KIND_KEPT;
+  if (addr >= DM_CAL_RANGE_BASE && addr < DM_MON_RANGE_END) return KIND_UNIT_ABSENT;
   return KIND_NONE;
 }
 
@@ -278,7 +278,7 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
       return 0;
     case DM_LOS_TIME:
       m->los_time = merge(m->los_time, wdata, strb) &
-                    (DM_LOS_TIME_WIN_LOG2_MASK | DM_LOS_TIME_ASSERT_MASK | DM_LOS_TIME_RELEASE_MASK);
+                    (DM_LOS_TIME_WIN_LOG2_MASK | DM_LOS_TIME_ASSERT_COUNT_MASK | DM_LOS_TIME_RELEASE_COUNT_MASK);
       return 0;
     case DM_SLICER_THR_LO:
     case DM_SLICER_THR_MID:
@@ -350,7 +350,7 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
   }
   if (addr >= 0x100 && addr < 0x180) {
     uint32_t *word = &m->slice[(addr - 0x100) / 4];
-    *word = merge(*word, wdata, strb) & DM_SLICE_MASK;
+    *word = merge(*word, wdata, strb) & DM_INGRESS_SLICE_MASK;
     return 0;
   }
   if (addr >= 0x180 && addr < 0x200) {
@@ -406,7 +406,7 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
   }
   int kind = kind_of(addr);
 
-  if (kind == KIND_NONE || kind == KIND_KEPT) {
+  if (kind == KIND_NONE || kind == KIND_UNIT_ABSENT) {
     err = 1;
   } else if (!write) {
     int vol;
@@ -445,7 +445,7 @@ int dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen) {
   if ((m->options & DM_BT_OPT_TICAL) && bt_tical_read_ok(m, addr, seen, &ok)) return ok;
   if ((m->options & DM_BT_OPT_MONITOR) && bt_monitor_read_ok(m, addr, seen, &ok)) return ok;
   int kind = kind_of(addr);
-  if (kind == KIND_NONE || kind == KIND_KEPT) return seen == 0;
+  if (kind == KIND_NONE || kind == KIND_UNIT_ABSENT) return seen == 0;
   int vol;
   const bt_img_t *now = &m->img[m->cycle & IMG_MASK];
   uint32_t value = bt_img_read(now, addr, &vol);

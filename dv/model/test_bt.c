@@ -323,7 +323,7 @@ static void test_ingress(void) {
   rig_open(&r, lanes);
 
   // slice 3 aligned with offset 5 and gain 1.5, applied from vector t + 2
-  rig_write(&r, NULL, DM_INGRESS_SLICE(3), DM_SLICE_ALIGN | (768u << 16) | 5u);
+  rig_write(&r, NULL, DM_INGRESS_SLICE(3), DM_INGRESS_SLICE_ALIGN | (768u << 16) | 5u);
   int64_t t = dm_bt_cycle(r.m) + 1;
   rig_write(&r, NULL, DM_UPDATE, DM_UPDATE_APPLY);
   for (int i = 0; i < 6; i++) {
@@ -784,7 +784,7 @@ static void test_regs(void) {
   rig_write(&r, NULL, DM_DP_CTRL, 0xFF);
   CHECK(rig_read(&r, NULL, DM_DP_CTRL, NULL) == DM_DP_CTRL_MASK, "DP_CTRL bits");
   rig_write(&r, NULL, DM_INGRESS_SLICE(2), 0xFFFFFFFFu);
-  CHECK(rig_read(&r, NULL, DM_INGRESS_SLICE(2), NULL) == DM_SLICE_MASK, "slice bits");
+  CHECK(rig_read(&r, NULL, DM_INGRESS_SLICE(2), NULL) == DM_INGRESS_SLICE_MASK, "slice bits");
 
   // adaptation ownership refuses host shadow access and commits
   rig_write(&r, NULL, DM_CTRL, DM_CTRL_COEF_OWNER);

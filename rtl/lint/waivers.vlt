@@ -6,7 +6,6 @@
 
 // ---- Shared package ----------------------------------------------------------
 
-// The package holds the widths of every unit, and a build that leaves a unit
-// out (the MLSE and level estimator before they land) leaves its constants
-// unused.
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/dm_pkg.sv"
+// LANE_LATENCY sums the unit latencies for the testbenches, which wait on it.
+// No unit of the lane reads it.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/dm_pkg.sv" -match "*'LANE_LATENCY'*"

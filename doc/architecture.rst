@@ -15,9 +15,10 @@ of the data path and change it only at vector boundaries, where every
 setting travels in step with the vector it first applies to.
 
 Position ``p`` of a vector always comes from ADC slice ``p mod 32``, so
-``LANE_WIDTH`` must be a multiple of 32. Layout runs the same RTL at a width
-of 32. The ports, registers and arithmetic are specified in the interface
-datasheet, and this document does not repeat them.
+``LANE_WIDTH`` must be a multiple of 32. Layout is planned for the same RTL
+at a width of 32 and has not been run. The ports, registers and arithmetic
+are specified in the interface datasheet, and this document does not repeat
+them.
 
 ::
 
@@ -271,7 +272,7 @@ Verification
 The testbench is SystemVerilog with a C reference model over DPI-C. The
 model has three parts: the channel, TI-ADC and phase-interpolator model, the
 bit-true transaction model of the lane, and a double-precision model of the
-same receiver. The bit-true model was written from the interface datasheet
-without reading the RTL, and runs on the samples the lane actually received,
-so closed-loop runs compare exactly. The channel profiles are given in the
+same receiver. The bit-true model follows the interface datasheet and shares
+no code with the RTL. It runs on the samples the lane actually received, so
+closed-loop runs compare exactly. The channel profiles are given in the
 channel datasheet.

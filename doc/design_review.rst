@@ -7,12 +7,11 @@ Domaso-DSP Receive Lane: Design Review
 Scope
 =====
 
-The lane plan was reviewed twice before design work by reviewers who had
-only the requirements and the plan. They worked concrete cases through it
-and reported faults they could show. Each finding below was checked against
-the plan and the plan was changed as stated. The last column names the test
-or run that covers the finding, or says that it is not covered yet because
-the unit concerned is not built.
+The lane design was reviewed twice against the requirements before the RTL
+was written. Concrete cases were worked through the design, and only faults
+that a case could show were recorded. Each finding below was checked, and
+the design was changed as stated. The last column names the test or run that
+covers the finding.
 
 First review
 ============
@@ -55,15 +54,16 @@ R12   Adaptation accumulators loaded only at relock are stale     Medium    Relo
 R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           ``seq_timeouts`` (every cause), the bound assertion of the
       or disabled lane                                                                                                                  sequencer checker, and locked runs without relock in
                                                                                                                                         ``ber_loops_p0..p2`` and ``drift``; no formal proof yet
-R14   The area plan left out the MLSE storage, the delay line     Medium    Budget lines added, delay line in a 1R1W RAM, low-margin    ``make synth`` reports area by unit
+R14   The area budget left out the MLSE storage, the delay line   Medium    Budget lines added, delay line in a 1R1W RAM, low-margin    ``make synth`` reports area by unit
       and the branch-metric squares                                         bits only in the decided region
 ====  ==========================================================  ========  ==========================================================  ============================================================
 
 Second review
 =============
 
-The second review read the plan against the requirements and ran nothing.
-Its cases are listed below with the outcome of checking each one.
+The second review compared the design with the requirements on paper,
+without simulation. Its cases are listed below with the outcome of checking
+each one.
 
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage

@@ -10,10 +10,9 @@ Design
 The lane is a PAM4 receiver that takes one vector of ``LANE_WIDTH`` ADC
 samples in every cycle of the lane clock ``clk`` and delivers one vector of
 ``LANE_WIDTH`` decoded symbols, two bits each, on an AXI4-Stream master. The
-default width is 224 symbols at 480 MHz. Layout runs the same RTL at a width
-of 32. Every unit on the data path has a fixed latency and never stalls, so
-the lane accepts a vector in every cycle and, while its output is enabled,
-writes one beat for every vector.
+default width is 224 symbols at 480 MHz. Every unit on the data path has a
+fixed latency and never stalls, so the lane accepts a vector in every cycle
+and, while its output is enabled, writes one beat for every vector.
 
 The data path is ingress, FFE, slicer or MLSE, path select, decoder and
 output stream. Clock recovery, adaptation, level estimation and TI-ADC

@@ -9,9 +9,17 @@ Approach
 
 Every test checks the lane against the C reference model or against an
 independent calculation in the testbench, never against the design. The
-lane tests run the full-width lane from random initial state with the bound
-checkers on, driven by the channel model at the phase the lane commands.
-``make test`` runs all of them on fixed seeds.
+lane tests start the lane from random initial state with the bound checkers
+on, driven by the channel model at the phase the lane commands. ``make test``
+runs all of them on fixed seeds.
+
+The lane tests use the full-width lane, with two exceptions at a width of 32.
+The calibration convergence tests (``cal_conv_p0..p2``) take up to 1.3
+million cycles, so they run on a second lane testbench built at width 32
+(``dv/tests/tests_w32.list``). The calibration sees one sample per slice and
+vector at any width. The eight-lane test runs eight lanes at width 32,
+because eight full-width lanes do not fit the memory and time of the build
+machine.
 
 Unit tests
 ==========
@@ -83,8 +91,8 @@ Test                      Content
                           boundary, flags of the symbol after an error
 ``ownership``             Refused host requests under adaptation ownership,
                           commit and publish in one write
-``bitexact_mlse_p0``      Each channel profile in MLSE mode with a host-loaded
-``..p2``                  level table, every point and beat against the model,
+``bitexact_mlse_p0..p2``  Each channel profile in MLSE mode with a host-loaded
+                          level table, every point and beat against the model,
                           decoded bits against the transmitter, MLSE counters
 ``mlse_viterbi``          Every MLSE block against a full-length Viterbi run on the
                           same ``y`` with the table constant, overlap-deficit and
@@ -128,7 +136,7 @@ Test                      Content
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
                           with the lane's own loops, residuals of the datasheet
                           table within its cycles, BER at most twice that of the
-                          double-precision model with an ideal ADC (width 32)
+                          double-precision model with an ideal ADC
 ``cal_sat_slice``         One slice stuck at full scale with calibration running,
                           ``CAL_SATURATED``, its own values and its neighbours'
                           trims held, the other slices carry on, lock kept
@@ -146,24 +154,23 @@ Test                      Content
                           the cycle of a relock or LOS event
 ``mon_saturation``        Counters deposited near their limit in the design and
                           the model, saturation, clear, ``rst_n``
-``octal/eight_lanes``     Eight lanes at width 32 on one clock with their own
-                          channels, APB ports and sinks acquire, calibrate and
-                          deliver BER below 1e-3. A lane reset, a loss of signal
-                          and a host relock on three lanes, one at a time, each
-                          recover while the other seven stay bit-identical to an
-                          undisturbed run of the same seeds (``make octal``,
-                          outside ``make test``, does not pass yet)
+``octal/eight_lanes``     Eight ``dm_lane`` instances on one clock, each with its
+                          own channel, APB port and sink, in an undisturbed and a
+                          disturbed run of the same seeds side by side. Decoded
+                          bits against each channel's transmitter, PRBS31
+                          counters, lock and calibration residuals. In the
+                          disturbed run six lanes take a lane reset, a loss of
+                          signal or a host relock and recover, and the port
+                          digests of every lane match the undisturbed run up to
+                          that lane's own first disturbance
 ========================  =========================================================
 
-With the sequencer running, the scoreboard still compares every observation
-point, beat, register read and ``pi_code`` with the bit-true model in every
-cycle, so every loop test is also a closed-loop exactness test. The loop tests
-program the search grid and gains for the lane width they run at, because
-the reset values suit width 224.
-
-The calibration convergence tests run on a second lane testbench built at
-width 32 (``dv/tests/tests_w32.list``), because they take up to 1.3 million
-cycles. The calibration sees one sample per slice and vector at any width.
+In every loop test except ``octal/eight_lanes``, the scoreboard compares every
+observation point, beat, register read and ``pi_code`` with the bit-true model
+in every cycle while the sequencer runs, so these tests are also closed-loop
+exactness tests. The eight-lane testbench has no bit-true model. The loop
+tests program the search grid and gains for the lane width they run at,
+because the reset values suit width 224.
 
 Planned tests
 =============

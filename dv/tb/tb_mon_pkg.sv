@@ -169,6 +169,7 @@ package tb_mon_pkg;
     int unsigned       hist_cfg_reg  = HIST_CFG_RESET;
     int unsigned       hist_pos_reg  = HIST_POS_RESET;
     int unsigned       snr_cfg_reg   = SNR_CFG_RESET;
+    int unsigned       snr_cfg_seen  = SNR_CFG_RESET;
     int                hist_index;
 
     // Histogram
@@ -260,6 +261,9 @@ package tb_mon_pkg;
       bit start_req    = 0;
       bit rst          = vif.rst_n;
 
+      // A write or presetn in this cycle changes SNR_CFG only at the edge
+      // ending it, so a window opening in this cycle takes the old value.
+      snr_cfg_seen = snr_cfg_reg;
       if (!vif.presetn) begin
         hist_cfg_reg = HIST_CFG_RESET;
         hist_pos_reg = HIST_POS_RESET;
@@ -434,7 +438,7 @@ package tb_mon_pkg;
       real exact  = real'(scale_now) * (real'(a) + real'(alpha_now) * real'(a_prev) / 256.0);
 
       if (snr_count == 0) begin
-        snr_log2 = int'(snr_cfg_reg & SNR_CFG_MASK);
+        snr_log2 = int'(snr_cfg_seen & SNR_CFG_MASK);
         if (snr_log2 < 4) snr_log2 = 4;
         if (snr_log2 > 24) snr_log2 = 24;
       end

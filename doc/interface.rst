@@ -353,20 +353,23 @@ as a bit stream ``r[k]`` in ``tdata`` order. The sequence is
 
 While unlocked, each bit is predicted from the received bits,
 ``e[k] = r[k] xor r[k-28] xor r[k-31]``, across vector boundaries. A vector
-with no prediction error is clean. After 2 consecutive clean vectors the
-checker locks, and its reference sequence continues from the last 31 bits
-received. While locked, every vector adds its number of bits that differ from
-the reference to ``PRBS_ERRORS`` and 1 to ``PRBS_BEATS``. A vector whose error
-count is at least ``PRBS_CFG.BURST`` (when ``BURST`` is not 0) unlocks the
-checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks the
-checker and holds it unlocked. The counters saturate at ``2**32 - 1``. They
-and the lock are reset by ``rst_n``, and the received bit history is cleared
-to 0. ``STATUS.PRBS_LOCK`` shows the outcome of vector ``v`` from cycle
-``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``. After ``rst_n`` the
-checker is unlocked and both counters read 0. A vector that was in the lane
-while ``rst_n`` was low is never counted. The first vector that can add to
-``PRBS_BEATS`` is the third one accepted after ``rst_n``, because the first
-two must be clean to lock.
+with no prediction error is clean, unless its last 31 bits are all 0. An
+all-zero stream obeys the recurrence but is not the sequence, and a lock on it
+would count no errors on a lane that carries nothing. After 2 consecutive
+clean vectors the checker locks, and its reference sequence continues from the
+last 31 bits received. While locked, every vector adds its number of bits that
+differ from the reference to ``PRBS_ERRORS`` and 1 to ``PRBS_BEATS``. A vector
+whose error count is at least ``PRBS_CFG.BURST`` (when ``BURST`` is not 0)
+unlocks the checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks
+the checker and holds it unlocked. The counters saturate at ``2**32 - 1``.
+They and the lock are reset by ``rst_n``, and the received bit history is
+cleared to 0. ``STATUS.PRBS_LOCK`` shows the outcome of vector ``v`` from
+cycle ``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``.
+After ``rst_n`` the checker is unlocked and both counters read 0. A vector
+that was in the lane while ``rst_n`` was low is never counted. The first
+vector that can add to ``PRBS_BEATS`` is the fourth one accepted after
+``rst_n``. The first one is predicted from the cleared history and is never
+clean, and the next two must be clean to lock.
 
 Output stream
 -------------

@@ -281,6 +281,9 @@ static void prbs_vector(dm_bt_t *m, bt_vec_t *e) {
   }
   m->prbs_hist = hist;
 
+  // An all-zero end state obeys the recurrence but is not the sequence
+  if (hist == 0) clean = 0;
+
   e->prbs_counted = locked;
   e->prbs_errors = errors;
   if (!prbs_en) {

@@ -1,5 +1,5 @@
 // =============================================================================
-// dm_decoder_checker.sv : decoder latency, mapping and PRBS counter assertions
+// dm_decoder_checker.sv : decoder latency, mapping and PRBS checker assertions
 // =============================================================================
 
 module dm_decoder_checker
@@ -7,23 +7,26 @@ module dm_decoder_checker
 #(
     parameter int LANES = LANE_WIDTH_DEFAULT
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          late_valid,
-    input logic                          late_mlse,
-    input logic [  LANES-1:0][SYM_W-1:0] late_sym,
-    input logic [  LANES-1:0]            late_rel,
-    input logic                          precode_en,
-    input logic                          beat_valid,
-    input logic                          beat_mlse,
-    input logic [2*LANES-1:0]            beat_data,
-    input logic [  LANES-1:0]            beat_rel,
-    input logic                          prbs_clear,
-    input logic                          prbs_locked,
-    input logic [COUNT_W-1:0]            prbs_errors,
-    input logic [COUNT_W-1:0]            prbs_beats,
-    input logic                          check_valid,
-    input logic                          check_enable
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             late_valid,
+    input logic                             late_mlse,
+    input logic [     LANES-1:0][SYM_W-1:0] late_sym,
+    input logic [     LANES-1:0]            late_rel,
+    input logic                             precode_en,
+    input logic                             beat_valid,
+    input logic                             beat_mlse,
+    input logic [   2*LANES-1:0]            beat_data,
+    input logic [     LANES-1:0]            beat_rel,
+    input logic                             prbs_clear,
+    input logic                             prbs_locked,
+    input logic [   COUNT_W-1:0]            prbs_errors,
+    input logic [   COUNT_W-1:0]            prbs_beats,
+    input logic                             check_valid,
+    input logic                             check_enable,
+    input logic                             prbs_relock,
+    input logic [PRBS_ORDER-1:0]            prbs_seed,
+    input logic [PRBS_ORDER-1:0]            prbs_reference
 );
 
   localparam int BITS = 2 * LANES;
@@ -111,26 +114,40 @@ module dm_decoder_checker
     check_valid && !check_enable |=> !prbs_locked)
   else $error("PRBS checker stayed locked while disabled");
 
+  // ---------------------------------------------------------------------------
+  // PRBS lock seed
+  // ---------------------------------------------------------------------------
+  a_seed_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) prbs_relock |-> prbs_seed != '0)
+  else $error("PRBS checker locked from an all-zero seed");
+
+  a_reference_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) prbs_locked |-> prbs_reference != '0)
+  else $error("PRBS checker locked with an all-zero reference");
+
 endmodule
 
 bind dm_decoder dm_decoder_checker #(
     .LANES(LANES)
 ) u_decoder_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .late_valid  (late_tap.valid),
-    .late_mlse   (late_tap.mlse),
-    .late_sym    (late_tap.sym),
-    .late_rel    (late_tap.rel),
-    .precode_en  (cfg.precode_en),
-    .beat_valid  (beat.valid),
-    .beat_mlse   (beat.mlse),
-    .beat_data   (beat.data),
-    .beat_rel    (beat.rel),
-    .prbs_clear  (csr.prbs_clear),
-    .prbs_locked (csr.prbs_locked),
-    .prbs_errors (csr.prbs_errors),
-    .prbs_beats  (csr.prbs_beats),
-    .check_valid (u_prbs.valid_3),
-    .check_enable(u_prbs.enable_3)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .late_valid    (late_tap.valid),
+    .late_mlse     (late_tap.mlse),
+    .late_sym      (late_tap.sym),
+    .late_rel      (late_tap.rel),
+    .precode_en    (cfg.precode_en),
+    .beat_valid    (beat.valid),
+    .beat_mlse     (beat.mlse),
+    .beat_data     (beat.data),
+    .beat_rel      (beat.rel),
+    .prbs_clear    (csr.prbs_clear),
+    .prbs_locked   (csr.prbs_locked),
+    .prbs_errors   (csr.prbs_errors),
+    .prbs_beats    (csr.prbs_beats),
+    .check_valid   (u_prbs.valid_3),
+    .check_enable  (u_prbs.enable_3),
+    .prbs_relock   (u_prbs.relock),
+    .prbs_seed     (u_prbs.data_1[2*LANES-1-:dm_pkg::PRBS_ORDER]),
+    .prbs_reference(u_prbs.reference)
 );

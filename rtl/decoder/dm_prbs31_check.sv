@@ -81,8 +81,10 @@ module dm_prbs31_check
   state_t                  history;
   logic   [BITS+ORDER-1:0] received;
   logic   [    GROUPS-1:0] group_dirty;
+  logic                    seed_zero;
 
-  assign received = {in_data, history};
+  assign received  = {in_data, history};
+  assign seed_zero = !(|in_data[BITS-1-:ORDER]);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_predict
     logic [GROUP-1:0] miss;
@@ -106,20 +108,23 @@ module dm_prbs31_check
   logic [PRBS_BURST_W-1:0] burst_1;
   logic [        BITS-1:0] data_1;
   logic [      GROUPS-1:0] dirty_1;
+  logic                    seed_zero_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_1  <= 1'b0;
-      enable_1 <= 1'b0;
-      burst_1  <= '0;
-      data_1   <= '0;
-      dirty_1  <= '0;
+      valid_1     <= 1'b0;
+      enable_1    <= 1'b0;
+      burst_1     <= '0;
+      data_1      <= '0;
+      dirty_1     <= '0;
+      seed_zero_1 <= 1'b0;
     end else begin
-      valid_1  <= in_valid;
-      enable_1 <= in_enable;
-      burst_1  <= in_burst;
-      data_1   <= in_data;
-      dirty_1  <= group_dirty;
+      valid_1     <= in_valid;
+      enable_1    <= in_enable;
+      burst_1     <= in_burst;
+      data_1      <= in_data;
+      dirty_1     <= group_dirty;
+      seed_zero_1 <= seed_zero;
     end
   end
 
@@ -139,7 +144,10 @@ module dm_prbs31_check
   logic   relock;
   state_t reference;
 
-  assign clean_1 = !(|dirty_1);
+  // A vector ending in 31 zero bits is never clean, because zeros obey the
+  // recurrence but are not the sequence. The flag is registered in stage 0 to
+  // keep a 31-input OR out of the relock loop.
+  assign clean_1 = !(|dirty_1) && !seed_zero_1;
   assign relock  = valid_1 && enable_1 && clean_1 && valid_2 && enable_2 && clean_2 &&
                    !lock_after && !run_after;
 

@@ -28,8 +28,6 @@ module tb_decoder #(
   localparam int NOISE_START = 7000;
   localparam int NOISE_STOP = 7300;
   localparam logic [PRBS_ORDER-1:0] TX_SEED = 31'h2A5F_0C3D;
-  localparam int ZERO_RESET = 2;
-  localparam int ZERO_VECTORS = 4;
   localparam longint COUNT_MAX = (64'd1 << COUNT_W) - 1;
 
   // Counter saturation window: clean and locked first, then both counters
@@ -47,6 +45,21 @@ module tb_decoder #(
   localparam int RESET_COUNT = 5;
   localparam int RESET_START[RESET_COUNT] = '{0, 3000, 6000, 9500, 12000};
   localparam int RESET_LEN[RESET_COUNT] = '{4, 10, 1, 80, 3};
+
+  // All-zero windows after one reset: zeros on a cleared history, the
+  // sequence with its third vector ending in a 1 and 30 zeros, and zeros
+  // again while locked, first with BURST at 0 and then at ZERO_BURST
+  localparam int ZERO_RESET = 2;
+  localparam int ZERO_START = RESET_START[ZERO_RESET] + RESET_LEN[ZERO_RESET] + LATE_AT;
+  localparam int ZERO_VECTORS = 150;
+  localparam int SEED_AT = ZERO_START + ZERO_VECTORS + 2;
+  localparam logic [PRBS_ORDER-1:0] SEED_STATE = 31'h4000_0000;
+  localparam int HELD_START = SEED_AT + 41;
+  localparam int HELD_VECTORS = 40;
+  localparam int HOLD_VECTORS = 8;
+  localparam int HELD_END = HELD_START + HELD_VECTORS;
+  localparam int ZERO_END = HELD_END + 3;
+  localparam int ZERO_BURST = BITS / 4;
 
   // Coverage floors
   localparam int MIN_LOCKS = 8;
@@ -123,6 +136,10 @@ module tb_decoder #(
   int                                       reset_locks;
   int                                       firsts;
   int                                       zero_vectors;
+  int                                       seed_locks;
+  int                                       held_counted;
+  int                                       held_errors;
+  int                                       held_unlocks;
   int                                       counted_errors;
   int                                       beats_saturated;
   int                                       errors_saturated;
@@ -162,6 +179,20 @@ module tb_decoder #(
 
   function automatic logic prbs_next(input logic [PRBS_ORDER-1:0] state);
     return state[PRBS_ORDER-1] ^ state[PRBS_TAP-1];
+  endfunction
+
+  // State the given number of bits earlier in the sequence
+  function automatic logic [PRBS_ORDER-1:0] prbs_rewind(input logic [PRBS_ORDER-1:0] state,
+                                                        input int steps);
+    for (int i = 0; i < steps; i++) begin
+      state = {state[0] ^ state[PRBS_TAP], state[PRBS_ORDER-1:1]};
+    end
+    return state;
+  endfunction
+
+  function automatic bit in_zero_run(input int at);
+    return (at >= ZERO_START && at < ZERO_START + ZERO_VECTORS) ||
+        (at >= HELD_START && at < HELD_END);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -214,6 +245,10 @@ module tb_decoder #(
       history   = {history[PRBS_ORDER-2:0], bits[k]};
       reference = {reference[PRBS_ORDER-2:0], prbs_next(reference)};
     end
+
+    // an all-zero end state obeys the recurrence but is not the sequence
+    if (history == '0) clean = 1'b0;
+
     if (!cfg.prbs_en) begin
       if (locked) en_unlocks++;
       locked    = 1'b0;
@@ -222,10 +257,15 @@ module tb_decoder #(
       error_add[at+COUNT_LAG] = errors;
       beat_add[at+COUNT_LAG]  = 1;
       counted_errors += errors;
+      if (bits == '0) begin
+        held_counted++;
+        held_errors += errors;
+      end
       if (cfg.burst != 0 && errors >= int'(cfg.burst)) begin
         locked    = 1'b0;
         clean_run = 0;
         if (errors == int'(cfg.burst)) burst_unlocks++;
+        if (bits == '0) held_unlocks++;
       end
       if (cfg.burst != 0 && errors + 1 == int'(cfg.burst)) below_burst++;
     end else begin
@@ -235,6 +275,7 @@ module tb_decoder #(
         clean_run = 0;
         reference = history;
         locks++;
+        if (at == SEED_AT && reference == SEED_STATE) seed_locks++;
       end
     end
     lock_due[at+LOCK_LAG]   = 1'b1;
@@ -342,6 +383,13 @@ module tb_decoder #(
       cfg_now.prbs_en    = 1'b1;
     end
 
+    // checking on through the zero windows, BURST set for the held zeros
+    if (at + CFG_LAG >= ZERO_START && at + CFG_LAG < ZERO_END) begin
+      cfg_now.prbs_en = 1'b1;
+      if (at + CFG_LAG >= HELD_START + HOLD_VECTORS) cfg_now.burst = PRBS_BURST_W'(ZERO_BURST);
+      else if (at + CFG_LAG >= HELD_START) cfg_now.burst = '0;
+    end
+
     // checking on and no burst unlock through the saturation window
     if (at >= SATURATE_START - CFG_LAG && at < SATURATE_END) begin
       cfg_now.prbs_en = 1'b1;
@@ -377,14 +425,16 @@ module tb_decoder #(
       cfg_use = cfg_hist[at-CFG_LAG];
 
       // PRBS31 bits, tdata bit 0 first
+      if (at == SEED_AT - 2) tx_state = prbs_rewind(SEED_STATE, 3 * BITS);
       for (int k = 0; k < BITS; k++) begin
         bits[k]  = prbs_next(tx_state);
         tx_state = {tx_state[PRBS_ORDER-2:0], bits[k]};
       end
+      if (at == SEED_AT && tx_state != SEED_STATE) begin
+        $fatal(1, "seed vector ends in state %h, not %h", tx_state, SEED_STATE);
+      end
 
-      // all-zero start after one reset, clean only on a cleared history
-      if (at >= RESET_START[ZERO_RESET] + RESET_LEN[ZERO_RESET] + LATE_AT &&
-          at < RESET_START[ZERO_RESET] + RESET_LEN[ZERO_RESET] + LATE_AT + ZERO_VECTORS) begin
+      if (in_zero_run(at)) begin
         bits = '0;
         zero_vectors++;
       end
@@ -402,6 +452,7 @@ module tb_decoder #(
       endcase
       if (count < 0 || count > BITS) count = 0;
       if (in_saturation(at)) count = at >= PRELOAD_AT ? SATURATE_ERRORS : 0;
+      if (at >= ZERO_START && at < ZERO_END) count = 0;
       bits = bits ^ error_mask(count);
 
       // precoder matched to the decoder state
@@ -432,6 +483,21 @@ module tb_decoder #(
   // ---------------------------------------------------------------------------
   task automatic check(input int at);
     if (at < CHECK_FROM) return;
+
+    // zero windows against the datasheet rule, apart from the model
+    if (at >= ZERO_START && at < SEED_AT + LOCK_LAG &&
+        (csr.prbs_locked !== 1'b0 || csr.prbs_errors !== '0 || csr.prbs_beats !== '0)) begin
+      $fatal(1, "cycle %0d: zeros after reset, seen lock %0b errors %0d beats %0d", at,
+             csr.prbs_locked, csr.prbs_errors, csr.prbs_beats);
+    end
+    if (at >= HELD_START + HOLD_VECTORS + LOCK_LAG && at < HELD_END + 2 + LOCK_LAG &&
+        csr.prbs_locked !== 1'b0) begin
+      $fatal(1, "cycle %0d: locked on zeros after the burst unlock", at);
+    end
+    if ((at == SEED_AT + LOCK_LAG || at == HELD_END + 2 + LOCK_LAG) && csr.prbs_locked !== 1'b1) begin
+      $fatal(1, "cycle %0d: not locked after two clean vectors", at);
+    end
+
     if (beat.valid !== beat_due[at]) begin
       $fatal(1, "beat cycle %0d: valid expected %0b seen %0b", at, beat_due[at], beat.valid);
     end
@@ -467,6 +533,10 @@ module tb_decoder #(
     reset_locks      = 0;
     firsts           = 0;
     zero_vectors     = 0;
+    seed_locks       = 0;
+    held_counted     = 0;
+    held_errors      = 0;
+    held_unlocks     = 0;
     counted_errors   = 0;
     beats_saturated  = 0;
     errors_saturated = 0;
@@ -506,12 +576,18 @@ module tb_decoder #(
              clears, reset_locks, firsts, counted_errors);
     $display("tb_decoder: cycles at the limit, beats %0d errors %0d, clears at the limit %0d",
              beats_saturated, errors_saturated, saturated_clears);
+    $display("tb_decoder: zero vectors %0d, seed locks %0d, zeros checked %0d with %0d errors",
+             zero_vectors, seed_locks, held_counted, held_errors);
     if (locks < MIN_LOCKS || burst_unlocks < MIN_BURST || below_burst < MIN_BELOW ||
         en_unlocks < MIN_EN_UNLOCKS || clears < MIN_CLEARS || reset_locks < MIN_RESET_LOCK ||
-        firsts < MIN_FIRSTS || zero_vectors != ZERO_VECTORS || counted_errors < MIN_ERRORS ||
+        firsts < MIN_FIRSTS || counted_errors < MIN_ERRORS ||
         beats_saturated < MIN_SATURATED || errors_saturated < MIN_SATURATED ||
         saturated_clears != 1) begin
       $fatal(1, "coverage below its floor");
+    end
+    if (zero_vectors != ZERO_VECTORS + HELD_VECTORS || seed_locks != 1 ||
+        held_counted != HOLD_VECTORS + 1 || held_unlocks != 1 || held_errors < ZERO_BURST) begin
+      $fatal(1, "zero windows not run as planned");
     end
     $display("TEST PASSED");
     $finish;

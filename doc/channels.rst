@@ -192,23 +192,22 @@ read. The points are 19.33 dB (short), 26.98 dB (long) and 21.54 dB
 8. Measured Results
 -------------------
 
-The bit error ratios below were measured at pi code 0 with the designed FFE
-at cursor 8 and the slicer. The integer path uses the 8-bit samples, the
-10-bit taps and ``y = round(sum c x / 64)``.
+The bit error ratios below are printed by the model self-test
+``model/chan`` (``make test``), at pi code 0 with the designed FFE at cursor
+8 and the slicer. The integer path uses the 8-bit samples, the 10-bit taps
+and ``y = round(sum c x / 64)``, and runs 224,000 symbols with the precoder
+off and on. The double-precision path runs 1,000,000 symbols.
 
-===========  =============  =====================  ======================
-Profile      SNR            Integer path           Double precision
-===========  =============  =====================  ======================
-short        26.0 dB        0 in 2.0e7 bits        0 in 2.0e7 bits
-long         33.0 dB        0 in 2.0e7 bits        0 in 2.0e7 bits
-jittery      28.0 dB        0 in 2.0e7 bits        0 in 2.0e7 bits
-short        19.4 dB        9.4e-5                 9.4e-5
-long         27.2 dB        1.1e-4                 1.0e-4
-jittery      21.7 dB        1.0e-4                 1.0e-4
-===========  =============  =====================  ======================
-
-The results at the lower SNR are over 4.0e6 bits. The double-precision
-ratio at the SNR for 1e-4 changes by less than 5 % for cursors 4 to 16.
+===========  =============  ==========================  ======================
+Profile      SNR            Integer path                Double precision
+===========  =============  ==========================  ======================
+short        26.0 dB        0 in 448,000 bits, both     not run
+long         33.0 dB        0 in 448,000 bits, both     not run
+jittery      28.0 dB        0 in 448,000 bits, both     not run
+short        19.4 dB        not run                     9.2e-5
+long         27.2 dB        not run                     1.01e-4
+jittery      21.7 dB        not run                     9.7e-5
+===========  =============  ==========================  ======================
 
 9. Special Cases
 ----------------

@@ -28,7 +28,7 @@
 #define BT_SEQ_MLSE            1, DM_SEQ_CTRL_MLSE
 #define BT_SEQ_PRBS_LOL        2, DM_SEQ_CTRL_PRBS_LOL
 #define BT_SEQ_WIN_LOG2        DM_SEQ_LOCK_WIN_LOG2_LSB, DM_SEQ_LOCK_WIN_LOG2_MASK
-#define BT_SEQ_DRIFT           BT_SEQ_LOCK_DRIFT_LSB, BT_SEQ_LOCK_DRIFT_MASK
+#define BT_SEQ_DRIFT           DM_SEQ_LOCK_DRIFT_LSB, DM_SEQ_LOCK_DRIFT_MASK
 #define BT_SEQ_THRESH          DM_SEQ_LOCK_THRESH_LSB, DM_SEQ_LOCK_THRESH_MASK
 #define BT_SEQ_STEP            DM_SEQ_FREQ_STEP_LSB, DM_SEQ_FREQ_STEP_MASK
 #define BT_SEQ_BINS            DM_SEQ_FREQ_BINS_LSB, DM_SEQ_FREQ_BINS_MASK
@@ -40,17 +40,8 @@
 #define BT_SEQ_LOL_COUNT       DM_SEQ_LIMIT_LOL_COUNT_LSB, DM_SEQ_LIMIT_LOL_COUNT_MASK
 #define BT_FIELD(word, field)  bt_field((word), field)
 
-// SEQ_LOCK.DRIFT, with its reset of 16 codes while the register header lacks it
-#define BT_SEQ_LOCK_DRIFT_LSB  8
-#define BT_SEQ_LOCK_DRIFT_MASK 0x0000FF00u
-#ifdef DM_SEQ_LOCK_DRIFT_MASK
-#define BT_SEQ_LOCK_RESET      DM_SEQ_LOCK_RESET
-#else
-#define BT_SEQ_LOCK_RESET      (DM_SEQ_LOCK_RESET | 16u << BT_SEQ_LOCK_DRIFT_LSB)
-#endif
-
 // Bits that hold state in the registers without a mask in the header
-#define BT_SEQ_LOCK_MASK       (DM_SEQ_LOCK_WIN_LOG2_MASK | BT_SEQ_LOCK_DRIFT_MASK | \
+#define BT_SEQ_LOCK_MASK       (DM_SEQ_LOCK_WIN_LOG2_MASK | DM_SEQ_LOCK_DRIFT_MASK | \
                                 DM_SEQ_LOCK_THRESH_MASK)
 #define BT_SEQ_FREQ_MASK       (DM_SEQ_FREQ_STEP_MASK | DM_SEQ_FREQ_BINS_MASK)
 #define BT_SEQ_TIME_MASK       (DM_SEQ_TIME_DWELL_MASK | DM_SEQ_TIME_LOCK_GOOD_MASK | \

@@ -80,7 +80,7 @@ void bt_loops_regs_reset(dm_bt_t *m) {
   r->adapt_ctrl = DM_ADAPT_CTRL_RESET;
   r->adapt_init = DM_ADAPT_INIT_RESET;
   r->seq_ctrl = DM_SEQ_CTRL_RESET;
-  r->seq_lock = BT_SEQ_LOCK_RESET;
+  r->seq_lock = DM_SEQ_LOCK_RESET;
   r->seq_freq = DM_SEQ_FREQ_RESET;
   r->seq_time = DM_SEQ_TIME_RESET;
   r->seq_limit = DM_SEQ_LIMIT_RESET;

@@ -419,7 +419,7 @@ static const reg_entry_t regs[] = {
   {"ADAPT_TARGET",   DM_ADAPT_TARGET,     1,         ACC_RO,  BT_ADAPT_TARGET_MASK, DM_ADAPT_TARGET_RESET, 0, 0},
   {"ADAPT_UPDATES",  DM_ADAPT_UPDATES,    1,         ACC_RO,  0xFFFFFFFFu, DM_ADAPT_UPDATES_RESET,  0, 0},
   {"SEQ_CTRL",       DM_SEQ_CTRL,         1,         ACC_RW,  DM_SEQ_CTRL_MASK, DM_SEQ_CTRL_RESET,   0, 0},
-  {"SEQ_LOCK",       DM_SEQ_LOCK,         1,         ACC_RW,  BT_SEQ_LOCK_MASK, BT_SEQ_LOCK_RESET,   0, 0},
+  {"SEQ_LOCK",       DM_SEQ_LOCK,         1,         ACC_RW,  BT_SEQ_LOCK_MASK, DM_SEQ_LOCK_RESET,   0, 0},
   {"SEQ_FREQ",       DM_SEQ_FREQ,         1,         ACC_RW,  BT_SEQ_FREQ_MASK, DM_SEQ_FREQ_RESET,   0, 0},
   {"SEQ_TIME",       DM_SEQ_TIME,         1,         ACC_RW,  BT_SEQ_TIME_MASK, DM_SEQ_TIME_RESET,   0, 0},
   {"SEQ_LIMIT",      DM_SEQ_LIMIT,        1,         ACC_RW,  DM_SEQ_LIMIT_MASK, DM_SEQ_LIMIT_RESET, 0, 0},

@@ -121,10 +121,15 @@ low when the measure is below ``LOS_LOW`` and high when it is at least
 ``LOS_HIGH``. LOS is asserted after ``ASSERT_COUNT`` consecutive low windows
 and released after ``RELEASE_COUNT`` consecutive high windows. A count of 0
 acts as 1. LOS is asserted from ``rst_n`` until the first release. It is a
-status only, and the data path runs on regardless. The window length is taken
-when a window opens, and the levels and counts are read when a window ends.
-LOS changes in cycle ``v + 9``, where ``v`` is the last vector of the
-deciding window.
+status only, and the data path runs on regardless. LOS changes in cycle
+``v + 9``, where ``v`` is the last vector of the deciding window.
+
+Every window runs with one set of settings. The five fields of
+``LOS_THRESH`` and ``LOS_TIME`` are taken as they stand in cycle ``f + 6``,
+where ``f`` is the first vector of the window, and are held until the window
+is judged. A write in the access phase of cycle ``t``, or ``presetn`` low in
+cycle ``t``, therefore applies from the first window that starts with vector
+``t - 5`` or later.
 
 FFE
 ---

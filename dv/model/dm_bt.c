@@ -209,26 +209,24 @@ static int los_run(int run, int hit) {
   return run < LOS_RUN_MAX ? run + 1 : LOS_RUN_MAX;
 }
 
-// LOS reads its registers as they stand when a vector leaves the ingress.
-// The first vector of a window fixes its length, and the last one brings the
-// levels and counts that judge the window.
+// A window takes every LOS setting in the cycle its first vector reaches the
+// accumulator and keeps them until it is judged.
 static void los_vector(dm_bt_t *m, const bt_vec_t *e) {
-  bt_cfg_t now;
-  bt_regs_snapshot(m, &now);
-  if (m->los_count == 0) m->los_win_log2 = now.los_win_log2;
+  const bt_cfg_t *w = &m->los_window;
+  if (m->los_count == 0) bt_regs_snapshot(m, &m->los_window);
   for (int p = 0; p < 32; p++) m->los_sum += abs(e->c[p]);
   m->los_count++;
-  if (m->los_count < (1 << m->los_win_log2)) return;
+  if (m->los_count < (1 << w->los_win_log2)) return;
 
-  int64_t measure = m->los_sum >> (5 + m->los_win_log2);
-  int low = measure < now.los_low;
-  int high = measure >= now.los_high;
+  int64_t measure = m->los_sum >> (5 + w->los_win_log2);
+  int low = measure < w->los_low;
+  int high = measure >= w->los_high;
   m->los_sum = 0;
   m->los_count = 0;
   m->los_low_run = los_run(m->los_low_run, low);
   m->los_high_run = los_run(m->los_high_run, high);
-  int need_assert = now.los_assert ? now.los_assert : 1;
-  int need_release = now.los_release ? now.los_release : 1;
+  int need_assert = w->los_assert ? w->los_assert : 1;
+  int need_release = w->los_release ? w->los_release : 1;
   if (!m->los_decided && m->los_low_run >= need_assert) m->los_decided = 1;
   else if (m->los_decided && m->los_high_run >= need_release) m->los_decided = 0;
 }
@@ -520,8 +518,8 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
   m->adapt_enable = 0;
   bt_loops_begin(m);
 
-  // loss of signal for the vector leaving the ingress now
-  int64_t v = m->cycle - DM_BT_AT_INGRESS;
+  // loss of signal for the vector at the accumulator now
+  int64_t v = m->cycle - LOS_AT;
   if (!m->rst_n) {
     m->los_decided = 1;
     m->los_sum = 0;
@@ -529,7 +527,7 @@ void dm_bt_begin(dm_bt_t *m, int rst_n, int presetn) {
     m->los_low_run = 0;
     m->los_high_run = 0;
     for (int i = 0; i < LINE_RING; i++) m->los_line[i] = 1;
-  } else if (bt_valid_at(m, v, DM_BT_AT_INGRESS)) {
+  } else if (bt_valid_at(m, v, LOS_AT)) {
     bt_vec_t *e = vec_at(m, v);
     if (e) los_vector(m, e);
   }

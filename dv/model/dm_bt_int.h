@@ -72,7 +72,8 @@
 #define PRBS_WORDS     (2 * DM_BT_LANES_MAX / 32)
 #define LINE_RING      8
 #define LINE_MASK      (LINE_RING - 1)
-#define LOS_LAG        5                     // ingress output to STATUS.LOS
+#define LOS_AT         6                     // vector at the LOS accumulator
+#define LOS_LAG        3                     // LOS accumulator to STATUS.LOS
 #define LOS_RUN_MAX    255
 #define PRBS_LOCK_LAG  4                     // decoder edge to STATUS.PRBS_LOCK
 #define PRBS_COUNT_LAG 5                     // decoder edge to the counters
@@ -371,7 +372,7 @@ struct dm_bt {
   int      los_line[LINE_RING];     // STATUS.LOS per cycle, index cycle
   int64_t  los_sum;
   int      los_count;
-  int      los_win_log2;            // length of the open window
+  bt_cfg_t los_window;              // settings of the open window
   int      los_low_run;
   int      los_high_run;
 

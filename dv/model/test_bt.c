@@ -425,32 +425,33 @@ static void test_los(void) {
   CHECK(reassert == first + 2, "low run of three reasserts, %lld", (long long)(reassert - first));
   dm_bt_free(r.m);
 
-  // a window keeps the length it opened with, the levels come at its end,
-  // both as the registers stand when the vector leaves the ingress
-  rig_open(&r, 32);
-  rig_write(&r, NULL, DM_LOS_THRESH, (56u << 8) | 77u);
-  rig_write(&r, NULL, DM_LOS_TIME, (252u << 16) | (182u << 8) | 2u);
-  r.rst_n = 0;
-  rig_idle(&r, NULL, 1);
-  r.rst_n = 1;
-  first = dm_bt_cycle(r.m) + 1;
-  for (int i = 0; i < 41; i++) los_step(&r, 60, &los, &last);
-  CHECK(los, "still asserted under the old counts");
+  // presetn in cycle f + 5 reaches the window that starts with vector f, and
+  // presetn in cycle f + 6 only the next one
+  static const int preset_at[2] = {5, 6};
+  static const int release_after[2] = {44 + 255, 48 + 255};
+  for (int k = 0; k < 2; k++) {
+    rig_open(&r, 32);
+    rig_write(&r, NULL, DM_LOS_THRESH, (56u << 8) | 77u);
+    rig_write(&r, NULL, DM_LOS_TIME, (252u << 16) | (182u << 8) | 2u);
+    r.rst_n = 0;
+    rig_idle(&r, NULL, 1);
+    r.rst_n = 1;
+    first = dm_bt_cycle(r.m) + 1;
+    for (int i = 0; i < 44 + preset_at[k]; i++) los_step(&r, 60, &los, &last);
+    CHECK(los, "still asserted under the old counts");
 
-  // presetn in the cycle in which vector first + 44, the first of its window,
-  // leaves the ingress
-  for (int i = 0; i < 7; i++) los_step(&r, 60, &los, &last);
-  r.presetn = 0;
-  los_step(&r, 60, &los, &last);
-  r.presetn = 1;
-  release = -1;
-  for (int i = 0; i < 30; i++) {
+    r.presetn = 0;
     los_step(&r, 60, &los, &last);
-    if (!los && release < 0) release = last;
+    r.presetn = 1;
+    release = -1;
+    for (int i = 0; i < 320; i++) {
+      los_step(&r, 60, &los, &last);
+      if (!los && release < 0) release = last;
+    }
+    CHECK(release == first + release_after[k], "presetn in cycle f + %d, release %lld",
+          preset_at[k], (long long)(release - first));
+    dm_bt_free(r.m);
   }
-  CHECK(release == first + 47, "window of four ends with the defaults, %lld",
-        (long long)(release - first));
-  dm_bt_free(r.m);
 }
 
 // -----------------------------------------------------------------------------

@@ -7,12 +7,13 @@ module dm_ingress_checker
 #(
     parameter int LANES = LANE_WIDTH_DEFAULT
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           in_valid,
-    input logic                           out_valid,
-    input logic [LANES-1:0][SAMPLE_W-1:0] out_sample,
-    input logic                           los
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               in_valid,
+    input logic                               out_valid,
+    input logic [    LANES-1:0][SAMPLE_W-1:0] out_sample,
+    input logic [LOS_WIN_W-1:0]               los_win_log2,
+    input logic                               los
 );
 
   // ---------------------------------------------------------------------------
@@ -51,5 +52,44 @@ module dm_ingress_checker
   a_los_reset :
   assert property (@(posedge clk) !rst_n |=> los)
   else $error("LOS not asserted after rst_n");
+
+  // The windows are followed two cycles behind the output valid, where the
+  // detector takes each window's length, and a change of LOS must come three
+  // cycles after a window ends.
+  localparam int POSITION_W = (1 << LOS_WIN_W) - 1;
+
+  logic [           1:0] window_valid_q;
+  logic [POSITION_W-1:0] window_position;
+  logic [ LOS_WIN_W-1:0] window_log2_q;
+  logic [ LOS_WIN_W-1:0] window_log2;
+  logic                  window_end;
+  logic [           2:0] window_end_q;
+
+  assign window_log2 = window_position == '0 ? los_win_log2 : window_log2_q;
+  assign window_end  = window_valid_q[1] && window_position == POSITION_W'((1 << window_log2) - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid_q  <= '0;
+      window_position <= '0;
+      window_log2_q   <= '0;
+      window_end_q    <= '0;
+    end else begin
+      window_valid_q <= {window_valid_q[0], out_valid};
+      window_end_q   <= {window_end_q[1:0], window_end};
+      if (window_valid_q[1]) begin
+        window_log2_q   <= window_log2;
+        window_position <= window_end ? '0 : window_position + 1'b1;
+      end
+    end
+  end
+
+  a_los_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      los
+  ) |-> window_end_q[2])
+  else $error("LOS changed other than three cycles after a window ended");
 
 endmodule

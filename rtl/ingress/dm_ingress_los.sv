@@ -77,31 +77,32 @@ module dm_ingress_los
   // ---------------------------------------------------------------------------
   // Window accumulation
   // ---------------------------------------------------------------------------
-  // The window length is taken from the setting when a window opens and kept
-  // to its end, so a change never produces a window of mixed length.
-  logic [WINDOW_LOG2_MAX-1:0] position;
-  logic [      LOS_WIN_W-1:0] window_log2_q;
-  logic [      LOS_WIN_W-1:0] window_log2;
-  logic [       WINDOW_W-1:0] accumulator;
-  logic                       window_last;
+  // Every setting of a window is taken in the cycle its first vector reaches
+  // the accumulator and held in window_cfg_q until the window is judged. The
+  // next window can open in the cycle after a last vector and overwrite the
+  // snapshot, so the counts are carried one stage further with the class.
+  logic     [WINDOW_LOG2_MAX-1:0] position;
+  los_cfg_t                       window_cfg_q;
+  los_cfg_t                       window_cfg;
+  logic     [       WINDOW_W-1:0] accumulator;
+  logic                           window_last;
 
-  logic [       WINDOW_W-1:0] window_sum_q;
-  logic [      LOS_WIN_W-1:0] window_shift_q;
-  logic                       window_done_q;
+  logic     [       WINDOW_W-1:0] window_sum_q;
+  logic                           window_done_q;
 
-  assign window_log2 = position == '0 ? cfg.win_log2 : window_log2_q;
-  assign window_last = position == WINDOW_LOG2_MAX'((1 << window_log2) - 1);
+  assign window_cfg  = position == '0 ? cfg : window_cfg_q;
+  assign window_last = position == WINDOW_LOG2_MAX'((1 << window_cfg.win_log2) - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       position      <= '0;
-      window_log2_q <= '0;
+      window_cfg_q  <= '0;
       accumulator   <= '0;
       window_done_q <= 1'b0;
     end else begin
       window_done_q <= vector_valid_q && window_last;
       if (vector_valid_q) begin
-        window_log2_q <= window_log2;
+        window_cfg_q <= window_cfg;
         if (window_last) begin
           position    <= '0;
           accumulator <= '0;
@@ -114,23 +115,26 @@ module dm_ingress_los
   end
 
   always_ff @(posedge clk) begin
-    window_sum_q   <= accumulator + WINDOW_W'(vector_sum_q);
-    window_shift_q <= window_log2;
+    window_sum_q <= accumulator + WINDOW_W'(vector_sum_q);
   end
 
   // ---------------------------------------------------------------------------
   // Window measure and classification
   // ---------------------------------------------------------------------------
-  logic [WINDOW_W-1:0] measure;
-  logic                low_q;
-  logic                high_q;
-  logic                class_done_q;
+  logic [   WINDOW_W-1:0] measure;
+  logic                   low_q;
+  logic                   high_q;
+  logic                   class_done_q;
+  logic [LOS_COUNT_W-1:0] assert_count_q;
+  logic [LOS_COUNT_W-1:0] release_count_q;
 
-  assign measure = window_sum_q >> (POSITION_LOG2 + 32'(window_shift_q));
+  assign measure = window_sum_q >> (POSITION_LOG2 + 32'(window_cfg_q.win_log2));
 
   always_ff @(posedge clk) begin
-    low_q  <= measure < WINDOW_W'(cfg.low);
-    high_q <= measure >= WINDOW_W'(cfg.high);
+    low_q           <= measure < WINDOW_W'(window_cfg_q.low);
+    high_q          <= measure >= WINDOW_W'(window_cfg_q.high);
+    assert_count_q  <= window_cfg_q.assert_count;
+    release_count_q <= window_cfg_q.release_count;
   end
 
   always_ff @(posedge clk) begin
@@ -154,8 +158,8 @@ module dm_ingress_los
 
   localparam logic [LOS_COUNT_W-1:0] RUN_MAX = '1;
 
-  assign assert_count  = cfg.assert_count == '0 ? LOS_COUNT_W'(1) : cfg.assert_count;
-  assign release_count = cfg.release_count == '0 ? LOS_COUNT_W'(1) : cfg.release_count;
+  assign assert_count  = assert_count_q == '0 ? LOS_COUNT_W'(1) : assert_count_q;
+  assign release_count = release_count_q == '0 ? LOS_COUNT_W'(1) : release_count_q;
   assign low_run_next  = !low_q ? '0 : (low_run == RUN_MAX ? RUN_MAX : low_run + 1'b1);
   assign high_run_next = !high_q ? '0 : (high_run == RUN_MAX ? RUN_MAX : high_run + 1'b1);
 

@@ -37,7 +37,8 @@ Test            Content
                 every block position, enable and valid gaps, resets in flight,
                 settings under traffic, counters and their clear
 ``ingress``     Alignment, correction arithmetic, settings timing, LOS windows
-                and thresholds, resets
+                and thresholds, LOS settings written around every window
+                boundary, resets
 ``ram_1r1w``    Delay line on flops and on a macro tiling, same-address reads
 ``ffe``         Every output against the bit-true model, all cursors, full
                 scale, commits from every source at offsets -2 to +2,
@@ -45,7 +46,8 @@ Test            Content
 ``slicer``      Thresholds, ties, margins, the 50-cycle delay, the path select
                 with a driven MLSE input, settings timing, resets
 ``decoder``     Precoding inverse with carries, Gray decode, PRBS31 lock,
-                counting, burst unlock, enable, clear, lags, resets
+                no lock on an all-zero stream, counting, burst unlock, enable,
+                clear, lags, resets
 ``stream``      Sink contract, drops and gaps, start on empty, drain, resets,
                 lock gating, occupancy, against a queue model
 ``tical``       TI-ADC calibration with the ingress and the channel model in a

@@ -524,8 +524,9 @@ static void prbs_seed(prbs_gen_t *g) {
   g->k = 31;
 }
 
+static const int gray_to_level[4] = {0, 1, 3, 2};
+
 static void prbs_vector_samples(prbs_gen_t *g, int8_t *s, int lanes) {
-  static const int gray_to_level[4] = {0, 1, 3, 2};
   for (int p = 0; p < lanes; p++) {
     int lsb = prbs_next(g);
     int msb = prbs_next(g);
@@ -614,6 +615,211 @@ static void test_prbs(void) {
   rig_write(&r, NULL, DM_PRBS_CTRL, DM_PRBS_CTRL_CLEAR);
   rig_idle(&r, NULL, 1);
   CHECK(dm_bt_prbs_beats(r.m) == 0 && beats != 0, "clear");
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
+// PRBS31 on an all-zero stream
+// -----------------------------------------------------------------------------
+// The lock after vector v shows in cycle v + 66, its count in cycle v + 67
+#define PRBS_LOCK_SHOWS  66
+#define PRBS_COUNT_SHOWS 67
+#define PRBS_RUN         1024
+
+typedef struct {
+  rig_t   *r;
+  int64_t  base;
+  int      lock[PRBS_RUN];
+  int      counted[PRBS_RUN];
+  uint32_t errors[PRBS_RUN];
+  int      write;
+  uint32_t addr;
+  uint32_t wdata;
+  int64_t  bad_at;
+  int      bad_lock;
+  uint32_t bad_errors;
+  uint32_t bad_beats;
+} prbs_run_t;
+
+// The run starts with the next vector, and every vector from then on must go
+// through prbs_send with its expected outcome.
+static void prbs_run_open(prbs_run_t *run, rig_t *r) {
+  memset(run, 0, sizeof(*run));
+  run->r = r;
+  run->base = dm_bt_cycle(r->m) + 1;
+  run->bad_at = -1;
+}
+
+static void prbs_send(prbs_run_t *run, const int8_t *s, int lock_after, int counted,
+                      uint32_t errors) {
+  dm_bt_t *m = run->r->m;
+  dm_bt_begin(m, run->r->rst_n, run->r->presetn);
+  int64_t t = dm_bt_cycle(m);
+  int64_t n = t - run->base;
+  if (n < 0 || n >= PRBS_RUN) {
+    CHECK(0, "PRBS run slot %lld", (long long)n);
+    dm_bt_end(m, run->r->tready);
+    return;
+  }
+  run->lock[n] = lock_after;
+  run->counted[n] = counted;
+  run->errors[n] = errors;
+
+  // outputs of cycle t
+  int lock = n >= PRBS_LOCK_SHOWS ? run->lock[n - PRBS_LOCK_SHOWS] : 0;
+  uint32_t beats = 0, sum = 0;
+  for (int64_t k = 0; k <= n - PRBS_COUNT_SHOWS; k++) {
+    beats += (uint32_t)run->counted[k];
+    sum += run->counted[k] ? run->errors[k] : 0;
+  }
+  int seen_lock = dm_bt_prbs_locked(m);
+  uint32_t seen_errors = dm_bt_prbs_errors(m);
+  uint32_t seen_beats = dm_bt_prbs_beats(m);
+  if ((seen_lock != lock || seen_errors != sum || seen_beats != beats) && run->bad_at < 0) {
+    run->bad_at = n;
+    run->bad_lock = seen_lock;
+    run->bad_errors = seen_errors;
+    run->bad_beats = seen_beats;
+  }
+
+  // pending register write
+  if (run->write) {
+    uint32_t prdata = 0, mask = 0;
+    int err = 0, known = 0;
+    dm_bt_apb(m, 1, run->addr, run->wdata, 0xF, &prdata, &mask, &err, &known);
+    run->write = 0;
+  }
+  dm_bt_sample(m, s);
+  dm_bt_end(m, run->r->tready);
+}
+
+static void prbs_run_check(prbs_run_t *run, const char *what) {
+  CHECK(run->bad_at < 0, "%s: first mismatch in cycle base + %lld, lock %d errors %u beats %u",
+        what, (long long)run->bad_at, run->bad_lock, run->bad_errors, run->bad_beats);
+  run->bad_at = -1;
+}
+
+// Reference bits of one vector that is not sent, returns its count of 1s
+static uint32_t prbs_skip(prbs_gen_t *g, int lanes) {
+  uint32_t ones = 0;
+  for (int k = 0; k < 2 * lanes; k++) ones += (uint32_t)prbs_next(g);
+  return ones;
+}
+
+static void bits_to_samples(const uint8_t *bit, int8_t *s, int lanes) {
+  for (int p = 0; p < lanes; p++)
+    s[p] = level_sample[gray_to_level[(bit[2 * p + 1] << 1) | bit[2 * p]]];
+}
+
+static int any_bit(const uint8_t *bit, int n) {
+  for (int k = 0; k < n; k++)
+    if (bit[k]) return 1;
+  return 0;
+}
+
+static void test_prbs_zero(void) {
+  rig_t r;
+  int lanes = 224;
+  int8_t s[DM_BT_LANES_MAX], zero[DM_BT_LANES_MAX];
+  static prbs_run_t run;
+  prbs_gen_t g;
+  rig_open(&r, lanes);
+  prbs_seed(&g);
+  for (int p = 0; p < lanes; p++) zero[p] = level_sample[0];
+
+  rig_write(&r, zero, DM_CTRL, DM_CTRL_PRBS_EN | DM_CTRL_LANE_EN | DM_CTRL_HOST_LOCK);
+  rig_write(&r, zero, DM_PRBS_CFG, 0);
+  r.rst_n = 0;
+  rig_idle(&r, zero, 2);
+  r.rst_n = 1;
+  prbs_run_open(&run, &r);
+
+  // decoded zeros obey the recurrence from the cleared history
+  for (int i = 0; i < 200; i++) prbs_send(&run, zero, 0, 0, 0);
+  prbs_run_check(&run, "all-zero stream after rst_n");
+  uint32_t tdata[DM_BT_TDATA_WORDS], rel[DM_BT_TUSER_WORDS];
+  uint32_t ored = 0;
+  int decoded = dm_bt_vector_beat(r.m, run.base + 10, tdata, rel, NULL);
+  for (int w = 0; w < 2 * lanes / 32; w++) ored |= tdata[w];
+  CHECK(decoded && ored == 0, "zero vector decodes to 0 bits");
+  int err = 0;
+  uint32_t status = rig_read(&r, zero, DM_STATUS, &err);
+  CHECK(!err && !(status & DM_STATUS_PRBS_LOCK), "STATUS.PRBS_LOCK 0 on zeros");
+  CHECK(rig_read(&r, zero, DM_PRBS_ERRORS, NULL) == 0, "PRBS_ERRORS 0 on zeros");
+  CHECK(rig_read(&r, zero, DM_PRBS_BEATS, NULL) == 0, "PRBS_BEATS 0 on zeros");
+
+  // the first PRBS31 vector meets a zero history, the next two lock
+  prbs_run_open(&run, &r);
+  for (int i = 0; i < 100; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    prbs_send(&run, s, i >= 2, i >= 3, 0);
+  }
+  prbs_run_check(&run, "PRBS31 after zeros");
+
+  // zeros while locked with BURST 0 count every reference 1 and keep the lock
+  for (int i = 0; i < 3; i++) prbs_send(&run, zero, 1, 1, prbs_skip(&g, lanes));
+  for (int i = 0; i < 80; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    prbs_send(&run, s, 1, 1, 0);
+  }
+  prbs_run_check(&run, "zeros while locked, BURST 0");
+
+  // BURST equal to the 1s of the next zero vector unlocks on it
+  prbs_gen_t ahead = g;
+  for (int i = 0; i < 70; i++) prbs_skip(&ahead, lanes);
+  uint32_t ones = prbs_skip(&ahead, lanes);
+  run.write = 1;
+  run.addr = DM_PRBS_CFG;
+  run.wdata = ones;
+  for (int i = 0; i < 70; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    prbs_send(&run, s, 1, 1, 0);
+  }
+  CHECK(prbs_skip(&g, lanes) == ones, "reference ahead");
+  prbs_send(&run, zero, 0, 1, ones);
+  for (int i = 0; i < 150; i++) {
+    prbs_skip(&g, lanes);
+    prbs_send(&run, zero, 0, 0, 0);
+  }
+  prbs_run_check(&run, "zeros while locked, burst unlock");
+
+  // PRBS31 again locks after two clean vectors
+  for (int i = 0; i < 100; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    prbs_send(&run, s, i >= 2, i >= 3, 0);
+  }
+  prbs_run_check(&run, "PRBS31 after the burst unlock");
+  dm_bt_free(r.m);
+
+  // The seed vector ends in 1 and 30 zeros, which is a state of the sequence.
+  // Its bits and those of the two vectors before it are run backwards from
+  // that state with b[k] = b[k+31] xor b[k+3].
+  enum { SEED_VECTORS = 3 };
+  static uint8_t bit[SEED_VECTORS * 2 * DM_BT_LANES_MAX];
+  int nbits = SEED_VECTORS * 2 * lanes;
+  memset(bit, 0, sizeof(bit));
+  bit[nbits - 31] = 1;
+  for (int k = nbits - 32; k >= 0; k--) bit[k] = bit[k + 31] ^ bit[k + 3];
+  CHECK(any_bit(bit, 28), "first vector not clean from the cleared history");
+  memset(&g, 0, sizeof(g));
+  for (int k = nbits - 64; k < nbits; k++) g.bit[k & 63] = bit[k];
+  g.k = nbits;
+
+  rig_open(&r, lanes);
+  rig_write(&r, zero, DM_CTRL, DM_CTRL_PRBS_EN | DM_CTRL_LANE_EN | DM_CTRL_HOST_LOCK);
+  r.rst_n = 0;
+  rig_idle(&r, zero, 2);
+  r.rst_n = 1;
+  prbs_run_open(&run, &r);
+  for (int i = 0; i < SEED_VECTORS; i++) {
+    bits_to_samples(bit + i * 2 * lanes, s, lanes);
+    prbs_send(&run, s, i == SEED_VECTORS - 1, 0, 0);
+  }
+  for (int i = 0; i < 80; i++) {
+    prbs_vector_samples(&g, s, lanes);
+    prbs_send(&run, s, 1, 1, 0);
+  }
+  prbs_run_check(&run, "seed vector ending in 1 and 30 zeros");
   dm_bt_free(r.m);
 }
 
@@ -2713,6 +2919,7 @@ int main(void) {
   test_los();
   test_precode();
   test_prbs();
+  test_prbs_zero();
   test_stream();
   test_regs();
   test_priority();

@@ -28,7 +28,8 @@ testbench checks it against a C reference model over DPI-C.
 The following units are built and tested in this release.
 
 - Ingress with per-slice alignment, offset and gain correction, and a
-  loss-of-signal detector with hysteresis.
+  loss-of-signal detector with hysteresis whose settings are taken once per
+  window.
 - A 32-tap FFE at full parallelism with 10-bit coefficients, a selectable
   cursor, exact sums with rounding and saturation, and Booth-recoded partial
   products in a 4:2 compressor tree. Active, shadow, staging and preset banks
@@ -44,7 +45,8 @@ The following units are built and tested in this release.
   counting and reliability flags from the survivor metric margin. The path
   select moves between the slicer and the MLSE per vector at run time.
 - A decoder with the optional 1/(1+D) mod-4 precoding inverse, Gray decode
-  and a PRBS31 checker that runs 448 bits per cycle.
+  and a PRBS31 checker that runs 448 bits per cycle and never locks on an
+  all-zero stream.
 - An AXI4-Stream output FIFO with the sink contract, drop counting and gap
   marking.
 - Clock recovery: a Mueller-Muller detector on the target levels summed
@@ -85,8 +87,9 @@ at full width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
 `make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
 one FFE position, all outside CI. `make acq-model` runs the bit-true model
 closed loop against the channel model at nine corners of profile and
-offset. `make octal` builds and runs the eight-lane testbench (eight lanes
-at width 32, each with its own channel and APB port). `make snr-points`
+offset. `make octal` builds and runs only the eight-lane test, which
+`make test` also runs (eight lanes at width 32, each with its own channel
+and APB port). `make snr-points`
 reruns the double-precision search for the SNR points of the BER tests,
 which are kept in `dv/tests/cases/snr_points.txt`. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
 and the OpenROAD flow scripts with ASAP7, as installed on the build machine.
@@ -99,10 +102,11 @@ configuration. It has not been run in this release (see known issues).
 Each figure below names the target that measured it. The data-path tests
 load coefficients and the level table from the host. The loop tests program
 the preset, the slicer thresholds and margin from the channel's FFE design
-and then leave the lane to the sequencer. In every lane test the scoreboard
-compares `pi_code`, every observation point, every beat and every register
-read with the bit-true model in every cycle, and no loop test showed a
-mismatch. One `.ci/run` on a clean clone took 69 minutes on eight cores.
+and then leave the lane to the sequencer. In every single-lane test the
+scoreboard compares `pi_code`, every observation point, every beat and every
+register read with the bit-true model in every cycle, and no loop test showed
+a mismatch. The eight-lane test has no bit-true model and checks each lane
+against its own transmitter and against an undisturbed run. One `.ci/run` on a clean clone took 69 minutes on eight cores.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -127,8 +131,7 @@ mismatch. One `.ci/run` on a clean clone took 69 minutes on eight cores.
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
 | Mutants, 60 deliberate one-line faults on copies of the RTL | 53 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| MLSE, one block (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
-| FFE, one position, levels kept as modules (previous release) | 22,532 cells, 2,600.6 um2, worst slack +1,184 ps | `make synth-ffe` |
+| MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
 
@@ -156,21 +159,24 @@ cold start, adaptation under its ownership) is given below.
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20% port
 delays (`make synth`). The replicated FFE position and MLSE block are timed
-once and multiplied. The register file, the calibration, the monitor and the
-MLSE shared logic were synthesized again once the calibration and the
-monitor were in the lane (`make synth-unit-<name>`). The other rows are from
-the previous run of `make synth`, and their sources have not changed since.
+once and multiplied. The ingress and the decoder were synthesized again
+after this release's changes to the LOS settings and the PRBS31 checker, and
+the register file, the calibration and the monitor once the calibration and
+the monitor were in the lane (`make synth-unit-<name>`). The MLSE
+shared-logic row predates the MLSE's merge-count output. The other rows are
+from the previous run of `make synth`, and their sources have not changed
+since.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
-| Ingress | 176,917 | 22,981.1 | +1,055 | whole unit |
+| Ingress | 177,229 | 23,026.1 | +1,055 | whole unit |
 | FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
 | FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
 | Slicer and delay line | 73,415 | 20,253.6 | +794 | whole unit |
 | Level estimator | 14,222 | 1,429.6 | +710 | whole unit |
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
 | MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
-| Decoder | 14,850 | 2,471.8 | +970 | whole unit |
+| Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
 | Register file | 21,053 | 2,759.4 | +1,059 | whole unit |
 | Clock recovery | 108,562 | 13,727.6 | +6 | whole unit |
@@ -178,7 +184,7 @@ the previous run of `make synth`, and their sources have not changed since.
 | Link sequencer | 3,019 | 372.1 | +391 | whole unit |
 | TI-ADC calibration | 86,908 | 10,224.1 | +396 | whole unit |
 | Monitor | 34,039 | 6,213.4 | +842 | whole unit |
-| Total in the lane | 11,672,562 | 1,372,941.1 | +6 | sum of the rows |
+| Total in the lane | 11,673,121 | 1,373,016.3 | +6 | sum of the rows |
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only.
@@ -257,12 +263,15 @@ placement, on data pins only.
   lane tests against the model. An `INIT` followed by a table write in the
   next cycle cannot be produced from APB, so that priority case is covered
   only by the bound checker.
-- The delay line holds 139,776 bits at full width against about 90 kbit in
-  the plan, because it carries `y` at full width.
+- The delay line holds 139,776 bits at full width, because it carries `y`
+  at full width as well as the decisions.
 - An ownership change refused because a commit is pending can now be
   reached from the APB port (a host commit in the cycle of the sequencer's
   shadow commit), but no lane test produces it. The FFE unit test covers the
   rule at the unit.
+- Mutant m021 (reset value of the path bit of the late tap) is waived,
+  because that bit differs only while no vector is valid and no lane port
+  shows it.
 - Mutant m040 (reset value of the sequencer's MLSE route flag) is waived: the
   flag is written on every entry into locked and read only there. An eqy run
   did not finish the proof.

@@ -153,46 +153,53 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
 
 # ---- Eight lanes -------------------------------------------------------------
 
-# Eight lanes at width 32 on one clock. The test runs the testbench twice with
-# the same seeds, first with the disturbances left out, and the second run
-# compares the port digests of every lane with the first run's up to that
-# lane's own disturbance.
-# Verilator is left to finish before the C++ compiler starts, and the code is
-# compiled in eight groups, because the default two groups of this design
-# took more memory than the machine has to spare.
+# Eight lanes at width 32 on one clock. The test runs the testbench twice
+# with the same seeds, side by side: once with the disturbances left out and
+# once with them. A third call compares the port digests of every lane of the
+# two runs up to that lane's own disturbance.
+# The lane is one module shared by the eight instances, and its C++ is about
+# 1 GB. Verilator exits before the C++ compiler starts, and the code is
+# compiled in eight groups with OCTAL_JOBS compilers. In make test the build
+# starts after the width-32 lane testbench, so that it runs beside the
+# full-width lane build only.
 OCTAL_F       := dv/octal/tb_octal.f
 OCTAL_SIM     := $(BUILD)/octal/sim
-OCTAL_FLAGS   := +SEED=7 +CAL=1
+OCTAL_FLAGS   := +SEED=7
 OCTAL_TIMEOUT ?= 3600
+OCTAL_JOBS    ?= 4
+OCTAL_DIR     := $(BUILD)/test/octal
 
 $(OCTAL_SIM): $(RTL_F) $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o \
-              $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)))
+              $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)) dv/octal/*.svh) \
+              | $(OCTAL_AFTER)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build tb_octal"
-	+@{ verilator $(filter-out --binary,$(VL_SIM_FLAGS)) --cc --exe --main --output-groups 8 \
-	    --top-module tb_octal -Mdir $(@D)/obj -o $(abspath $@) \
+	+@{ verilator $(filter-out --binary,$(VL_SIM_FLAGS)) --cc --exe --main \
+	    --output-groups 8 --top-module tb_octal -Mdir $(@D)/obj -o $(abspath $@) \
 	    $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
 	    $(abspath $(BUILD)/model/dm_chan.o) \
-	  && $(MAKE) -C $(@D)/obj -f Vtb_octal.mk -j $(BUILD_JOBS); } > $(@D)/build.log 2>&1 \
+	  && $(MAKE) -C $(@D)/obj -f Vtb_octal.mk -j $(OCTAL_JOBS); } > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build tb_octal: FAILED, log $(@D)/build.log"; exit 1; }
 
-# Outside make test: the build takes about half an hour and a run of the
-# eight lanes about as long.
 octal: $(OCTAL_SIM)
-	@rm -rf $(BUILD)/test/octal
-	@$(MAKE) --no-print-directory $(BUILD)/test/octal/eight_lanes.res
-	@result=$$(cat $(BUILD)/test/octal/eight_lanes.res); echo "$$result  octal/eight_lanes"; \
+	@rm -rf $(OCTAL_DIR)
+	@$(MAKE) --no-print-directory -j2 $(OCTAL_DIR)/eight_lanes.res
+	@result=$$(cat $(OCTAL_DIR)/eight_lanes.res); echo "$$result  octal/eight_lanes"; \
 	[ "$$result" = PASS ]
 
-$(BUILD)/test/octal/quiet.res: FORCE
+$(OCTAL_DIR)/quiet.res: FORCE
 	@$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=0 +DIGEST=$(@:.res=.digest),$(OCTAL_TIMEOUT))
 
-$(BUILD)/test/octal/eight_lanes.res: $(BUILD)/test/octal/quiet.res
-	@result=$$(cat $<); \
-	if [ "$$result" != PASS ]; then echo "FAIL undisturbed run: $${result#FAIL }" > $@; exit 0; fi; \
-	$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=1 +DIGEST=$(@:.res=.digest) \
-	  +REFERENCE=$(<:.res=.digest),$(OCTAL_TIMEOUT))
+$(OCTAL_DIR)/disturbed.res: FORCE
+	@$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=1 +DIGEST=$(@:.res=.digest),$(OCTAL_TIMEOUT))
+
+$(OCTAL_DIR)/eight_lanes.res: $(OCTAL_DIR)/quiet.res $(OCTAL_DIR)/disturbed.res
+	@quiet=$$(cat $(OCTAL_DIR)/quiet.res); disturbed=$$(cat $(OCTAL_DIR)/disturbed.res); \
+	if [ "$$quiet" != PASS ]; then echo "FAIL undisturbed run: $${quiet#FAIL }" > $@; exit 0; fi; \
+	if [ "$$disturbed" != PASS ]; then echo "FAIL disturbed run: $${disturbed#FAIL }" > $@; exit 0; fi; \
+	$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=1 +COMPARE=1 +DIGEST=$(OCTAL_DIR)/disturbed.digest \
+	  +REFERENCE=$(OCTAL_DIR)/quiet.digest,60)
 
 # ---- Test runs ---------------------------------------------------------------
 
@@ -237,11 +244,12 @@ TEST_RESULTS := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
 # Build failures are kept going (-k) and show up as failed tests.
 test: FORCE
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k test-builds || true
+	@$(MAKE) --no-print-directory -k test-builds OCTAL_AFTER=$(if $(W32_TESTS),$(BUILD)/lane32/sim) || true
 	@$(MAKE) --no-print-directory test-runs
 	@known=$$(sed -e 's/[[:space:]]*#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
 	pass=0; fail=0; kfail=0; kpass=0; bad=0; \
-		for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS); do \
+	for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
+	            octal/eight_lanes; do \
 	  result=$$(cat $(BUILD)/test/$$name.res 2>/dev/null || echo "FAIL no result"); \
 	  listed=0; grep -q -x -F "$$name" <<< "$$known" && listed=1; \
 	  if [ "$$result" = PASS ]; then \
@@ -261,9 +269,11 @@ test: FORCE
 	echo "$$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-test-builds: $(MODEL_SIMS) $(UNIT_SIMS) $(if $(TESTS),$(BUILD)/lane/sim) $(if $(W32_TESTS),$(BUILD)/lane32/sim)
+test-builds: $(OCTAL_SIM) $(if $(TESTS),$(BUILD)/lane/sim) $(if $(W32_TESTS),$(BUILD)/lane32/sim) $(MODEL_SIMS) $(UNIT_SIMS)
 
-test-runs: $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS) $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
+# The longest runs are started first
+test-runs: $(OCTAL_DIR)/eight_lanes.res $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res) \
+           $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS)
 
 # ---- Elaboration -------------------------------------------------------------
 
@@ -313,7 +323,7 @@ elab-%: FORCE
 # table comes from the flow's own statistics.
 SYN_THREADS ?= 4
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
-               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth/orfs
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/synth/orfs
 SYN_AREA     = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
                     /Chip area for module/ { printf "| %s | %d | %.1f |\n", module, cells, $$NF }'
 SYN_USAGE    = /usr/bin/time -f '%e %M'
@@ -339,7 +349,7 @@ endef
 
 define syn_time
 	@echo "Area and worst setup path per unit, slow corner, 2080 ps, data pins only:"
-	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_TAG=$(3) SYN_OUT=$(CURDIR)/$(BUILD)/synth \
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_TAG=$(3) SYN_OUT=$(abspath $(BUILD))/synth \
 	  $(SYN_USAGE) -o $(BUILD)/synth/usage_report_$(call syn_name,$(1),$(2),$(3)).txt \
 	  timeout $(SYN_STA_TIMEOUT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
 	  > $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log 2>&1 \

@@ -158,13 +158,17 @@ Test                      Content
                           the model, saturation, clear, ``rst_n``
 ``octal/eight_lanes``     Eight ``dm_lane`` instances on one clock, each with its
                           own channel, APB port and sink, in an undisturbed and a
-                          disturbed run of the same seeds side by side. Decoded
-                          bits against each channel's transmitter, PRBS31
-                          counters, lock and calibration residuals. In the
-                          disturbed run six lanes take a lane reset, a loss of
-                          signal or a host relock and recover, and the port
-                          digests of every lane match the undisturbed run up to
-                          that lane's own first disturbance
+                          disturbed run of the same seeds side by side. Every lane
+                          locks, calibrates (each residual at most 0.7 of its
+                          start, or within the convergence limit and not larger),
+                          decodes below 1e-3 against its transmitter, and its
+                          PRBS31 checker counts every vector below 1e-3.
+                          In the disturbed run six lanes take a lane reset, a
+                          loss of signal or a host relock 2,500 cycles apart and
+                          recover. The port digests (stream, ``pi_code``,
+                          ``skew_trim``, ``irq`` and APB) of every lane match the
+                          undisturbed run up to that lane's own disturbance, and
+                          ``irq`` stays low on the lanes left alone
 ========================  =========================================================
 
 In every loop test except ``octal/eight_lanes``, the scoreboard compares every

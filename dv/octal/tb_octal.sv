@@ -13,6 +13,8 @@ module tb_octal;
   // not fit this machine's memory and build time.
   localparam int LANE_WIDTH = tb_octal_pkg::WIDTH;
 
+`include "tb_octal_lane.svh"
+
   // ---------------------------------------------------------------------------
   // Clock
   // ---------------------------------------------------------------------------
@@ -61,8 +63,10 @@ module tb_octal;
     initial begin
       octal_lane script;
       octal_plan::load();
-      script = new(bus, lane);
-      script.run_script();
+      if (!octal_plan::compare_only) begin
+        script = new(bus, lane);
+        script.run_script();
+      end
       finished++;
     end
   end
@@ -70,6 +74,9 @@ module tb_octal;
   // ---------------------------------------------------------------------------
   // Run and comparison
   // ---------------------------------------------------------------------------
+  // The undisturbed and the disturbed run are independent and may run side
+  // by side. A third call with +COMPARE=1 compares their digests: every lane
+  // up to its own first disturbance, and the lanes left alone to the end.
   initial begin
     string  digest_path;
     string  reference_path;
@@ -78,36 +85,36 @@ module tb_octal;
 
     octal_plan::load();
     if (!$value$plusargs("DIGEST=%s", digest_path)) digest_path = "octal.digest";
-    if (tb_octal_digest_open(digest_path, octal_plan::window) != 0)
-      octal_log::error(-1, 0, $sformatf("digest file %s cannot be written", digest_path));
-    $display("INFO    %0d lanes at width %0d, seed %0d, %0d disturbances %s, calibration %s",
-             LANE_COUNT, LANE_WIDTH, octal_plan::seed, octal_plan::hits,
-             octal_plan::disturb ? "applied" : "planned only", octal_plan::calibrate ? "on" : "off");
-
-    fork
-      wait (finished == LANE_COUNT);
-      begin
-        wait (cycles > octal_plan::end_cycle() + 20000);
-        octal_log::error(-1, cycles, "watchdog: the lane scripts did not end");
-      end
-    join_any
-    tb_octal_digest_close();
-
-    // Every lane is compared with the undisturbed run up to its own first
-    // disturbance, and the lanes left alone to the end
-    if (octal_plan::disturb) begin
+    if (octal_plan::compare_only) begin
       if (!$value$plusargs("REFERENCE=%s", reference_path))
-        octal_log::error(-1, cycles, "no +REFERENCE digest of an undisturbed run to compare with");
+        octal_log::error(-1, 0, "no +REFERENCE digest of an undisturbed run to compare with");
+      else if (!octal_plan::disturb)
+        octal_log::error(-1, 0, "+COMPARE=1 needs the plan of the disturbed run, +DISTURB=1");
       else
         for (int lane = 0; lane < LANE_COUNT; lane++) begin
           touched = octal_plan::first_touch(lane);
-          lines  = tb_octal_compare(reference_path, digest_path, lane, touched);
+          lines   = tb_octal_compare(reference_path, digest_path, lane, touched);
           $display("SUMMARY lane %0d: %0d digest lines equal to the undisturbed run before cycle %0d",
                    lane, lines, touched);
-          if (lines < 0) octal_log::error(lane, cycles, "outputs differ from the undisturbed run");
+          if (lines < 0) octal_log::error(lane, 0, "outputs differ from the undisturbed run");
           else if (lines < touched / octal_plan::window)
-            octal_log::error(lane, cycles, "too few digest lines to compare");
+            octal_log::error(lane, 0, "too few digest lines to compare");
         end
+    end else begin
+      if (tb_octal_digest_open(digest_path, octal_plan::window) != 0)
+        octal_log::error(-1, 0, $sformatf("digest file %s cannot be written", digest_path));
+      $display("INFO    %0d lanes at width %0d, seed %0d, %0d disturbances %s, calibration %s",
+               LANE_COUNT, LANE_WIDTH, octal_plan::seed, octal_plan::hits,
+               octal_plan::disturb ? "applied" : "planned only",
+               octal_plan::calibrate ? "on" : "off");
+      fork
+        wait (finished == LANE_COUNT);
+        begin
+          wait (cycles > octal_plan::end_cycle() + 20000);
+          octal_log::error(-1, cycles, "watchdog: the lane scripts did not end");
+        end
+      join_any
+      tb_octal_digest_close();
     end
 
     $display("SUMMARY %0d cycles, %0d errors", cycles, octal_log::errors);

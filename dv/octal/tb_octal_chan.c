@@ -16,21 +16,6 @@
 extern "C" {
 #endif
 
-// -----------------------------------------------------------------------------
-// Calibration registers
-// -----------------------------------------------------------------------------
-// Taken from the calibration section of the datasheet while the register
-// header does not carry them yet
-#ifndef DM_CAL_CTRL
-#define DM_CAL_CTRL                 0x800u
-#define DM_CAL_SAT                  0x804u
-#define DM_CAL_STATUS               0x808u
-#define DM_CAL_SATURATED            0x80Cu
-#define DM_CAL_UPDATES              0x810u
-#define DM_CAL_SLICE(i)             (0x880u + 4u * (unsigned)(i))
-#define DM_CAL_VALUE(i)             (0x900u + 4u * (unsigned)(i))
-#endif
-
 #define OCTAL_LANES                 8
 #define HISTORY                     8192
 #define NOTE_CHARS                  160
@@ -74,11 +59,15 @@ typedef struct {
   uint64_t   stream_hash;
   uint64_t   port_hash;
   int64_t    window_beats;
+  int64_t    last_cycle;
+  int        window_open;
 } lane_t;
 
 static lane_t lanes[OCTAL_LANES];
 static FILE  *digest_file;
 static int64_t digest_window = 1024;
+
+#define HASH_START                  0xcbf29ce484222325ull
 
 static lane_t *lane_at(int lane) {
   if (lane < 0 || lane >= OCTAL_LANES) {
@@ -166,7 +155,9 @@ static const name_t addresses[] = {
     {"SEQ_CMD", DM_SEQ_CMD},           {"SEQ_LOCK_TIME", DM_SEQ_LOCK_TIME},
     {"CAL_CTRL", DM_CAL_CTRL},         {"CAL_STATUS", DM_CAL_STATUS},
     {"CAL_SATURATED", DM_CAL_SATURATED}, {"CAL_UPDATES", DM_CAL_UPDATES},
-    {"CAL_VALUE", DM_CAL_VALUE(0)},
+    {"CAL_VALUE", DM_CAL_VALUE(0)},    {"PRBS_CFG", DM_PRBS_CFG},
+    {"PRBS_CTRL", DM_PRBS_CTRL},       {"IRQ_ENABLE", DM_IRQ_ENABLE},
+    {"LOS_TIME", DM_LOS_TIME},
 };
 
 int tb_octal_addr(const char *name) {
@@ -202,6 +193,8 @@ int tb_octal_open(int lane, int profile, unsigned seed, int width, double snr_db
   memset(l, 0, sizeof(*l));
   for (int i = 0; i < 4; i++) l->rand_state[i] = split(&x);
   for (int i = 0; i < HISTORY; i++) l->stamp[i] = -1;
+  l->stream_hash = HASH_START;
+  l->port_hash   = HASH_START;
   l->chan = dm_chan_create(profile, seed, width);
   if (!l->chan) return -1;
   l->width = width;
@@ -342,7 +335,6 @@ static void check_beat(lane_t *l, int64_t vector, const svBitVecVal *data) {
 long long tb_octal_bits(int lane) { return lane_at(lane)->bits; }
 long long tb_octal_errors(int lane) { return lane_at(lane)->errors; }
 long long tb_octal_skipped(int lane) { return lane_at(lane)->skipped; }
-int tb_octal_delta(int lane) { return lane_at(lane)->delta; }
 
 // -----------------------------------------------------------------------------
 // Calibration residuals
@@ -394,10 +386,6 @@ int tb_octal_digest_open(const char *path, long long window) {
   if (digest_file) fclose(digest_file);
   digest_file   = fopen(path, "w");
   digest_window = window > 0 ? window : 1024;
-  for (int i = 0; i < OCTAL_LANES; i++) {
-    lanes[i].stream_hash = 0xcbf29ce484222325ull;
-    lanes[i].port_hash   = 0xcbf29ce484222325ull;
-  }
   return digest_file ? 0 : -1;
 }
 
@@ -407,15 +395,17 @@ static void window_end(int lane, int64_t cycle) {
     fprintf(digest_file, "%d %lld window %016llx %016llx %lld\n", lane, (long long)cycle,
             (unsigned long long)l->stream_hash, (unsigned long long)l->port_hash,
             (long long)l->window_beats);
-  l->stream_hash  = 0xcbf29ce484222325ull;
-  l->port_hash    = 0xcbf29ce484222325ull;
+  l->stream_hash  = HASH_START;
+  l->port_hash    = HASH_START;
   l->window_beats = 0;
+  l->window_open  = 0;
 }
 
-// Outputs of one cycle. A beat is taken as accepted, since the sink holds
-// m_axis_tready high.
+// Outputs of one cycle, APB included. A beat is taken as accepted, since the
+// sink holds m_axis_tready high.
 void tb_octal_ports(int lane, int64_t cycle, int tvalid, const svBitVecVal *tdata,
-                    const svBitVecVal *tuser, int pi_code, const svBitVecVal *skew_trim, int irq) {
+                    const svBitVecVal *tuser, int pi_code, const svBitVecVal *skew_trim, int irq,
+                    int apb_status, unsigned prdata) {
   lane_t *l     = lane_at(lane);
   int     words = (2 * l->width + 31) / 32;
   int     user  = (l->width + 3 + 31) / 32;
@@ -428,7 +418,10 @@ void tb_octal_ports(int lane, int64_t cycle, int tvalid, const svBitVecVal *tdat
     if (l->check) check_beat(l, cycle - 63, tdata);
   }
   l->port_hash = fold(l->port_hash, ((uint64_t)pi_code << 1) | (uint64_t)(irq & 1));
+  l->port_hash = fold(l->port_hash, ((uint64_t)(apb_status & 3) << 32) | prdata);
   for (int i = 0; i < 6; i++) l->port_hash = fold(l->port_hash, skew_trim[i]);
+  l->last_cycle  = cycle;
+  l->window_open = 1;
   if ((cycle + 1) % digest_window == 0) window_end(lane, cycle);
 }
 
@@ -438,7 +431,10 @@ void tb_octal_note(int lane, long long cycle, const char *what, unsigned a, unsi
     fprintf(digest_file, "%d %lld note %s %08x %08x %08x %08x\n", lane, cycle, what, a, b, c, d);
 }
 
+// The last window of every lane ends with the lane's own script
 void tb_octal_digest_close(void) {
+  for (int i = 0; i < OCTAL_LANES; i++)
+    if (lanes[i].window_open) window_end(i, lanes[i].last_cycle);
   if (digest_file) fclose(digest_file);
   digest_file = NULL;
 }

@@ -106,7 +106,8 @@ and then leave the lane to the sequencer. In every single-lane test the
 scoreboard compares `pi_code`, every observation point, every beat and every
 register read with the bit-true model in every cycle, and no loop test showed
 a mismatch. The eight-lane test has no bit-true model and checks each lane
-against its own transmitter and against an undisturbed run. One `.ci/run` on a clean clone took 69 minutes on eight cores.
+against its own transmitter and against an undisturbed run. One `.ci/run`
+on a clean clone took 78 minutes on eight cores.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -127,6 +128,7 @@ against its own transmitter and against an undisturbed run. One `.ci/run` on a c
 | Calibration from random slice mismatches, lane at width 32, datasheet settings and cycles (292,000; long profile 1,314,000) | Residual offset, gain and skew: short 0.43 LSB, 0.45 %, 1.6/1024 UI; long 0.52 LSB, 0.78 %, 6.2/1024 UI; jittery 0.68 LSB, 0.49 %, 1.7/1024 UI (limits 1.0 LSB, 1.0 %, 4/1024 UI and 10/1024 UI on the long profile) | `make test` (w32/cal_conv_p0 to p2) |
 | BER with calibration on against the double-precision model with an ideal ADC, 2x10^6 symbols | Ratio 1.22 short, 1.11 long, 1.01 jittery (test limit 2) | `make test` (w32/cal_conv_p0 to p2) |
 | One ADC slice stuck at full scale with calibration running, short profile 6 dB above its BER point | Lock kept, BER 1.5e-2 while stuck and 0 over 208,992 symbols after, the slice's values and its neighbours' trims held | `make test` (cal_sat_slice) |
+| Eight lanes at width 32 on one clock, each with its own channel, 112,500 cycles, an undisturbed and a disturbed run | Every lane locked 8,624 cycles after its enable. Calibration residuals after 32,768 cycles: offset 0.39 to 0.70 LSB (from 1.04 to 1.29), gain 0.36 to 1.05 % (from 1.59 to 1.90), skew 2.1 to 7.2/1024 UI (from 7.2 to 9.1). BER against the transmitter 7.6e-5 to 1.4e-4, PRBS31 BER over every vector 6.9e-5 to 1.5e-4. Six lanes relocked 7,749 to 8,809 cycles after a reset, a signal return or a command, and every lane's port digests equalled the undisturbed run up to its own disturbance | `make test` (octal/eight_lanes) |
 | Monitor SNR against a double-precision 10 log10(S/E) of the same samples | Largest difference 0.0024 dB over 59 results (datasheet bound 0.01 dB) | `make test` (mon_snr) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
@@ -196,12 +198,21 @@ placement, on data pins only.
   keeps the lane as one module shared by the eight instances, which makes
   about 1 GB of C++. A hierarchical build of the lane was tried. It worked
   with two instances, but with three or more Verilator elaborated the lane
-  into the top again. OCTAL_BUILD_NOTE
+  into the top again. In the CI run the build took about 20 minutes and
+  each of the two runs of 112,500 cycles 813 s.
 - The calibration in the eight-lane test runs 32,768 cycles, far fewer than
   the convergence table asks, so the test checks that every residual falls
   to 0.7 of its start or stays within the table's limit without growing. On
   the long profile the skew passes by the limit, since its start is already
   below 10/1024 UI.
+- Every lane of the eight-lane test locks after exactly 8,624 cycles, and
+  `ber_loops_p1` locked at the same cycle with six different seeds at width
+  32, because each lane locks in the first search bin and the sequencer's
+  timers set the time. Longer searches are
+  covered only by the `acq_*` and `seq_timeouts` tests.
+- The ingress checker asserts the LOS window length and the cycle of every
+  LOS change, but not the levels and counts a window is judged with. Those
+  are checked by the ingress unit test and against the model.
 - The calibration unit test runs at its default width of 64 in `make test`.
   At 224 it passes but takes 12 to 23 minutes. In the lane tests, that a
   manual slice is left out of the common-mode removal is checked only within
@@ -228,10 +239,11 @@ placement, on data pins only.
   not timed. Clock recovery meets 2.08 ns with only +6 ps of slack on its
   phase-step path.
 - Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes 69 minutes on eight cores, far over its ten-minute aim. The unrolled
-  MLSE makes about 600 MB of C++ for the full-width lane testbench, every
-  mutant of a lane test builds the lane again at width 32, and the loop tests
-  run up to about 45,000 full-width cycles each.
+- CI takes 78 minutes on eight cores, far over its ten-minute aim. The
+  unrolled MLSE makes about 600 MB of C++ for the full-width lane testbench,
+  every mutant of a lane test builds the lane again at width 32, the loop
+  tests run up to about 45,000 full-width cycles each, and the eight-lane
+  build and runs take about 34 minutes of the test stage.
 - The reset values of the frequency search and the lock test suit width 224
   and a slicer margin of about 3/8 of the level scale. The lock test's drift
   sum sees only the proportional term, so a slip carried by the frequency

@@ -617,8 +617,9 @@ static double response_at(const double *h, int lag) {
   return (j >= 0 && j < PULSE_SPAN) ? h[j] : 0.0;
 }
 
-int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double *target_scale) {
-  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS) return -1;
+int dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha, double *coef,
+                               double *target_scale) {
+  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS || alpha < 0.0 || alpha > 1.0) return -1;
 
   double h[PULSE_SPAN];
   double residual;
@@ -626,7 +627,8 @@ int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double
   double gain = level_gain(c, &residual) * c->params.lsb_per_level;
   for (int j = 0; j < PULSE_SPAN; j++) h[j] *= gain;
 
-  // Tap k reads x[n + lag(k)], lag(k) = cursor - k
+  // Tap k reads x[n + lag(k)], lag(k) = cursor - k, and x[n + lag] holds
+  // a[n - 1] with weight h(lag + 1)
   double symbol_power = 5.0;
   double noise = c->noise_rms * c->params.lsb_per_level;
   double noise_power = noise * noise + 1.0 / 12.0 + residual * c->params.lsb_per_level * c->params.lsb_per_level;
@@ -642,7 +644,7 @@ int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double
       }
       matrix[k * DM_CHAN_TAPS + l] = symbol_power * sum + (k == l ? noise_power : 0.0);
     }
-    vector[k] = symbol_power * response_at(h, lag_k);
+    vector[k] = symbol_power * (response_at(h, lag_k) + alpha * response_at(h, lag_k + 1));
   }
   if (solve_spd(matrix, vector, DM_CHAN_TAPS)) return -1;
 
@@ -655,6 +657,31 @@ int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double
     scale += coef[k] * response_at(h, cursor - k);
   }
   *target_scale = scale;
+  return 0;
+}
+
+int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double *target_scale) {
+  return dm_chan_design_target_real(c, cursor, 0.0, coef, target_scale);
+}
+
+int dm_chan_design_levels(const dm_chan_t *c, int cursor, const double *coef, double *table) {
+  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS) return -1;
+
+  // Combined response to the current and the previous symbol
+  double h[PULSE_SPAN];
+  double current  = 0.0;
+  double previous = 0.0;
+  sampled_pulse(c, h);
+  for (int k = 0; k < DM_CHAN_TAPS; k++) {
+    current += coef[k] * response_at(h, cursor - k);
+    previous += coef[k] * response_at(h, cursor - k + 1);
+  }
+  current *= c->params.lsb_per_level;
+  previous *= c->params.lsb_per_level;
+
+  // Other symbols add nothing on average, since the coupled levels have zero mean
+  for (int a = 0; a < 4; a++)
+    for (int b = 0; b < 4; b++) table[4 * a + b] = current * c->level[a] + previous * c->level[b];
   return 0;
 }
 
@@ -698,4 +725,34 @@ int dm_chan_design_ffe_scaled(const dm_chan_t *c, int cursor, double target_scal
   double scale;
   if (target_scale <= 0.0 || dm_chan_design_ffe_real(c, cursor, real, &scale)) return -1;
   return quantize_taps(real, 64.0 * target_scale / scale, coef) ? 1 : 0;
+}
+
+// The scale is the largest of 256 on the main tap, 500 on any tap and a
+// table peak of DESIGN_Y_PEAK. The peak leaves room in the 10-bit y for the
+// noise, since a saturated y pulls the branch metrics of the outer levels.
+#define DESIGN_Y_PEAK  400.0
+
+int dm_chan_design_target(const dm_chan_t *c, int cursor, double alpha, int *coef,
+                          int *target_scale, double *table) {
+  double real[DM_CHAN_TAPS];
+  double quantized[DM_CHAN_TAPS];
+  double levels[16];
+  double scale;
+  if (dm_chan_design_target_real(c, cursor, alpha, real, &scale)) return -1;
+
+  double largest = 0.0;
+  for (int k = 0; k < DM_CHAN_TAPS; k++) largest = fmax(largest, fabs(real[k]));
+  double factor = 256.0;
+  if (largest * factor > 500.0) factor = 500.0 / largest;
+
+  dm_chan_design_levels(c, cursor, real, levels);
+  double peak = 0.0;
+  for (int i = 0; i < 16; i++) peak = fmax(peak, fabs(levels[i]) * factor / 64.0);
+  if (peak > DESIGN_Y_PEAK) factor *= DESIGN_Y_PEAK / peak;
+
+  quantize_taps(real, factor, coef);
+  for (int k = 0; k < DM_CHAN_TAPS; k++) quantized[k] = coef[k] / 64.0;
+  *target_scale = (int)floor(equalized_scale(c, cursor, coef) + 0.5);
+  if (table) dm_chan_design_levels(c, cursor, quantized, table);
+  return 0;
 }

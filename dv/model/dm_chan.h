@@ -143,23 +143,42 @@ int64_t     dm_chan_tx_generated(const dm_chan_t *c);
 // -----------------------------------------------------------------------------
 // FFE design
 // -----------------------------------------------------------------------------
-// MMSE 32-tap design for the sampled pulse at pi code 0, no ppm, for a 1+0D
-// target, with y[n] = sum c[k] x[n + cursor - k]. The integer form gives
-// 10-bit coefficients (1.0 = 256) and the level scale L of the lane's FFE
-// output y = round(sum c x / 64). The main tap is 256 unless another tap
-// would saturate. Returns 0 on success.
-int         dm_chan_design_ffe(const dm_chan_t *c, int cursor, int *coef,
-                               int *target_scale);
-
-// Same design with the level scale L chosen by the caller (L > 0). Returns 1
-// when a coefficient had to be saturated.
-int         dm_chan_design_ffe_scaled(const dm_chan_t *c, int cursor,
-                                      double target_scale, int *coef);
+// MMSE 32-tap design for the sampled pulse at pi code 0, no ppm, with
+// y[n] = sum c[k] x[n + cursor - k]. The target is 1 + alpha D, a main
+// cursor of 1 and a first post-cursor alpha (0 to 1) in level units.
 
 // Real coefficients on ADC input values in LSB, output z = sum c x, unit
-// main tap, and the level scale of z in LSB per level unit.
+// main tap, and the level scale of z in LSB per level unit. Returns 0 on
+// success.
+int         dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha,
+                                       double *coef, double *target_scale);
+
+// Expected output z = sum coef x for every pair of current symbol a and
+// previous symbol a', at index 4a + a', with the channel's level compression
+// and asymmetry. coef is real and on ADC input values, so the lane's
+// y = round(sum c x / 64) takes its integer taps divided by 64.
+int         dm_chan_design_levels(const dm_chan_t *c, int cursor, const double *coef,
+                                  double *table);
+
+// Integer form for the lane: 10-bit coefficients (1.0 = 256), the level
+// scale L of y = round(sum c x / 64), and the level table in y LSB (NULL
+// to skip it). The main tap is 256 unless another tap would saturate or the
+// largest table entry would pass 400. ALPHA registers take
+// round(256 alpha). Returns 0 on success.
+int         dm_chan_design_target(const dm_chan_t *c, int cursor, double alpha,
+                                  int *coef, int *target_scale, double *table);
+
+// Full-response forms (alpha 0). The main tap of dm_chan_design_ffe is 256
+// unless another tap would saturate.
+int         dm_chan_design_ffe(const dm_chan_t *c, int cursor, int *coef,
+                               int *target_scale);
 int         dm_chan_design_ffe_real(const dm_chan_t *c, int cursor,
                                     double *coef, double *target_scale);
+
+// Full-response design with the level scale L chosen by the caller (L > 0).
+// Returns 1 when a coefficient had to be saturated.
+int         dm_chan_design_ffe_scaled(const dm_chan_t *c, int cursor,
+                                      double target_scale, int *coef);
 
 // -----------------------------------------------------------------------------
 // Symbol coding

@@ -67,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mlse-scale acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -460,13 +460,23 @@ synth-ffe: FORCE
 
 # ---- Reference points --------------------------------------------------------
 
-# SNR per channel profile at which the double-precision MLSE receiver gives a
-# BER of 1e-4. The BER tests read the committed file. Outside CI.
+# Target alpha and SNR per channel profile at which the double-precision MLSE
+# receiver gives a BER of 1e-4. The BER tests read the committed file. Outside
+# CI.
 $(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
 snr-points: $(BUILD)/model/gen_snr_points
 	$< dv/tests/cases/snr_points.txt
+
+# Integer Viterbi on the lane's y and level table at each SNR point, with the
+# branch-metric clip and every SHIFT against the plain squared error. Outside
+# CI.
+$(BUILD)/model/mlse_scale: dv/model/mlse_scale.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+mlse-scale: $(BUILD)/model/mlse_scale
+	$<
 
 # Closed-loop acquisition of the bit-true model on the channel model, at full
 # width, for the nine corners of profile and offset. Outside CI.

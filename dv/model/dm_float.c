@@ -91,6 +91,17 @@ void dm_float_set_ffe(dm_float_t *f, int cursor, const double *coef, double leve
 
 void dm_float_set_precoder(dm_float_t *f, int on) { f->precoder = on != 0; }
 
+int dm_float_design(dm_float_t *f, const dm_chan_t *c, int cursor, double alpha) {
+  double coef[DM_CHAN_TAPS];
+  double table[DM_FLOAT_LEVELS];
+  double scale;
+  if (dm_chan_design_target_real(c, cursor, alpha, coef, &scale)) return -1;
+  if (dm_chan_design_levels(c, cursor, coef, table)) return -1;
+  dm_float_set_ffe(f, cursor, coef, scale);
+  dm_float_set_levels(f, table);
+  return 0;
+}
+
 // -----------------------------------------------------------------------------
 // Equalizer
 // -----------------------------------------------------------------------------
@@ -253,20 +264,17 @@ int dm_float_mlse_step(dm_float_t *f, const double *x, double *y, int64_t *decid
 
 static int popcount2(int v) { return (v & 1) + ((v >> 1) & 1); }
 
-static dm_float_t *open_run(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
-                            dm_chan_t **channel) {
+static dm_float_t *open_run(int profile, uint32_t seed, double snr_db, int cursor, double alpha,
+                            int precoder, dm_chan_t **channel) {
   dm_chan_t  *c = dm_chan_create(profile, seed, BER_LANES);
   dm_float_t *f = dm_float_create(BER_LANES);
-  double      coef[DM_CHAN_TAPS];
-  double      scale;
 
   *channel = NULL;
   if (!c || !f || cursor < 0 || cursor >= DM_CHAN_TAPS) goto fail;
   dm_chan_set_snr_db(c, snr_db);
   dm_chan_set_precoder(c, precoder);
   dm_float_set_precoder(f, precoder);
-  if (dm_chan_design_ffe_real(c, cursor, coef, &scale)) goto fail;
-  dm_float_set_ffe(f, cursor, coef, scale);
+  if (dm_float_design(f, c, cursor, alpha)) goto fail;
   *channel = c;
   return f;
 
@@ -279,7 +287,7 @@ fail:
 double dm_float_ber(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
                     int64_t symbols) {
   dm_chan_t  *c;
-  dm_float_t *f = open_run(profile, seed, snr_db, cursor, precoder, &c);
+  dm_float_t *f = open_run(profile, seed, snr_db, cursor, 0.0, precoder, &c);
   if (!f || symbols <= 0) {
     dm_chan_free(c);
     dm_float_free(f);
@@ -324,11 +332,11 @@ double dm_float_find_snr(int profile, uint32_t seed, int cursor, int precoder, d
   return 0.5 * (low + high);
 }
 
-double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, int precoder,
-                         int64_t train, int64_t symbols) {
+double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, double alpha,
+                         int precoder, int64_t train, int64_t symbols) {
   dm_chan_t  *c;
-  dm_float_t *f = open_run(profile, seed, snr_db, cursor, precoder, &c);
-  if (!f || symbols <= 0 || train <= 0) {
+  dm_float_t *f = open_run(profile, seed, snr_db, cursor, alpha, precoder, &c);
+  if (!f || symbols <= 0 || train < 0) {
     dm_chan_free(c);
     dm_float_free(f);
     return -1.0;
@@ -342,7 +350,7 @@ double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, 
   int64_t decided;
 
   // Training on the transmitted symbols
-  int64_t train_vectors = (train + BER_LANES - 1) / BER_LANES + 1;
+  int64_t train_vectors = train ? (train + BER_LANES - 1) / BER_LANES + 1 : 0;
   dm_float_train_clear(f);
   for (int64_t v = 0; v < train_vectors; v++) {
     dm_chan_step(c, 0, NULL, samples);
@@ -352,7 +360,7 @@ double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, 
     for (int q = 0; q < BER_LANES; q++) sent[q] = dm_chan_tx_symbol(c, first + q);
     dm_float_train(f, y, sent, first ? dm_chan_tx_symbol(c, first - 1) : 0, BER_LANES);
   }
-  dm_float_train_apply(f);
+  if (train) dm_float_train_apply(f);
 
   // Detection, restarted so no decision uses the nominal table
   dm_float_reset(f);

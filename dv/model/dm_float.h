@@ -6,6 +6,8 @@
 
 #include <stdint.h>
 
+#include "dm_chan.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -31,6 +33,10 @@ void        dm_float_reset(dm_float_t *f);
 void        dm_float_set_ffe(dm_float_t *f, int cursor, const double *coef,
                              double level_scale);
 void        dm_float_set_precoder(dm_float_t *f, int on);
+
+// MMSE design on the channel for the target 1 + alpha D, with the level
+// table of that design. Returns 0 on success.
+int         dm_float_design(dm_float_t *f, const dm_chan_t *c, int cursor, double alpha);
 
 // y, level and bits may be NULL. level is the sliced index 0..3 and bits is
 // (MSB << 1) | LSB after the precoding inverse and Gray decode.
@@ -71,22 +77,24 @@ int         dm_float_mlse_step(dm_float_t *f, const double *x, double *y,
 // -----------------------------------------------------------------------------
 // BER runs
 // -----------------------------------------------------------------------------
-// Channel profile at pi code 0, designed FFE at the given cursor, PRBS31
-// data. Returns the bit error ratio over the given number of symbols, or -1
-// on a bad argument.
+// Channel profile at pi code 0, PRBS31 data. Returns the bit error ratio
+// over the given number of symbols, or -1 on a bad argument. The slicer run
+// uses the full-response design (alpha 0).
 double      dm_float_ber(int profile, uint32_t seed, double snr_db, int cursor,
                          int precoder, int64_t symbols);
 
-// Bisection on SNR for a target BER, in steps down to 0.05 dB
+// Bisection on SNR for a target slicer BER, in steps down to 0.05 dB
 double      dm_float_find_snr(int profile, uint32_t seed, int cursor,
                               int precoder, double target_ber,
                               int64_t symbols);
 
-// Same run with the MLSE. The level table is trained on the first train
-// symbols, and the ratio is taken over the following symbols.
+// Same run with the MLSE on the design for 1 + alpha D. With train at 0 the
+// Viterbi takes the design's level table. Otherwise the table is trained on
+// the first train symbols, and the ratio is taken over the following
+// symbols.
 double      dm_float_mlse_ber(int profile, uint32_t seed, double snr_db,
-                              int cursor, int precoder, int64_t train,
-                              int64_t symbols);
+                              int cursor, double alpha, int precoder,
+                              int64_t train, int64_t symbols);
 
 #ifdef __cplusplus
 }

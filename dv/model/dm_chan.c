@@ -727,10 +727,21 @@ int dm_chan_design_ffe_scaled(const dm_chan_t *c, int cursor, double target_scal
   return quantize_taps(real, 64.0 * target_scale / scale, coef) ? 1 : 0;
 }
 
-// The scale is the largest of 256 on the main tap, 500 on any tap and a
-// table peak of DESIGN_Y_PEAK. The peak leaves room in the 10-bit y for the
-// noise, since a saturated y pulls the branch metrics of the outer levels.
+// The scale is the largest that keeps the main tap at most 256, every tap at
+// most 500, the table peak at most DESIGN_Y_PEAK and adjacent levels at most
+// DESIGN_Y_STEP apart. The peak leaves room in the 10-bit y for the noise.
+// The step limit is there because the lane clips |y - T| at 127 in its
+// branch metric, which costs BER once adjacent levels are much more than 127
+// apart (1.6 times the unclipped BER at a step of 229 on the short profile).
 #define DESIGN_Y_PEAK  400.0
+#define DESIGN_Y_STEP  144.0
+
+static double largest_step(const double *table) {
+  double step = 0.0;
+  for (int b = 0; b < 4; b++)
+    for (int a = 0; a < 3; a++) step = fmax(step, fabs(table[4 * (a + 1) + b] - table[4 * a + b]));
+  return step;
+}
 
 int dm_chan_design_target(const dm_chan_t *c, int cursor, double alpha, int *coef,
                           int *target_scale, double *table) {
@@ -745,10 +756,13 @@ int dm_chan_design_target(const dm_chan_t *c, int cursor, double alpha, int *coe
   double factor = 256.0;
   if (largest * factor > 500.0) factor = 500.0 / largest;
 
+  // Limits on y, with the taps scaled by factor / 64
   dm_chan_design_levels(c, cursor, real, levels);
   double peak = 0.0;
   for (int i = 0; i < 16; i++) peak = fmax(peak, fabs(levels[i]) * factor / 64.0);
   if (peak > DESIGN_Y_PEAK) factor *= DESIGN_Y_PEAK / peak;
+  double step = largest_step(levels) * factor / 64.0;
+  if (step > DESIGN_Y_STEP) factor *= DESIGN_Y_STEP / step;
 
   quantize_taps(real, factor, coef);
   for (int k = 0; k < DM_CHAN_TAPS; k++) quantized[k] = coef[k] / 64.0;

@@ -162,9 +162,9 @@ int         dm_chan_design_levels(const dm_chan_t *c, int cursor, const double *
 
 // Integer form for the lane: 10-bit coefficients (1.0 = 256), the level
 // scale L of y = round(sum c x / 64), and the level table in y LSB (NULL
-// to skip it). The main tap is 256 unless another tap would saturate or the
-// largest table entry would pass 400. ALPHA registers take
-// round(256 alpha). Returns 0 on success.
+// to skip it). The main tap is 256 unless another tap would pass 500, the
+// largest table entry 400 or the largest step between adjacent levels 144.
+// ALPHA registers take round(256 alpha). Returns 0 on success.
 int         dm_chan_design_target(const dm_chan_t *c, int cursor, double alpha,
                                   int *coef, int *target_scale, double *table);
 

@@ -142,7 +142,11 @@ static int run_profile(int profile) {
     table[i]  = (entry + 32) >> 6;
     if (abs(table[i]) > peak) peak = abs(table[i]);
   }
-  int step = abs(table[4 * 2 + 1] - table[4 * 1 + 1]);
+  int step = 0;
+  for (int b = 0; b < 4; b++)
+    for (int a = 0; a < 3; a++)
+      if (abs(table[4 * (a + 1) + b] - table[4 * a + b]) > step)
+        step = abs(table[4 * (a + 1) + b] - table[4 * a + b]);
 
   viterbi_t viterbi[VARIANTS];
   memset(viterbi, 0, sizeof(viterbi));
@@ -192,7 +196,7 @@ static int run_profile(int profile) {
   }
 
   double float_ber = dm_float_mlse_ber(profile, 0, snr_db, CURSOR, alpha, 0, 0, SYMBOLS);
-  printf("%-8s SNR %.2f dB  alpha %.4f  L %d  level step %d  table peak %d\n",
+  printf("%-8s SNR %.2f dB  alpha %.4f  L %d  largest level step %d  table peak %d\n",
          dm_chan_profile_name(profile), snr_db, alpha, scale, step, peak);
   printf("%-8s y saturated %.2e, |y - T| of the sent pair above 127 %.2e\n",
          dm_chan_profile_name(profile), (double)y_saturated / (double)branches,

@@ -1,6 +1,7 @@
 // =============================================================================
 // dm_dpi.c : DPI-C glue for the lane testbench
 // =============================================================================
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -134,6 +135,22 @@ int64_t tb_chan_symbol_offset(void) { return dm_chan_symbol_offset(chan); }
 int tb_chan_design(int cursor) { return dm_chan_design_ffe(chan, cursor, chan_coef, &chan_scale); }
 int tb_chan_design_coef(int tap) { return chan_coef[tap & (DM_CHAN_TAPS - 1)]; }
 int tb_chan_design_scale(void) { return chan_scale; }
+
+// Design for the target 1 + alpha D. The coefficients and scale read back
+// as above, and the level table by tb_chan_design_entry.
+static double chan_table[16];
+
+int tb_chan_design_target(int cursor, double alpha) {
+  return dm_chan_design_target(chan, cursor, alpha, chan_coef, &chan_scale, chan_table);
+}
+
+// Level table entry in 1/64 y LSB, rounded and saturated to 16 bits
+int tb_chan_design_entry(int index) {
+  double entry = floor(64.0 * chan_table[index & 15] + 0.5);
+  if (entry > 32767.0) entry = 32767.0;
+  if (entry < -32768.0) entry = -32768.0;
+  return (int)entry;
+}
 
 // Bit errors of one decoded vector against the source bits, with symbol n of
 // the vector taken as transmitted symbol first + n. Returns -1 when a symbol

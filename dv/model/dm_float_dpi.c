@@ -47,10 +47,8 @@ static fed_vector_t *fed;
 static int64_t       fed_count;
 static int           fed_size;
 
-int tb_float_open(int lanes, int cursor, int precoder) {
+int tb_float_open(int lanes, int cursor, double alpha, int precoder) {
   dm_chan_t *chan = dm_dpi_chan();
-  double     coef[DM_CHAN_TAPS];
-  double     scale;
 
   dm_float_free(receiver);
   free(fed);
@@ -58,8 +56,7 @@ int tb_float_open(int lanes, int cursor, int precoder) {
   fed      = NULL;
   if (!chan || dm_chan_lanes(chan) != lanes) return -1;
   receiver = dm_float_create(lanes);
-  if (!receiver || dm_chan_design_ffe_real(chan, cursor, coef, &scale)) return -1;
-  dm_float_set_ffe(receiver, cursor, coef, scale);
+  if (!receiver || dm_float_design(receiver, chan, cursor, alpha)) return -1;
   dm_float_set_precoder(receiver, precoder);
   dm_float_train_clear(receiver);
 

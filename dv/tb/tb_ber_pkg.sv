@@ -12,7 +12,8 @@ package tb_ber_pkg;
   // ---------------------------------------------------------------------------
   // DPI: double-precision receiver and lane level table
   // ---------------------------------------------------------------------------
-  import "DPI-C" function int tb_float_open(input int lanes, input int cursor, input int precoder);
+  import "DPI-C" function int tb_float_open(input int lanes, input int cursor, input real alpha,
+                                            input int precoder);
   import "DPI-C" function void tb_float_restart();
   import "DPI-C" function int tb_float_train_apply();
   import "DPI-C" function int tb_float_delay();
@@ -23,6 +24,8 @@ package tb_ber_pkg;
   import "DPI-C" function int tb_ber_level_add(input longint first, input bit [Y_BITS-1:0] y);
   import "DPI-C" function longint tb_ber_level_count(input int index);
   import "DPI-C" function int tb_ber_level_entry(input int index);
+  import "DPI-C" function int tb_chan_design_target(input int cursor, input real alpha);
+  import "DPI-C" function int tb_chan_design_entry(input int index);
 
   localparam int WORD_BYTES    = APB_DATA_W / 8;
   localparam int EARLY_TAP_AT  = INGRESS_LATENCY + FFE_LATENCY + 1;
@@ -36,7 +39,7 @@ package tb_ber_pkg;
 
     // Settings. SHIFT stays at 3 on purpose: at 2 the branch metric reaches
     // its 2047 cap once |y - T| passes 90, which ties both candidates near a
-    // threshold when L is above about 90 (short, jittery).
+    // threshold when L is above about 90 (short and jittery at alpha 0).
     string       points_file   = "dv/tests/cases/snr_points.txt";
     int          cursor        = 8;
     int          slicer_margin = 16;
@@ -51,13 +54,17 @@ package tb_ber_pkg;
 
     // Registers and fields from the C header
     int          CTRL, DP_CTRL, UPDATE, SLICER_CFG, COEF_CMD, SHADOW_CURSOR, SHADOW_COEF;
-    int          MLSE_CTRL, MLSE_CFG, LEVEL_CTRL, LEVEL_TABLE;
+    int          MLSE_CTRL, MLSE_CFG, LEVEL_CTRL, LEVEL_TABLE, LEVEL_INIT, ADAPT_INIT;
     int unsigned COEF_MASK, ENTRY_MASK, THR_DERIVED, PATH_MLSE, APPLY;
 
     // Run state
     int          profile;
     real         snr_db;
+    real         alpha;
+    int          alpha_code;
+    bit          host_target;
     int          scale;
+    int          target_scale;
     int          delta;
     longint      switch_vector;
     longint      measure_start;
@@ -97,6 +104,8 @@ package tb_ber_pkg;
       MLSE_CFG      = need("MLSE_CFG");
       LEVEL_CTRL    = need("LEVEL_CTRL");
       LEVEL_TABLE   = need("LEVEL_TABLE");
+      LEVEL_INIT    = need("LEVEL_INIT");
+      ADAPT_INIT    = need("ADAPT_INIT");
       COEF_MASK     = need_field("COEF.COEF");
       ENTRY_MASK    = need_field("LEVEL_TABLE.ENTRY");
       THR_DERIVED   = need_field("DP_CTRL.THR_DERIVED");
@@ -113,12 +122,14 @@ package tb_ber_pkg;
     // -------------------------------------------------------------------------
     // SNR point of the profile
     // -------------------------------------------------------------------------
+    // The alpha of the line goes to the alpha member.
     function bit read_point(int profile, output real snr);
       int    file;
       string line;
       int    number;
       string name;
       real   value;
+      real   point_alpha;
       bit    found = 0;
 
       file = $fopen(points_file, "r");
@@ -128,16 +139,19 @@ package tb_ber_pkg;
       end
       while (!found && $fgets(line, file)) begin
         if (line.len() == 0 || line.substr(0, 0) == "#") continue;
-        if ($sscanf(line, "%d %s %f", number, name, value) != 3) continue;
+        if ($sscanf(line, "%d %s %f %f", number, name, value, point_alpha) != 4) continue;
         if (number != profile) continue;
         if (name != tb_chan_name(profile))
           tb_log::error($sformatf("%s names profile %0d %s, the channel calls it %s",
                                   points_file, profile, name, tb_chan_name(profile)));
         snr   = value;
+        alpha = point_alpha;
         found = 1;
       end
       $fclose(file);
       if (!found) tb_log::error($sformatf("no SNR for profile %0d in %s", profile, points_file));
+      if (found && (alpha < 0.0 || alpha > 1.0))
+        tb_log::error($sformatf("alpha %.4f of profile %0d out of range", alpha, profile));
       return found && snr > 0.0;
     endfunction
 
@@ -172,7 +186,41 @@ package tb_ber_pkg;
       env.sb.check_data = 1;
       for (int i = 0; i < 4 * LANE_LATENCY && !env.sb.data_aligned; i++) env.step();
       if (!env.sb.data_aligned) tb_log::error("decoded data never aligned with the transmitter");
-      delta = env.sb.data_delta;
+      delta       = env.sb.data_delta;
+      host_target = 1;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Host-loaded MLSE target
+    // -------------------------------------------------------------------------
+    // The slicer bring-up keeps the full-response FFE, since the slicer
+    // cannot decide a 1 + alpha D output. Before the path switch the host
+    // loads the design for the model's alpha: taps, level table, and the
+    // scale and alpha of ADAPT_INIT and LEVEL_INIT.
+    task load_target();
+      int    coef[TAPS];
+      string text = "";
+
+      if (tb_chan_design_target(cursor, alpha) != 0) tb_log::error("target FFE design failed");
+      for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design_coef(k);
+      target_scale = tb_chan_design_scale();
+      alpha_code   = int'($floor(256.0 * alpha + 0.5));
+      for (int k = 0; k < TAPS; k++)
+        env.write(SHADOW_COEF + WORD_BYTES * k, coef[k] & COEF_MASK);
+      env.write(SHADOW_CURSOR, tb_regs::field("CURSOR.CURSOR", cursor));
+      env.write(COEF_CMD, tb_regs::field("COEF_CMD.COMMIT"));
+
+      env.write(ADAPT_INIT, tb_regs::field("ADAPT_INIT.SCALE", target_scale) |
+                tb_regs::field("ADAPT_INIT.ALPHA", alpha_code));
+      env.write(LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", target_scale) |
+                tb_regs::field("LEVEL_INIT.ALPHA", alpha_code));
+      env.write(LEVEL_CTRL, tb_regs::field("LEVEL_CTRL.FREEZE"));
+      for (int i = 0; i < LEVEL_ENTRIES; i++) begin
+        env.write(LEVEL_TABLE + WORD_BYTES * i, tb_chan_design_entry(i) & ENTRY_MASK);
+        text = {text, $sformatf(" %0d", tb_chan_design_entry(i))};
+      end
+      tb_log::info($sformatf("target alpha %.4f (%0d), scale %0d, level table (1/64 LSB):%s",
+                             alpha, alpha_code, target_scale, text));
     endtask
 
     // -------------------------------------------------------------------------
@@ -292,12 +340,16 @@ package tb_ber_pkg;
       if (!read_point(profile, snr_db)) return;
 
       bring_up(seed);
-      if (tb_float_open(LANES, cursor, 0) != 0) begin
+      if (tb_float_open(LANES, cursor, alpha, 0) != 0) begin
         tb_log::error("double-precision receiver did not open");
         return;
       end
-      train();
-      if (use_mlse) load_levels();
+      if (host_target) begin
+        if (use_mlse) load_target();
+      end else begin
+        train();
+        if (use_mlse) load_levels();
+      end
       switch_path();
       measure();
 
@@ -318,9 +370,14 @@ package tb_ber_pkg;
       tb_log::figure($sformatf("BER profile %0d %s: SNR %.2f dB, %0d symbols, lane %0d errors BER %.3e, model %0d errors BER %.3e, ratio %.3f",
                                profile, tb_chan_name(profile), snr_db, counted, lane_total,
                                lane_ber, model_total, model_ber, ratio));
-      tb_log::figure($sformatf("BER profile %0d %s: path %s, level scale %0d, SHIFT %0d, MARGIN %0d, %0d training symbols, cursor %0d",
-                               profile, tb_chan_name(profile), path, scale, mlse_shift,
-                               mlse_margin, train_symbols, cursor));
+      if (host_target)
+        tb_log::figure($sformatf("BER profile %0d %s: path %s, alpha %.4f, level scale %0d, SHIFT %0d, MARGIN %0d, host-loaded design, cursor %0d",
+                                 profile, tb_chan_name(profile), path, alpha, target_scale,
+                                 mlse_shift, mlse_margin, cursor));
+      else
+        tb_log::figure($sformatf("BER profile %0d %s: path %s, model alpha %.4f, level scale %0d, SHIFT %0d, MARGIN %0d, %0d training symbols, cursor %0d",
+                                 profile, tb_chan_name(profile), path, alpha, scale, mlse_shift,
+                                 mlse_margin, train_symbols, cursor));
 
       // Checks
       if (!use_mlse) tb_log::info("MLSE path not used, the lane figure is the slicer's");

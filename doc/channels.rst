@@ -78,10 +78,11 @@ ADC gain                     36 LSB/level  38 LSB/level  36 LSB/level
 
 SNR is the mean square of the transmitted levels over the noise variance, both
 taken at the ADC input in level units. The noise is added after the channel,
-so the FFE enhances it. The SNR for BER 1e-4 is the point where the
-double-precision model (designed FFE at cursor 8, slicer, precoder off, pi
-code 0) gives a bit error ratio of 1e-4. The precoder roughly doubles that
-ratio. The sinusoidal jitter phase is drawn from the seed.
+so the FFE enhances it. The SNR for BER 1e-4 in this table is the point where
+the double-precision slicer receiver (full-response FFE at cursor 8,
+precoder off, pi code 0) gives a bit error ratio of 1e-4. The precoder
+roughly doubles that ratio. The BER tests of the lane use the MLSE points of
+section 7 instead. The sinusoidal jitter phase is drawn from the seed.
 
 4. Sampling Instant
 -------------------
@@ -158,6 +159,39 @@ FFE output are ``L x {-3, -1, +1, +3}`` and the slicer thresholds are 0 and
 ``+/-2L``. ``dm_chan_design_ffe_scaled`` scales the same taps to a
 requested ``L``.
 
+For the MLSE the equalizer is designed for a partial-response target
+``1 + alpha D``, a main cursor of 1 and a first post-cursor ``alpha`` (0 to 1)
+in level units. The first post-cursor is then left to the Viterbi instead of
+being cancelled, which takes away much of the FFE's noise enhancement on a
+channel with a large post-cursor. The design functions are listed below.
+
+==============================  ==============================================
+Function                        Result
+==============================  ==============================================
+``dm_chan_design_target_real``  Real taps on ADC input values, unit main tap,
+                                and the level scale of ``z = sum c x``
+``dm_chan_design_levels``       Expected ``z`` for every pair of current
+                                symbol ``a`` and previous symbol ``a'``, at
+                                index ``4a + a'``
+``dm_chan_design_target``       10-bit taps, the level scale ``L`` of ``y``
+                                and the level table in ``y`` LSB
+==============================  ==============================================
+
+The level table includes the level compression and asymmetry of the profile.
+It takes only the current and previous symbols into account, because the
+AC-coupled levels have zero mean, so the other symbols add nothing to the
+expected output. The lane takes ``round(256 alpha)`` in its ``ALPHA``
+register fields.
+
+The integer form scales the taps as far as four limits allow: the main tap
+at most 256, every tap at most 500, every table entry at most 400 ``y`` LSB
+and every step between adjacent levels of the table at most 144 ``y`` LSB.
+The entry limit leaves room for the noise in the 10-bit ``y``. The step
+limit is set by the MLSE branch metric, which clips ``|y - T|`` at 127 (see
+section 8). The full-response functions above are the same design at
+``alpha = 0``, without the last two limits, and the slicer-mode bring-up of
+the lane uses them.
+
 The designed taps at cursor 8 and the default SNR are shown below. Taps 0
 to 2 and 13 to 31 are zero for every profile.
 
@@ -179,15 +213,41 @@ available one step later, because the taps before the cursor read the next
 vector. ``dm_float_ber`` and ``dm_float_find_snr`` run a profile at pi code 0
 and return the bit error ratio or the SNR for a target ratio.
 
-The same model also runs a four-state MLSE on the FFE output. Its level
-table is the mean FFE output for each (current, previous) symbol pair over a
-training segment of transmitted symbols, and a Viterbi with squared
-Euclidean branch metrics and a traceback of at least 256 symbols decides on
-it. ``dv/model/gen_snr_points.c`` (``make snr-points``) finds for each
-profile the SNR where this receiver gives a bit error ratio of 1e-4 and
-writes ``dv/tests/cases/snr_points.txt``, which the BER tests of the lane
-read. The points are 19.33 dB (short), 26.98 dB (long) and 21.54 dB
-(jittery).
+The same model also runs a four-state MLSE. ``dm_float_design`` designs its
+FFE for the target ``1 + alpha D`` and loads the level table of that design,
+and a Viterbi with squared Euclidean branch metrics and a traceback of at
+least 256 symbols decides on it. ``dm_float_mlse_ber`` can train the table
+on transmitted symbols instead, as the mean FFE output for each pair.
+
+The BER tests of the lane run at the SNR points in
+``dv/tests/cases/snr_points.txt``, which ``dv/model/gen_snr_points.c``
+generates (``make snr-points``, about four minutes). For each profile the
+generator finds the SNR where the MLSE receiver at ``alpha = 0.5`` gives a
+bit error ratio of 1e-4. It then runs the receiver at that SNR for every
+``alpha`` from 0 to 1 in steps of 1/16, over 2x10^6 symbols each, and
+keeps the one with the lowest BER (the smaller ``alpha`` on a tie). The SNR
+is found again for that ``alpha``, and the pick is repeated until it stands,
+at most three times. Every run uses the profile's own seed, so the grid
+compares receivers on the same noise. The SNR search is a bisection down to
+0.04 dB over 6x10^6 symbols per run, interpolated in log BER, and the result
+is rounded to 0.01 dB.
+
+The file also gives three bit error ratios at the chosen SNR, each over 6x10^6
+symbols: the chosen receiver, the MLSE at ``alpha = 0`` and the slicer on the
+full-response FFE. The points are listed below.
+
+========  =======  =====  ============  ===============  ===============
+Profile   SNR      alpha  MLSE BER      MLSE, alpha 0    Slicer, alpha 0
+========  =======  =====  ============  ===============  ===============
+short     19.21    0.125  1.001e-4      1.238e-4         1.301e-4
+long      23.91    0.625  9.95e-5       3.174e-3         3.644e-3
+jittery   20.94    0.250  9.98e-5       2.117e-4         2.433e-4
+========  =======  =====  ============  ===============  ===============
+
+The long profile gains most. At the same SNR the full-response MLSE is 32
+times worse there, so the partial-response target moves its 1e-4 point by
+about 3 dB. The short profile has little post-cursor to leave, and its
+optimum is near 0.
 
 8. Measured Results
 -------------------
@@ -208,6 +268,32 @@ short        19.4 dB        not run                     9.2e-5
 long         27.2 dB        not run                     1.01e-4
 jittery      21.7 dB        not run                     9.7e-5
 ===========  =============  ==========================  ======================
+
+The lane's branch metric was checked against these scales by
+``dv/model/mlse_scale.c`` (``make mlse-scale``). It runs the integer design
+of each profile at its SNR point over 4x10^6 symbols with the 8-bit samples,
+``y = round(sum c x / 64)`` saturated to 10 bits, the table rounded as the
+lane rounds it, and a full-length Viterbi with the lane's metric
+``min(min(|y - T|, 127)**2 >> SHIFT, 2047)``. The same run with the plain
+squared error shows what the clip and the cap cost. The results are listed
+below, with the largest step between adjacent levels and the table peak in
+``y`` LSB.
+
+========  ===  =====  =====  ========  ==========  ========  ========  ========
+Profile   L    Step   Peak   Model     Unclipped   SHIFT 2   SHIFT 3   SHIFT 4
+========  ===  =====  =====  ========  ==========  ========  ========  ========
+short     69   145    237    9.79e-5   1.011e-4    1.015e-4  1.011e-4  1.010e-4
+long      66   144    334    1.03e-4   1.066e-4    1.240e-4  1.065e-4  1.067e-4
+jittery   66   145    256    1.01e-4   1.034e-4    1.035e-4  1.032e-4  1.034e-4
+========  ===  =====  =====  ========  ==========  ========  ========  ========
+
+With ``SHIFT`` at 3, as the BER tests set it, the clip costs no BER, and no
+sent pair had ``|y - T|`` above 127. ``SHIFT`` 2 costs 16 % on the long
+profile, whose outer levels lie further apart, because the metric reaches its
+2047 cap once ``|y - T|`` passes 90. With the step limit of section 6
+taken out of the design (``L`` 117 and a step of 229 on the short profile),
+the same target gave 1.59e-4 at ``SHIFT`` 3 against 9.94e-5 unclipped on
+the short profile, and 1.13e-4 against 1.03e-4 on the jittery profile.
 
 9. Special Cases
 ----------------

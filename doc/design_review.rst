@@ -82,3 +82,22 @@ S4    A saturated slice drives the skew trims of its neighbours   Medium    Neig
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit
 ====  ==========================================================  ========  ==========================================================  ============================================================
+
+Code review of the complete lane
+================================
+
+A code review of the complete lane compared the RTL, the models and the
+testbenches with the requirements. Its findings are listed in the following
+table.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+C1    The four-state MLSE never uses its trellis memory. Every    High      Reference FFE and Viterbi on 1+alphaD with alpha picked     ``ber_p0..p2`` and ``ber_loops_p0..p2`` at the new SNR
+      BER test designs the FFE for a full-response target,                  per profile, lane host-loaded and self-adapted on that      points, model alpha beside the lane's settled alpha
+      ``ADAPT_INIT.ALPHA`` and ``LEVEL_INIT.ALPHA`` reset to 0,             target, alpha adaptation fixed and on by default
+      and the double-precision model is built the same way, so
+      the BER target is met against a nearly memoryless
+      reference. On the long profile a partial-response target
+      takes away much of the FFE's noise enhancement.
+====  ==========================================================  ========  ==========================================================  ============================================================

@@ -110,7 +110,9 @@ Test                      Content
                           after it, ``presetn`` alone
 ``ber_p0..p2``            BER of the lane in MLSE mode against the double-precision
                           model on the same symbols, at the SNR where the model
-                          gives 1e-4, over at least 2x10^6 symbols
+                          gives 1e-4, over at least 2x10^6 symbols, both on the
+                          1+alphaD target of the profile's SNR point, taps, level
+                          table and ``ALPHA`` fields loaded by the host
 ``acq_<profile>_<ppm>``   Acquisition from cold start with a random phase, the
                           three profiles at -150, 0 and +150 ppm and at -147, -100,
                           -63, -21, +21, +63, +100 and +147 ppm spread over them,

@@ -62,6 +62,9 @@ package tb_ber_pkg;
     real         snr_db;
     real         alpha;
     int          alpha_code;
+
+    // Set by the host bring-up below. A test with its own bring-up leaves it
+    // clear, so both level tables are trained as before.
     bit          host_target;
     int          scale;
     int          target_scale;

@@ -67,13 +67,14 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint formal test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
 	@rc=0; \
 	$(MAKE) --no-print-directory lint || rc=1; \
 	$(MAKE) --no-print-directory elab || rc=1; \
+	$(MAKE) --no-print-directory formal || rc=1; \
 	$(MAKE) --no-print-directory -j1 mutants || rc=1; \
 	$(MAKE) --no-print-directory test || rc=1; \
 	exit $$rc
@@ -315,6 +316,54 @@ elab-%: FORCE
 	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
 	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
 	fi
+
+# ---- Formal ------------------------------------------------------------------
+
+# SymbiYosys proofs on single units at small sizes, one harness and .sby file
+# per property set in dv/formal. A proof passes only when sby reports PASS, so
+# a failed, undecided or timed-out proof, a missing tool or a missing file
+# fails the target. The result line gives the engine, the induction depth or
+# bound, and the run time.
+FORMAL_DIR     := dv/formal
+FORMAL_PROOFS  := ffe_swap ffe_owner seq_progress stream_order path_select
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS    ?= 2
+
+formal: FORCE
+	@rm -rf $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \
+	  $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).res) || true
+	@fail=0; \
+	for name in $(FORMAL_PROOFS); do \
+	  result=$$(cat $(BUILD)/formal/$$name.res 2>/dev/null || echo "FAIL no result"); \
+	  case "$$result" in PASS*) ;; *) fail=$$((fail + 1));; esac; \
+	  printf '%-5s formal/%-14s %s\n' "$${result%% *}" $$name "$${result#* }"; \
+	done; \
+	[ $$fail -eq 0 ]
+
+$(BUILD)/formal/%.res: FORCE
+	@mkdir -p $(@D)
+	@rm -rf $(BUILD)/formal/$* $@
+	@sby_file=$(FORMAL_DIR)/$*.sby; \
+	if ! command -v sby > /dev/null || ! command -v yosys > /dev/null; then echo "FAIL sby or yosys missing" > $@; exit 0; fi; \
+	if [ ! -f $$sby_file ]; then echo "FAIL $$sby_file missing" > $@; exit 0; fi; \
+	mode=$$(awk '$$1 == "mode" { print $$2 }' $$sby_file); \
+	depth=$$(awk '$$1 == "depth" { print $$2 }' $$sby_file); \
+	engine=$$(awk '/^\[engines\]/ { getline; print; exit }' $$sby_file); \
+	case "$$mode" in \
+	  prove) kind="unbounded, $$engine$${depth:+, induction depth $$depth}";; \
+	  bmc)   kind="bounded to depth $$depth, $$engine";; \
+	  *)     echo "FAIL unknown mode '$$mode' in $$sby_file" > $@; exit 0;; \
+	esac; \
+	start=$$(date +%s); rc=0; \
+	( cd $(FORMAL_DIR) && timeout -k 10 $(FORMAL_TIMEOUT) sby -f $*.sby -d $(abspath $(BUILD))/formal/$* ) \
+	  > $(BUILD)/formal/$*.log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(awk '{ print $$1; exit }' $(BUILD)/formal/$*/status 2>/dev/null); \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo "FAIL time-out after $(FORMAL_TIMEOUT) s ($$kind)" > $@; \
+	elif [ $$rc -ne 0 ] || [ "$$status" != PASS ]; then \
+	  echo "FAIL $${status:-ERROR}, rc $$rc, log $(BUILD)/formal/$*.log ($$kind)" > $@; \
+	else echo "PASS $$kind, $$seconds s" > $@; fi
 
 # ---- Synthesis ---------------------------------------------------------------
 

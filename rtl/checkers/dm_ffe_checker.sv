@@ -188,4 +188,33 @@ module dm_ffe_checker
   a_output_latency :
   assert property (@(posedge clk) rst_n && (&running_q) |-> out_valid == $past(in_valid, STAGES));
 
+  // ---------------------------------------------------------------------------
+  // Bank swap and ownership
+  // ---------------------------------------------------------------------------
+  // A commit copies exactly one bank whole, the preset for a preset load and
+  // the shadow otherwise, as both stood in the cycle of the decision.
+  a_commit_one_bank :
+  assert property (@(posedge clk) lane_up |=> commit_done ?
+      (active == ((commit_src == COMMIT_SEQ_PRESET) ? $past(preset) : $past(shadow))) :
+      (active == $past(active)));
+
+  a_preset_leaves_nothing :
+  assert property (@(posedge clk) lane_up && $past(lane_up && seq_preset) &&
+      !(seq_preset || seq_shadow || host_commit || adapt_commit) |=> !commit_done);
+
+  a_owner_change_accepted :
+  assert property (@(posedge clk) presetn |=> (owner == $past(owner)) || $past(host_owner_wr && !pending));
+
+  a_host_commit_under_host :
+  assert property (@(posedge clk) presetn |=>
+      !(commit_done && commit_src == COMMIT_HOST) || $past(owner_host));
+
+  a_adapt_commit_allowed :
+  assert property (@(posedge clk) presetn |=>
+      !(commit_done && commit_src == COMMIT_ADAPT) || $past(adapt_allowed && rst_n));
+
+  a_shadow_owner_writes :
+  assert property (@(posedge clk) presetn |=> (shadow == $past(shadow)) ||
+      $past(owner_host ? host_wr_shadow : (lane_up && adapt_wr && adapt_enable)));
+
 endmodule

@@ -255,4 +255,40 @@ module dm_seq_checker
       }
   ));
 
+  // ---------------------------------------------------------------------------
+  // Bound on the acquisition
+  // ---------------------------------------------------------------------------
+  // From the first cycle of frequency search the sequencer reaches locked or
+  // relocks within the sum of the transient bounds. The count restarts at a
+  // settings change, like the state count above.
+  logic              transient;
+  logic [STAY_W-1:0] acquire_last;
+  logic [STAY_W-1:0] acquire;
+  logic [STAY_W-1:0] acquire_bound;
+
+  assign transient = state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE};
+
+  always_ff @(posedge clk) begin
+    acquire_last <= acquire;
+  end
+
+  always_comb begin
+    if (!transient || state_last == SEQ_WAIT_SIGNAL || cfg != cfg_last) begin
+      acquire = '0;
+    end else if (acquire_last == '1) begin
+      acquire = acquire_last;
+    end else begin
+      acquire = acquire_last + 1'b1;
+    end
+  end
+
+  assign acquire_bound = ((cfg.bin_count == '0) ? STAY_W'(1) : STAY_W'(cfg.bin_count)) *
+                         one_if_zero(cfg.dwell) * window +
+                         one_if_zero(cfg.phase_timeout) * window +
+                         one_if_zero(cfg.train) * window +
+                         STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window;
+
+  a_acquire_bound :
+  assert property (transient |-> acquire < acquire_bound);
+
 endmodule

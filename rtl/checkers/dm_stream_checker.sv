@@ -20,7 +20,9 @@ module dm_stream_checker
     input logic                                fill,
     input logic [$clog2(OUT_FIFO_DEPTH+1)-1:0] stored,
     input logic [  3*LANES+TUSER_STATUS_W-1:0] incoming,
-    input logic [               OUT_OCC_W-1:0] occupancy
+    input logic [               OUT_OCC_W-1:0] occupancy,
+    input logic                                drop_clear,
+    input logic [                 COUNT_W-1:0] out_drops
 );
 
   localparam int DATA_W = 2 * LANES;
@@ -168,6 +170,17 @@ module dm_stream_checker
     push && !incoming[LOCK_BIT] |-> incoming[DATA_W+:LANES] == '0)
   else $error("reliability flag set while unlocked");
 
+  // ---------------------------------------------------------------------------
+  // Drop count
+  // ---------------------------------------------------------------------------
+  // The stream testbench deposits the counter near its limit, so only the
+  // step of a drop is checked here. The formal proof also checks that the
+  // count holds without a drop.
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop && !drop_clear && out_drops != '1 |=> out_drops == $past(out_drops) + 1'b1)
+  else $error("drop not counted");
+
 endmodule
 
 bind dm_stream_out dm_stream_checker #(
@@ -186,5 +199,7 @@ bind dm_stream_out dm_stream_checker #(
     .fill         (fill),
     .stored       (stored),
     .incoming     (incoming),
-    .occupancy    (csr.out_occupancy)
+    .occupancy    (csr.out_occupancy),
+    .drop_clear   (csr.drop_clear),
+    .out_drops    (csr.out_drops)
 );

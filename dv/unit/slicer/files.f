@@ -10,4 +10,5 @@ rtl/slicer/dm_slicer_core.sv
 rtl/slicer/dm_slicer_delay.sv
 rtl/slicer/dm_path_select.sv
 rtl/slicer/dm_slicer.sv
+rtl/checkers/dm_path_select_checker.sv
 dv/unit/slicer/tb_slicer.sv

@@ -359,7 +359,7 @@ $(BUILD)/formal/%.res: FORCE
 	( cd $(FORMAL_DIR) && timeout -k 10 $(FORMAL_TIMEOUT) sby -f $*.sby -d $(abspath $(BUILD))/formal/$* ) \
 	  > $(BUILD)/formal/$*.log 2>&1 || rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	status=$$(awk '{ print $$1; exit }' $(BUILD)/formal/$*/status 2>/dev/null); \
+	status=$$(awk '{ print $$1; exit }' $(BUILD)/formal/$*/status 2>/dev/null || true); \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo "FAIL time-out after $(FORMAL_TIMEOUT) s ($$kind)" > $@; \
 	elif [ $$rc -ne 0 ] || [ "$$status" != PASS ]; then \
 	  echo "FAIL $${status:-ERROR}, rc $$rc, log $(BUILD)/formal/$*.log ($$kind)" > $@; \

@@ -51,9 +51,10 @@ R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disa
 R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse; ``drift``,
       after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       ``host_relock`` and ``acq_*`` run the engine from its
                                                                             commit is pending                                           reloads
-R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           ``seq_timeouts`` (every cause), the bound assertion of the
-      or disabled lane                                                                                                                  sequencer checker, and locked runs without relock in
-                                                                                                                                        ``ber_loops_p0..p2`` and ``drift``; no formal proof yet
+R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           ``seq_timeouts`` (every cause), the bound assertions of the
+      or disabled lane                                                                                                                  sequencer checker, locked runs without relock in
+                                                                                                                                        ``ber_loops_p0..p2`` and ``drift``, and the unbounded proof
+                                                                                                                                        ``seq_progress`` of ``make formal`` at small settings
 R14   The area budget left out the MLSE storage, the delay line   Medium    Budget lines added, delay line in a 1R1W RAM, low-margin    ``make synth`` reports area by unit
       and the branch-metric squares                                         bits only in the decided region
 ====  ==========================================================  ========  ==========================================================  ============================================================

@@ -178,13 +178,105 @@ exactness tests. The eight-lane testbench has no bit-true model. The loop
 tests program the search grid and gains for the lane width they run at,
 because the reset values suit width 224.
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on one harness per property set in
+``dv/formal``, and ``make ci`` runs it after elaboration. Each harness
+instantiates one unit at a small size and assumes only what the interface
+datasheet lets the environment of that unit do. Its reference state
+(counters, sequence numbers carried as data, copies of the banks) lives in
+the harness. Every proof is unbounded, by k-induction with the depth given or
+by PDR. The target fails when a proof fails, is undecided or runs past
+``FORMAL_TIMEOUT`` (600 s), and when a tool or a file is missing.
+
+The rules also stand as concurrent assertions in the bound checkers of the
+FFE, the sequencer, the output stream and the path select, which every
+simulation of those units checks at full size. Two parts are proved only: the
+window entries of ``ffe_swap``, and the drop count holding between drops,
+because the stream testbench deposits the counter on purpose.
+
+The proofs are listed in the following table.
+
+================  ========================================================  ====================  =========  ==================  ==============  ================================
+Proof             Property                                                  Unit                  Size       Engine              Depth           Target
+================  ========================================================  ====================  =========  ==================  ==============  ================================
+``ffe_swap``      The window entries and multiples that reach the           ``dm_ffe``,           Width 32   smtbmc, yices       Unbounded,      ``make formal``
+                  positions in a cycle come from one coefficient set, the   positions left out                                   k-induction 8
+                  active bank after the vector boundary (a commit in cycle
+                  ``t`` serves vector ``t + 2``). A commit copies exactly
+                  the preset or the shadow bank whole, only on a request
+                  or a pending commit, and a preset load wins and leaves
+                  nothing pending, under either owner
+``ffe_owner``     Shadow writes only by the owner and never by both         ``dm_ffe_coef``       Fixed      smtbmc, yices       Unbounded,      ``make formal``
+                  sources. Owner changes only when accepted with no commit                                                       k-induction 4
+                  pending. Host commits only under host ownership,
+                  adaptation commits only under adaptation ownership with
+                  the sequencer's permission and ``rst_n`` high. A preset
+                  load cancels every pending and same-cycle commit and
+                  flags the dropped adaptation commit
+``seq_progress``  Every transient state is left within its bound, and       ``dm_seq``,           Width 32   smtbmc, yices       Unbounded,      ``make formal``
+                  locked or a relock is reached within the acquisition      ``dm_seq_lock``                                      k-induction 3
+                  bound of the table below, with every input free
+``stream_order``  Written beats leave once each and in order, nothing is    ``dm_stream_out``     Width 2    abc pdr             Unbounded       ``make formal``
+                  dropped within the sink contract, every drop is counted
+                  once, and the gap bit is set exactly on the first beat
+                  written after a drop, a start of writing or ``rst_n``
+``path_select``   Every output vector is the input vector of the cycle      ``dm_path_select``    Width 2    abc pdr             Unbounded       ``make formal``
+                  before, taken whole from the path its request named 61
+                  cycles earlier, so a path change loses, repeats or
+                  shifts no symbol
+================  ========================================================  ====================  =========  ==================  ==============  ================================
+
+The harnesses make the following assumptions of their environment.
+
+================  ===============================================================================
+Proof             Assumption
+================  ===============================================================================
+All               Both resets are low in the first cycle
+``ffe_swap``      None beyond the resets. Sample ``p`` of a vector is ``1 + p + 32 k``, where
+                  ``k`` counts vectors modulo 3, so a window entry names its vector and position
+``ffe_owner``     Host strobes come from APB access phases, which never fall in two consecutive
+                  cycles, and one access names one register. The sequencer requests a shadow
+                  commit only under host ownership
+``seq_progress``  The settings other than ``AUTO`` are held. Every window count of ``SEQ_TIME``
+                  and ``SEQ_LIMIT`` and ``BINS`` is at most 3, and ``WIN_LOG2`` is at most 5
+``stream_order``  The data of a beat is its sequence number, which is sound because data never
+                  steers the unit
+``path_select``   None beyond the reset
+================  ===============================================================================
+
+The sequencer bounds are given in the following table, with a window of
+``W = 2**max(4, WIN_LOG2)`` cycles and counts of 0 taken as 1. The
+acquisition bound is counted from the first cycle of frequency search and
+is the sum of the four state bounds.
+
+=================  ====================================
+State              Cycles at most
+=================  ====================================
+Frequency search   ``BINS * DWELL * W``
+Phase lock         ``PHASE_TIMEOUT * W``
+FFE training       ``TRAIN * W``
+MLSE enable        ``64 + MLSE * W``
+=================  ====================================
+
+The run times of ``make formal`` with its default of two proofs at a time
+are given in the following table. They were taken on a build machine shared
+with other jobs.
+
+================  ==========
+Proof             Time (s)
+================  ==========
+``ffe_swap``      53
+``ffe_owner``     4
+``seq_progress``  2
+``stream_order``  22
+``path_select``   22
+Whole target      55
+================  ==========
+
 Planned tests
 =============
 
-The case below waits for the formal target.
-
-============  ===================================================================
-Case          Planned test
-============  ===================================================================
-R13           Formal progress of the sequencer within its bound at small sizes
-============  ===================================================================
+No case waits for a test. R13, the progress of the sequencer within its
+bound, is proved by ``seq_progress`` of ``make formal``.

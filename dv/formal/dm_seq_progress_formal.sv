@@ -110,7 +110,7 @@ module dm_seq_progress_formal
     if (!started_q) begin
       assume (!rst_n);
     end else begin
-      assume ({cfg_in[$bits(seq_cfg_t)-2:0]} == {cfg_q[$bits(seq_cfg_t)-2:0]});
+      assume (cfg_in[$bits(seq_cfg_t)-2:0] == cfg_q[$bits(seq_cfg_t)-2:0]);
     end
     assume (int'(cfg_in.win_log2) <= WIN_LOG2_LIMIT);
     assume (int'(cfg_in.bin_count) <= COUNT_LIMIT);

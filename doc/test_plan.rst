@@ -217,7 +217,10 @@ Proof             Property                                                  Unit
                   flags the dropped adaptation commit
 ``seq_progress``  Every transient state is left within its bound, and       ``dm_seq``,           Width 32   smtbmc, yices       Unbounded,      ``make formal``
                   locked or a relock is reached within the acquisition      ``dm_seq_lock``                                      k-induction 3
-                  bound of the table below, with every input free
+                  bound of the table below, with every input free.
+                  Adaptation is allowed only while disabled, in training,
+                  in MLSE enable and in locked, and a shadow commit is
+                  requested only under host ownership
 ``stream_order``  Written beats leave once each and in order, nothing is    ``dm_stream_out``     Width 2    abc pdr             Unbounded       ``make formal``
                   dropped within the sink contract, every drop is counted
                   once, and the gap bit is set exactly on the first beat

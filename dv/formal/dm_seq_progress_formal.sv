@@ -207,6 +207,16 @@ module dm_seq_progress_formal
         assert (acquire < acquire_bound);
       end
     end
+
+    // Requests toward the coefficient banks, which the ownership proof
+    // takes as given
+    if (started_q) begin
+      assert (coef.adapt_enable == (seq.state inside {SEQ_DISABLED, SEQ_TRAIN, SEQ_MLSE_ENABLE,
+                                                      SEQ_LOCKED}));
+      if (coef.seq_shadow) begin
+        assert (owner == OWNER_HOST && seq.state == SEQ_MLSE_ENABLE);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -1570,7 +1570,7 @@ static void test_regs_mlse(void) {
   CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_CMD, &err) == 0 && !err, "MLSE_CMD reads 0");
-  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x21 && !err, "LEVEL_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x50 && !err, "LEVEL_CTRL reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, &err) == 0x40 && !err, "LEVEL_INIT reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_CMD, &err) == 0 && !err, "LEVEL_CMD reads 0");
   static const uint32_t table_reset[4] = {0xFFFFD000u, 0xFFFFF000u, 0x1000u, 0x3000u};
@@ -2069,7 +2069,7 @@ static void test_regs_loops(void) {
     uint32_t mask;
   } rw[] = {
     {DM_CDR_CTRL, 0x00002020u, 0x00003F71u},   {DM_CDR_GAIN, 0x0D050902u, 0x1F1F1F1Fu},
-    {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x000084C0u, 0x0000FFF3u},
+    {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x000086C2u, 0x0000FFF3u},
     {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x00000002u, 0x00000007u},
     {DM_SEQ_LOCK, 0x03331008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
     {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},

@@ -155,7 +155,12 @@ module dm_adapt
   logic                       error_pos;
   logic                       error_neg;
   logic                       target_pos;
-  logic                       previous_pos;
+  logic                       prior_valid;
+  logic                       prior_pos;
+  logic                       prior_neg;
+  logic                       pull_up;
+  logic                       pull_down;
+  logic [     ADAPT_MU_W-1:0] pull_shift;
   logic [        SCALE_W-1:0] scale;
   logic [        ALPHA_W-1:0] alpha;
   logic [SCALE_W+ALPHA_W-1:0] product;
@@ -172,7 +177,9 @@ module dm_adapt
       .error_pos   (error_pos),
       .error_neg   (error_neg),
       .target_pos  (target_pos),
-      .previous_pos(previous_pos)
+      .prior_valid (prior_valid),
+      .prior_pos   (prior_pos),
+      .prior_neg   (prior_neg)
   );
 
   dm_adapt_target u_target (
@@ -188,10 +195,15 @@ module dm_adapt
       .error_pos   (error_pos),
       .error_neg   (error_neg),
       .target_pos  (target_pos),
-      .previous_pos(previous_pos),
+      .prior_valid (prior_valid),
+      .prior_pos   (prior_pos),
+      .prior_neg   (prior_neg),
       .scale       (scale),
       .alpha       (alpha),
-      .product     (product)
+      .product     (product),
+      .pull_up     (pull_up),
+      .pull_down   (pull_down),
+      .pull_shift  (pull_shift)
   );
 
   assign target.scale = scale;
@@ -254,18 +266,21 @@ module dm_adapt
   // Tap accumulators
   // ---------------------------------------------------------------------------
   dm_adapt_taps u_taps (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .reload   (coef.reload),
-      .active   (coef.active),
-      .update   (update),
-      .error_pos(error_pos),
-      .error_neg(error_neg),
-      .mu       (cfg.mu),
-      .window   (held_q),
-      .index    (tap_index),
-      .cursor   (cursor),
-      .word     (tap_word)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reload    (coef.reload),
+      .active    (coef.active),
+      .update    (update),
+      .error_pos (error_pos),
+      .error_neg (error_neg),
+      .mu        (cfg.mu),
+      .pull_up   (pull_up),
+      .pull_down (pull_down),
+      .pull_shift(pull_shift),
+      .window    (held_q),
+      .index     (tap_index),
+      .cursor    (cursor),
+      .word      (tap_word)
   );
 
   // ---------------------------------------------------------------------------
@@ -305,7 +320,6 @@ module dm_adapt
     coef.adapt_cancel,
     late_tap.mlse,
     late_tap.rel,
-    late_tap.y[0],
     late_select_q[0]
   };
 

@@ -16,7 +16,9 @@ module dm_adapt_error
     output logic                                  error_pos,
     output logic                                  error_neg,
     output logic                                  target_pos,
-    output logic                                  previous_pos
+    output logic                                  prior_valid,
+    output logic                                  prior_pos,
+    output logic                                  prior_neg
 );
 
   // ---------------------------------------------------------------------------
@@ -37,22 +39,34 @@ module dm_adapt_error
   typedef logic signed [DIFF_W-1:0] diff_t;
 
   // ---------------------------------------------------------------------------
-  // Position pick
+  // Position picks
   // ---------------------------------------------------------------------------
+  // The prior pick is position p - 1 with its own previous symbol p - 2, so
+  // it exists from p = 2 on.
   logic [  Y_W-1:0] y_pick;
   logic [SYM_W-1:0] current;
   logic [SYM_W-1:0] previous;
+  logic [  Y_W-1:0] y_prior;
+  logic [SYM_W-1:0] before_previous;
 
   always_comb begin
-    y_pick   = '0;
-    current  = '0;
-    previous = '0;
+    y_pick          = '0;
+    current         = '0;
+    previous        = '0;
+    y_prior         = '0;
+    before_previous = '0;
     for (int p = 1; p < LANES; p++) begin
       y_pick   = y_pick | (y[p] & {Y_W{select[p]}});
       current  = current | (sym[p] & {SYM_W{select[p]}});
       previous = previous | (sym[p-1] & {SYM_W{select[p]}});
+      y_prior  = y_prior | (y[p-1] & {Y_W{select[p]}});
+    end
+    for (int p = 2; p < LANES; p++) begin
+      before_previous = before_previous | (sym[p-2] & {SYM_W{select[p]}});
     end
   end
+
+  assign prior_valid = !select[1];
 
   // ---------------------------------------------------------------------------
   // Target terms
@@ -63,51 +77,55 @@ module dm_adapt_error
   level_t scale3;
   pull_t  product1;
   pull_t  product3;
-  level_t level_term;
-  pull_t  pull_term;
 
   assign scale1   = LEVEL_W'(scale);
   assign scale3   = LEVEL_W'(scale) + LEVEL_W'({scale, 1'b0});
   assign product1 = PULL_W'(product);
   assign product3 = PULL_W'(product) + PULL_W'({product, 1'b0});
 
-  always_comb begin
-    case (current)
-      SYM_M3:  level_term = -scale3;
-      SYM_M1:  level_term = -scale1;
-      SYM_P1:  level_term = scale1;
-      default: level_term = scale3;
+  function automatic level_t level_term(input logic [SYM_W-1:0] symbol);
+    case (symbol)
+      SYM_M3:  return -scale3;
+      SYM_M1:  return -scale1;
+      SYM_P1:  return scale1;
+      default: return scale3;
     endcase
+  endfunction
 
-    case (previous)
-      SYM_M3:  pull_term = -product3;
-      SYM_M1:  pull_term = -product1;
-      SYM_P1:  pull_term = product1;
-      default: pull_term = product3;
+  function automatic pull_t pull_term(input logic [SYM_W-1:0] symbol);
+    case (symbol)
+      SYM_M3:  return -product3;
+      SYM_M1:  return -product1;
+      SYM_P1:  return product1;
+      default: return product3;
     endcase
-  end
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Error sign
+  // Error signs
   // ---------------------------------------------------------------------------
   // With D = 256 (y - L a) - P a', y is above t when D > 128 and below t
   // when D <= -128. Each test is folded into one sum so it costs one carry
   // chain.
-  diff_t offset;
-  diff_t scaled;
-  diff_t above;
-  diff_t below;
+  function automatic logic [1:0] error_sign(input logic [Y_W-1:0] sample,
+                                            input logic [SYM_W-1:0] symbol,
+                                            input logic [SYM_W-1:0] symbol_before);
+    diff_t offset;
+    diff_t scaled;
+    diff_t above;
+    diff_t below;
+    offset = DIFF_W'(signed'(sample)) - DIFF_W'(level_term(symbol));
+    scaled = offset <<< TARGET_FRAC;
+    above  = scaled - DIFF_W'(pull_term(symbol_before)) - DIFF_W'(HALF + 1);
+    below  = scaled - DIFF_W'(pull_term(symbol_before)) + DIFF_W'(HALF - 1);
+    return {!above[DIFF_W-1], below[DIFF_W-1]};
+  endfunction
 
-  assign offset = DIFF_W'(signed'(y_pick)) - DIFF_W'(level_term);
-  assign scaled = offset <<< TARGET_FRAC;
-  assign above = scaled - DIFF_W'(pull_term) - DIFF_W'(HALF + 1);
-  assign below = scaled - DIFF_W'(pull_term) + DIFF_W'(HALF - 1);
-
-  assign error_pos = !above[DIFF_W-1];
-  assign error_neg = below[DIFF_W-1];
+  assign {error_pos, error_neg} = error_sign(y_pick, current, previous);
+  assign {prior_pos, prior_neg} = error_sign(y_prior, previous, before_previous);
 
   // ---------------------------------------------------------------------------
-  // Update directions
+  // Scale direction
   // ---------------------------------------------------------------------------
   logic inner;
   logic outer_previous;
@@ -119,6 +137,5 @@ module dm_adapt_error
                 (int'(alpha) >= ALPHA_FLIP);
 
   assign target_pos = current[1] ^ flip;
-  assign previous_pos = previous[1];
 
 endmodule

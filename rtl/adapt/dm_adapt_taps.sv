@@ -13,6 +13,9 @@ module dm_adapt_taps
     input  logic                                     error_pos,
     input  logic                                     error_neg,
     input  logic      [ADAPT_MU_W-1:0]               mu,
+    input  logic                                     pull_up,
+    input  logic                                     pull_down,
+    input  logic      [ADAPT_MU_W-1:0]               pull_shift,
     input  logic      [      TAPS-1:0][SAMPLE_W-1:0] window,
     input  logic      [  CURSOR_W-1:0]               index,
     output logic      [  CURSOR_W-1:0]               cursor,
@@ -25,12 +28,14 @@ module dm_adapt_taps
   localparam int STEP_W = SAMPLE_W + ADAPT_FRAC;
   localparam int SUM_W = ADAPT_ACC_W + 1;
   localparam int ROUND_W = SUM_W - ADAPT_FRAC;
+  localparam int PULL_W = COEF_W + TARGET_FRAC + 1;
   localparam int COEF_MAX = (1 << (COEF_W - 1)) - 1;
   localparam int COEF_MIN = -(1 << (COEF_W - 1));
 
   typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [PULL_W-1:0] pull_t;
 
   localparam acc_t ACC_MAX = {1'b0, {(ADAPT_ACC_W - 1) {1'b1}}};
   localparam acc_t ACC_MIN = {1'b1, {(ADAPT_ACC_W - 1) {1'b0}}};
@@ -49,6 +54,31 @@ module dm_adapt_taps
   logic [CURSOR_W-1:0] cursor_q;
 
   // ---------------------------------------------------------------------------
+  // Pull of tap C + 1
+  // ---------------------------------------------------------------------------
+  // An alpha step of AA moves tap C + 1 by the main tap times that step. The
+  // main tap is held, so its register copy is exact whenever a pull comes.
+  logic signed [COEF_W-1:0] main_q;
+  pull_t                    pull_size;
+  pull_t                    pull;
+
+  always_ff @(posedge clk) begin
+    main_q <= acc_q[cursor_q][ADAPT_ACC_W-1-:COEF_W];
+  end
+
+  assign pull_size = PULL_W'(main_q) <<< pull_shift;
+
+  always_comb begin
+    if (pull_up) begin
+      pull = pull_size;
+    end else if (pull_down) begin
+      pull = -pull_size;
+    end else begin
+      pull = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
   // The reload also runs through rst_n, so the accumulators hold the active
@@ -59,7 +89,9 @@ module dm_adapt_taps
 
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic  held;
+    logic  pulled;
     step_t step;
+    sum_t  base;
     sum_t  raised;
     sum_t  lowered;
 
@@ -70,19 +102,27 @@ module dm_adapt_taps
       assign held = (cursor_q == CURSOR_W'(k));
     end
 
+    if (k > 0) begin : g_follower
+      assign pulled = (cursor_q == CURSOR_W'(k - 1)) && (pull_up || pull_down);
+      assign base   = SUM_W'(signed'(acc_q[k])) + (pulled ? SUM_W'(pull) : '0);
+    end else begin : g_first
+      assign pulled = 1'b0;
+      assign base   = SUM_W'(signed'(acc_q[k]));
+    end
+
     assign step    = STEP_W'(signed'(window[k])) <<< shift;
-    assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
-    assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
+    assign raised  = base + SUM_W'(step);
+    assign lowered = base - SUM_W'(step);
 
     always_ff @(posedge clk) begin
       if (!rst_n || reload) begin
         acc_q[k] <= {active.coef[k], {ADAPT_FRAC{1'b0}}};
-      end else if (update && !held) begin
-        if (error_pos) begin
-          acc_q[k] <= saturate_acc(lowered);
-        end else if (error_neg) begin
-          acc_q[k] <= saturate_acc(raised);
-        end
+      end else if (update && !held && error_pos) begin
+        acc_q[k] <= saturate_acc(lowered);
+      end else if (update && !held && error_neg) begin
+        acc_q[k] <= saturate_acc(raised);
+      end else if (pulled) begin
+        acc_q[k] <= saturate_acc(base);
       end
     end
   end

@@ -17,10 +17,15 @@ module dm_adapt_target
     input  logic                       error_pos,
     input  logic                       error_neg,
     input  logic                       target_pos,
-    input  logic                       previous_pos,
+    input  logic                       prior_valid,
+    input  logic                       prior_pos,
+    input  logic                       prior_neg,
     output logic [        SCALE_W-1:0] scale,
     output logic [        ALPHA_W-1:0] alpha,
-    output logic [SCALE_W+ALPHA_W-1:0] product
+    output logic [SCALE_W+ALPHA_W-1:0] product,
+    output logic                       pull_up,
+    output logic                       pull_down,
+    output logic [     ADAPT_MU_W-1:0] pull_shift
 );
 
   // ---------------------------------------------------------------------------
@@ -88,20 +93,37 @@ module dm_adapt_target
   // ---------------------------------------------------------------------------
   // Directions
   // ---------------------------------------------------------------------------
-  logic alpha_move;
+  // alpha takes its step one cycle after the error signs that decide it,
+  // which keeps the late signs off the product candidates.
+  logic alpha_decide;
+  logic alpha_moving;
+  logic alpha_rise_q;
+  logic alpha_fall_q;
   logic scale_rise;
   logic scale_fall;
-  logic alpha_rise;
-  logic alpha_fall;
 
-  assign alpha_move = update && mlse_mode && !first_mlse && alpha_en;
+  assign alpha_decide = update && mlse_mode && !first_mlse && alpha_en && prior_valid;
+  assign alpha_moving = rst_n && mlse_mode && !first_mlse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alpha_rise_q <= 1'b0;
+      alpha_fall_q <= 1'b0;
+    end else begin
+      alpha_rise_q <= alpha_decide && ((error_pos && prior_neg) || (error_neg && prior_pos));
+      alpha_fall_q <= alpha_decide && ((error_pos && prior_pos) || (error_neg && prior_neg));
+    end
+  end
 
   assign scale_rise = update && !load_scale &&
                       ((error_pos && target_pos) || (error_neg && !target_pos));
   assign scale_fall = update && !load_scale &&
                       ((error_pos && !target_pos) || (error_neg && target_pos));
-  assign alpha_rise = alpha_move && ((error_pos && previous_pos) || (error_neg && !previous_pos));
-  assign alpha_fall = alpha_move && ((error_pos && !previous_pos) || (error_neg && previous_pos));
+
+  // Tap C + 1 follows a full alpha step only
+  assign pull_up    = alpha_moving && alpha_rise_q && !alpha_sum[TARGET_ALPHA_W];
+  assign pull_down  = alpha_moving && alpha_fall_q && (alpha_acc_q >= TARGET_ALPHA_W'(step));
+  assign pull_shift = ADAPT_MU_W'(TARGET_FRAC) - shift;
 
   // ---------------------------------------------------------------------------
   // Accumulators
@@ -121,9 +143,9 @@ module dm_adapt_target
       alpha_acc_q <= '0;
     end else if (first_mlse) begin
       alpha_acc_q <= {init_alpha, {TARGET_FRAC{1'b0}}};
-    end else if (alpha_rise) begin
+    end else if (alpha_rise_q) begin
       alpha_acc_q <= alpha_up;
-    end else if (alpha_fall) begin
+    end else if (alpha_fall_q) begin
       alpha_acc_q <= alpha_down;
     end
   end
@@ -204,8 +226,9 @@ module dm_adapt_target
     end
   end
 
-  // Both signs of the error get their own pick from the early symbol signs,
-  // and the late error sign only chooses between them. The picks are AND-OR
+  // Both signs of the error get their own pick from the early symbol signs
+  // and the registered alpha step, and the late error sign only chooses
+  // between them. The picks are AND-OR
   // terms rather than muxes, so synthesis cannot move the candidate adders
   // behind the error sign.
   function automatic product_t pick(input product_t [2:0][2:0] choices,
@@ -223,33 +246,29 @@ module dm_adapt_target
   logic           scale_moves;
   logic     [2:0] scale_pos;
   logic     [2:0] scale_neg;
-  logic     [2:0] alpha_pos;
-  logic     [2:0] alpha_neg;
+  logic     [2:0] alpha_way;
   product_t       chosen;
 
-  assign scale_moves  = update && !load_scale;
+  assign scale_moves     = update && !load_scale;
 
-  assign scale_pos[2] = scale_moves && target_pos && scale_steps_up;
-  assign scale_pos[0] = scale_moves && !target_pos && scale_steps_down;
-  assign scale_pos[1] = !scale_pos[2] && !scale_pos[0];
-  assign scale_neg[2] = scale_moves && !target_pos && scale_steps_up;
-  assign scale_neg[0] = scale_moves && target_pos && scale_steps_down;
-  assign scale_neg[1] = !scale_neg[2] && !scale_neg[0];
+  assign scale_pos[2]    = scale_moves && target_pos && scale_steps_up;
+  assign scale_pos[0]    = scale_moves && !target_pos && scale_steps_down;
+  assign scale_pos[1]    = !scale_pos[2] && !scale_pos[0];
+  assign scale_neg[2]    = scale_moves && !target_pos && scale_steps_up;
+  assign scale_neg[0]    = scale_moves && target_pos && scale_steps_down;
+  assign scale_neg[1]    = !scale_neg[2] && !scale_neg[0];
 
-  assign alpha_pos[2] = alpha_move && previous_pos && alpha_steps_up;
-  assign alpha_pos[0] = alpha_move && !previous_pos && alpha_steps_down;
-  assign alpha_pos[1] = !alpha_pos[2] && !alpha_pos[0];
-  assign alpha_neg[2] = alpha_move && !previous_pos && alpha_steps_up;
-  assign alpha_neg[0] = alpha_move && previous_pos && alpha_steps_down;
-  assign alpha_neg[1] = !alpha_neg[2] && !alpha_neg[0];
+  assign alpha_way[2] = alpha_moving && alpha_rise_q && alpha_steps_up;
+  assign alpha_way[0] = alpha_moving && alpha_fall_q && alpha_steps_down;
+  assign alpha_way[1] = !alpha_way[2] && !alpha_way[0];
 
   always_comb begin
     if (error_pos) begin
-      chosen = pick(candidate, scale_pos, alpha_pos);
+      chosen = pick(candidate, scale_pos, alpha_way);
     end else if (error_neg) begin
-      chosen = pick(candidate, scale_neg, alpha_neg);
+      chosen = pick(candidate, scale_neg, alpha_way);
     end else begin
-      chosen = product_base;
+      chosen = pick(candidate, 3'b010, alpha_way);
     end
   end
 

@@ -197,8 +197,13 @@ The engine captures the 32-sample window of one position per vector from the
 ingress output and its predecessor, and holds it in a 64-word RAM through the
 wrapper until the vector's decisions reach the late tap. The error sign is
 found without forming the target: the product ``L alpha`` is kept in a
-register, so the sign needs only additions in the update cycle. Thirty tap
-accumulators, ``LA`` and ``AA`` update in that cycle. The shadow bank is
+register, so the sign needs only additions in the update cycle. A second
+error sign at the position before takes the same terms. Thirty tap
+accumulators and ``LA`` update in that cycle. The ``alpha`` step decided
+from the two signs is registered and taken by ``AA`` and the pull of tap
+``C + 1`` one cycle later, which keeps both late signs off the candidate
+products of ``L alpha``. The pull is the held main tap, registered from the
+accumulators, shifted by ``8 - MU_TARGET``. The shadow bank is
 written one word per cycle from the rounded accumulators, followed by the
 commit request.
 

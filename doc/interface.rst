@@ -568,16 +568,42 @@ pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
     s  = sign(y - t)                       (+1, 0 or -1)
     CA[k] = sat(CA[k] - s w[k] 2**(16 - MU))    for every k except C and C - 1
     LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
-    AA = clamp(AA + s sign(a') 2**(8 - MU_TARGET))        in MLSE mode only
 
 ``L``, ``alpha`` and the ``ADAPT_CTRL`` fields are the values in cycle
-``c``. A load of ``LA`` or ``AA`` wins over an update at the same edge, and
+``c``. A load of ``LA`` wins over an update at the same edge, and
 ``ADAPT_UPDATES`` counts updates with ``s = 0`` too. ``sat`` limits ``CA[k]``
-to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``. ``LA`` is
-limited to 0 to ``2**17 - 1`` and ``AA`` to 0 to ``2**16 - 1``. ``AA`` moves
-only while ``ADAPT_CTRL.ALPHA_EN`` is 1. The main tap ``C`` and the first
-precursor tap ``C - 1`` (none when ``C`` is 0) are never updated, so the taps
-cannot drift with the sampling phase.
+to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``, and ``LA`` is
+limited to 0 to ``2**17 - 1``. The main tap ``C`` and the first precursor
+tap ``C - 1`` (none when ``C`` is 0) are never updated, so the taps cannot
+drift with the sampling phase.
+
+``alpha`` is adapted from the error signs of two adjacent positions, because
+on the right target the noise of the FFE output is uncorrelated from one
+symbol to the next. The FFE taps and ``alpha`` can trade the first
+post-cursor between them with almost no change of ``s``, so an update of
+``alpha`` from ``s sign(a')`` has no defined rest point and drifts with the
+sign-error bias. At an update in cycle ``c`` made in MLSE mode, not in the
+first cycle of MLSE mode, with ``ADAPT_CTRL.ALPHA_EN`` 1 in cycle ``c`` and
+``p`` at least 2, the engine takes the error sign ``s'`` of position
+``p - 1`` from ``y[p-1]``, ``a' = sym[p-1]`` and ``a'' = sym[p-2]`` with the
+same ``L`` and ``alpha``, and decides the step ``d = -s s'``. At the edge
+ending cycle ``c + 1``, with ``M = 2**(8 - MU_TARGET)`` of that cycle::
+
+    AA = clamp(AA + d M)
+    CA[C + 1] = sat(CA[C + 1] + d M floor(CA[C] / 65536))   on a full step only
+
+A full step is one that ``clamp`` leaves whole, and the tap pull is added
+before the same saturation as an update of ``CA[C + 1]`` at that edge. The
+pull keeps the FFE output on the moved target, since the main tap times the
+step is the first post-cursor it adds. There is no pull when ``C`` is 31.
+``AA`` is limited to 0 to ``2**16 - 1``, and a load of ``AA`` (see Target)
+wins over the step. A step decided in cycle ``c`` is taken at the edge ending
+cycle ``c + 1`` even when the engine stops running in that cycle.
+
+The sequencer loads the level table at MLSE enable with the same
+``ADAPT_INIT.ALPHA`` that ``AA`` starts from. The estimator learns from
+reset, so the table then follows ``alpha`` as it moves. ``LEVEL_CTRL.STEP``
+at 5 lets every entry keep up with the fastest ``alpha`` of ``MU_TARGET`` 6.
 
 A commit counter ``m`` counts cycles modulo ``2**COMMIT_LOG2`` from 0 in the
 first cycle after ``rst_n``. A write sequence starts in a cycle with ``m = 0``
@@ -1284,9 +1310,9 @@ CDR_OFFSET         15:0     OFFSET           RW      0           Signed, added t
 CDR_FREQ           15:0     FREQ             RO      0           Signed ``F``, 2**-12 code per cycle
 CDR_PHASE          18:0     PHASE            RO      0           ``PH``, code in bits 18:12
 ADAPT_CTRL         0        FREEZE           RW      0           Updates and commits stopped
-ADAPT_CTRL         1        ALPHA_EN         RW      0           ``alpha`` adapts in MLSE mode
+ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapts in MLSE mode
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
-ADAPT_CTRL         11:8     MU_TARGET        RW      4           Target step ``2**-MU_TARGET``, 0 to 8
+ADAPT_CTRL         11:8     MU_TARGET        RW      6           Target step ``2**-MU_TARGET``, 0 to 8
 ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15
 ADAPT_INIT         8:0      SCALE            RW      64          Initial ``L``
 ADAPT_INIT         23:16    ALPHA            RW      0           ``alpha`` at MLSE enable, 256 is 1.0
@@ -1319,8 +1345,8 @@ MLSE_CFG           18:16    SHIFT            RW      3           Branch metric r
 MLSE_MERGES        31:0     COUNT            RO      0           Saturating
 MLSE_VECTORS       31:0     COUNT            RO      0           Saturating
 MLSE_CMD           0        CLEAR            WO      0           Clear both MLSE counters
-LEVEL_CTRL         0        FREEZE           RW      1           Learning stopped
-LEVEL_CTRL         6:4      STEP             RW      2           Update step ``2**STEP`` in 1/64 LSB
+LEVEL_CTRL         0        FREEZE           RW      0           Learning stopped
+LEVEL_CTRL         6:4      STEP             RW      5           Update step ``2**STEP`` in 1/64 LSB
 LEVEL_INIT         8:0      SCALE            RW      64          Level scale ``L`` for ``INIT``
 LEVEL_INIT         23:16    ALPHA            RW      0           Target ``alpha`` for ``INIT``, 256 is 1.0
 LEVEL_CMD          0        INIT             WO      0           Load the table from ``LEVEL_INIT``

@@ -135,7 +135,10 @@ Test                      Content
                           ``SEQ_RELOCKS`` and the relock interrupt
 ``seq_resets``            ``rst_n`` and ``presetn`` alone in every sequencer state,
                           an access in the first cycle after each
-``ber_loops_p0..p2``      The BER tests with the lane's own loops running
+``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
+                          adaptation ownership, every adaptation and level field
+                          at reset, the lane's learned level table, ``alpha``
+                          adapting, and the preset scale held at 64 at most
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
                           with the lane's own loops, residuals of the datasheet

@@ -136,6 +136,14 @@ int tb_chan_design(int cursor) { return dm_chan_design_ffe(chan, cursor, chan_co
 int tb_chan_design_coef(int tap) { return chan_coef[tap & (DM_CHAN_TAPS - 1)]; }
 int tb_chan_design_scale(void) { return chan_scale; }
 
+// Full-response design at a level scale chosen by the caller. Returns 1 when
+// a coefficient saturated.
+int tb_chan_design_scaled(int cursor, int scale) {
+  int status = dm_chan_design_ffe_scaled(chan, cursor, scale, chan_coef);
+  if (status >= 0) chan_scale = scale;
+  return status;
+}
+
 // Design for the target 1 + alpha D. The coefficients and scale read back
 // as above, and the level table by tb_chan_design_entry.
 static double chan_table[16];

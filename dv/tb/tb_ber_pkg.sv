@@ -257,7 +257,7 @@ package tb_ber_pkg;
           tb_log::error($sformatf("lane level entry %0d saw no symbol", i));
     endtask
 
-    task load_levels();
+    virtual task load_levels();
       string text = "";
       for (int i = 0; i < LEVEL_ENTRIES; i++) begin
         env.write(LEVEL_TABLE + WORD_BYTES * i, tb_ber_level_entry(i) & ENTRY_MASK);

@@ -58,6 +58,7 @@ package tb_lane_pkg;
   import "DPI-C" function int tb_chan_design(input int cursor);
   import "DPI-C" function int tb_chan_design_coef(input int tap);
   import "DPI-C" function int tb_chan_design_scale();
+  import "DPI-C" function int tb_chan_design_scaled(input int cursor, input int scale);
   import "DPI-C" function int tb_chan_bit_errors(input longint first,
                                                  input bit [TDATA_W-1:0] data);
 

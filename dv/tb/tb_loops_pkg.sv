@@ -458,13 +458,19 @@ package tb_loops_pkg;
     // Design channel at its BER point: preset and shadow from the design at
     // the test cursor
     task bring_up(int profile, real ppm, bit adapt_owner = 0, bit mlse = 1,
-                  bit measure_los = 0, real snr_offset = 0.0);
+                  bit measure_los = 0, real snr_offset = 0.0, int scale_limit = 0);
       string owner;
       this.adapt_owner = adapt_owner;
       this.mlse        = mlse;
       open(profile, point(profile) + snr_offset, ppm);
       reset_lane(measure_los);
       design_set(CURSOR, preset, scale);
+      if (scale_limit > 0 && scale > scale_limit) begin
+        if (tb_chan_design_scaled(CURSOR, scale_limit) != 0)
+          tb_log::error("channel FFE design at the scale limit failed");
+        for (int k = 0; k < TAPS; k++) preset[k] = tb_chan_design_coef(k);
+        scale = tb_chan_design_scale();
+      end
       preset_cursor = CURSOR;
       shadow        = preset;
       shadow_cursor = CURSOR;
@@ -1349,8 +1355,16 @@ package tb_loops_pkg;
   // ---------------------------------------------------------------------------
   // The float receiver samples at the lane's own phase but keeps its FFE
   // designed at code 0, so its BER no longer sits on the SNR point and the
-  // band of the plain BER test is widened here.
+  // band of the plain BER test is widened here. The lane keeps the level
+  // table its own estimator learns, and alpha and the taps stay with the
+  // adaptation engine through the measurement.
+  //
+  // The preset scale is held at 64 at most. The branch metric clips |y - T|
+  // at 127, and with a larger scale the MLSE loses more to the clip than a
+  // first post-cursor gains.
   class tb_loops_ber extends tb_ber_test;
+    localparam int SCALE_LIMIT = 64;
+
     tb_loops loops;
 
     function new(tb_env env);
@@ -1362,7 +1376,7 @@ package tb_loops_pkg;
 
     virtual task bring_up(int unsigned seed);
       bit locked;
-      loops.bring_up(profile, 0.0);
+      loops.bring_up(profile, 0.0, 1, 1, 0, 0.0, SCALE_LIMIT);
       loops.acquire($sformatf("ber_loops profile %0d", profile), locked);
       scale = loops.scale;
       env.sb.restart_data();
@@ -1374,6 +1388,10 @@ package tb_loops_pkg;
       delta = env.sb.data_delta;
     endtask
 
+    virtual task load_levels();
+      tb_log::info("level table left to the lane's estimator");
+    endtask
+
     virtual function longint first_symbol(longint vector);
       if (!env.adc.chan_vector.exists(vector)) return -1;
       return env.adc.chan_vector[vector] * LANES + delta +
@@ -1383,6 +1401,8 @@ package tb_loops_pkg;
     task run_loops(int profile);
       run(profile);
       loops.check_still_locked("after the BER run");
+      tb_log::figure($sformatf("ber_loops profile %0d: alpha %0d/256 after the run (model %.4f), scale %0d",
+                               profile, tb_bt_target_alpha(), alpha, tb_bt_target_scale()));
     endtask
   endclass
 

@@ -198,12 +198,14 @@ ingress output and its predecessor, and holds it in a 64-word RAM through the
 wrapper until the vector's decisions reach the late tap. The error sign is
 found without forming the target: the product ``L alpha`` is kept in a
 register, so the sign needs only additions in the update cycle. A second
-error sign at the position before takes the same terms. Thirty tap
+error sign at the position before takes the same terms. Twenty-nine tap
 accumulators and ``LA`` update in that cycle. The ``alpha`` step decided
-from the two signs is registered and taken by ``AA`` and the pull of tap
-``C + 1`` one cycle later, which keeps both late signs off the candidate
-products of ``L alpha``. The pull is the held main tap, registered from the
-accumulators, shifted by ``8 - MU_TARGET``. The shadow bank is
+from the two signs is registered and taken by ``AA`` one cycle later, which
+keeps both late signs off the candidate products of ``L alpha``. Tap
+``C + 1`` is updated one more cycle later from registers: its own step, the
+error sign and the pull (the held main tap shifted by ``8 - MU_TARGET``)
+are registered and added behind a 32-way read of its accumulator, so the
+pull adds no adder to the late paths of the other taps. The shadow bank is
 written one word per cycle from the rounded accumulators, followed by the
 commit request.
 

@@ -566,7 +566,7 @@ pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
 
     t  = round(L (256 a + alpha a') / 256)
     s  = sign(y - t)                       (+1, 0 or -1)
-    CA[k] = sat(CA[k] - s w[k] 2**(16 - MU))    for every k except C and C - 1
+    CA[k] = sat(CA[k] - s w[k] 2**(16 - MU))    for every k except C - 1 to C + 1
     LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
 
 ``L``, ``alpha`` and the ``ADAPT_CTRL`` fields are the values in cycle
@@ -587,18 +587,23 @@ first cycle of MLSE mode, with ``ADAPT_CTRL.ALPHA_EN`` 1 in cycle ``c`` and
 ``p`` at least 2, the engine takes the error sign ``s'`` of position
 ``p - 1`` from ``y[p-1]``, ``a' = sym[p-1]`` and ``a'' = sym[p-2]`` with the
 same ``L`` and ``alpha``, and decides the step ``d = -s s'``. At the edge
-ending cycle ``c + 1``, with ``M = 2**(8 - MU_TARGET)`` of that cycle::
+ending cycle ``c + 1``, with ``M = 2**(8 - MU_TARGET)`` of cycle ``c + 1``,
+``AA = clamp(AA + d M)``, limited to 0 to ``2**16 - 1``. A load of ``AA``
+(see Target) wins over the step, and a step decided in cycle ``c`` is taken
+even when the engine stops running in cycle ``c + 1``.
 
-    AA = clamp(AA + d M)
-    CA[C + 1] = sat(CA[C + 1] + d M floor(CA[C] / 65536))   on a full step only
+Every full step (one that ``clamp`` leaves whole) pulls tap ``C + 1`` by the
+main tap times the step, which is the first post-cursor the moved target
+asks of the FFE output. Tap ``C + 1`` takes both its own update and the pull
+one edge late. With ``u`` the update term ``-s w[C+1] 2**(16 - MU)`` of cycle
+``c`` (0 without an update) and ``d`` the direction of a full step at the
+edge ending cycle ``c`` (0 without one)::
 
-A full step is one that ``clamp`` leaves whole, and the tap pull is added
-before the same saturation as an update of ``CA[C + 1]`` at that edge. The
-pull keeps the FFE output on the moved target, since the main tap times the
-step is the first post-cursor it adds. There is no pull when ``C`` is 31.
-``AA`` is limited to 0 to ``2**16 - 1``, and a load of ``AA`` (see Target)
-wins over the step. A step decided in cycle ``c`` is taken at the edge ending
-cycle ``c + 1`` even when the engine stops running in that cycle.
+    CA[C + 1] = sat(CA[C + 1] + u + d M floor(CA[C] / 65536))
+
+at the edge ending cycle ``c + 1``, with ``M`` and ``C`` of cycle ``c``. A
+reload at that edge wins, and ``rst_n`` drops both terms. There is no tap
+``C + 1`` when ``C`` is 31.
 
 The sequencer loads the level table at MLSE enable with the same
 ``ADAPT_INIT.ALPHA`` that ``AA`` starts from. The estimator learns from

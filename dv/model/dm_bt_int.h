@@ -262,6 +262,7 @@ typedef struct {
   int32_t  scale_acc;               // LA
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
+  int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge
   uint32_t updates;
   int      position;
   uint8_t  position_of[LOOP_RING];

@@ -286,9 +286,9 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   }
   if (step >= DM_BT_CURSOR_INDEX + 1) l->sequence = 0;
 
-  // AA step decided in the last cycle. Tap C + 1 moves with a full step by
-  // the main tap times the AA step, which keeps the FFE output on the new
-  // target while the other taps catch up.
+  // AA step decided in the last cycle. Tap C + 1 is pulled with a full step
+  // by the main tap times the AA step, which keeps the FFE output on the
+  // moved target while the other taps catch up.
   int move = 1 << (8 - mu_target);
   int alpha_moves = m->rst_n && l->mlse_mode && l->mlse_mode_prev;
   int32_t next_alpha = l->alpha_acc;
@@ -300,13 +300,15 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
     next_alpha = (int32_t)clamp64(l->alpha_acc - move, 0, (1 << 16) - 1);
     tie = l->alpha_acc - next_alpha == move ? -1 : 0;
   }
-  int64_t pull = tie ? (int64_t)tie * (l->acc[l->cursor] >> 16) * move : 0;
+  int64_t pending = tie ? (int64_t)tie * (l->acc[l->cursor] >> 16) * move : 0;
 
-  // update from the late tap, with one saturation for the pull and the step
-  int update = running && late && quiet;
+  // Tap C + 1 takes the step and pull of the last cycle, one saturation for both
   int tied = l->cursor + 1;
-  if (pull && tied < DM_BT_TAPS && !update)
-    l->acc[tied] = (int32_t)clamp64(l->acc[tied] + pull, -(1 << 25), (1 << 25) - 1);
+  if (tied < DM_BT_TAPS && m->rst_n)
+    l->acc[tied] = (int32_t)clamp64(l->acc[tied] + l->tied_pending, -(1 << 25), (1 << 25) - 1);
+
+  // update from the late tap
+  int update = running && late && quiet;
   l->alpha_step = 0;
   if (update) {
     int64_t v = m->cycle - DM_BT_AT_LATE_TAP;
@@ -315,11 +317,10 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
     int target = dm_bt_adapt_target(scale, alpha, a, a_prev);
     int s = sign_of(late->y[p] - target);
     const int8_t *w = l->window[v & LOOP_MASK];
-    for (int k = 0; k < DM_BT_TAPS; k++) {
-      if (k == l->cursor || k == l->cursor - 1) continue;
-      int64_t next = l->acc[k] - (int64_t)s * w[k] * ((int64_t)1 << (16 - mu)) + (k == tied ? pull : 0);
-      l->acc[k] = (int32_t)clamp64(next, -(1 << 25), (1 << 25) - 1);
-    }
+    for (int k = 0; k < DM_BT_TAPS; k++)
+      if (k != l->cursor && k != l->cursor - 1 && k != tied)
+        l->acc[k] = dm_bt_adapt_step(l->acc[k], s, w[k], mu);
+    if (tied < DM_BT_TAPS) pending -= (int64_t)s * w[tied] * ((int64_t)1 << (16 - mu));
     int level = 256 * level_of(a) + alpha * level_of(a_prev);
     l->scale_acc = (int32_t)clamp64(l->scale_acc + s * sign_of(level) * move, 0, (1 << 17) - 1);
 
@@ -331,6 +332,7 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
     }
     if (l->updates != 0xFFFFFFFFu) l->updates++;
   }
+  l->tied_pending = m->rst_n ? pending : 0;
 
   // target accumulators
   if (!m->rst_n || (l->state == DM_STATE_WAIT_SIGNAL && l->first))

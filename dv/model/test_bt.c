@@ -2011,10 +2011,12 @@ static void test_adaptation(void) {
   int32_t acc[32] = {0};
   int32_t scale_acc = 60 * 256;
   uint32_t updates = 0;
+  int32_t tied_pending = 0;
   int acc_ok = 1, scale_ok = 1, count_ok = 1, write_ok = 1;
   for (int64_t c = first; c < first + 159; c++) {
     int step = (int)((c - first) & 63);
     int written = step ? dm_bt_adapt_coef(acc[step & 31]) : 256;
+    int32_t tied_step = 0;
     if (c - first >= 64) {
       int64_t v = c - 60;
       int p = 1 + (int)((v - first) % 31);
@@ -2024,11 +2026,16 @@ static void test_adaptation(void) {
       for (int k = 1; k < 32; k++) {
         int q = p - k;
         int w = q >= 0 ? fed[v & 127][q] : (v - 1 >= first ? fed[(v - 1) & 127][q + 32] : 0);
-        acc[k] -= s * w * 16;
+        if (k == 1) tied_step = -s * w * 16;
+        else acc[k] -= s * w * 16;
       }
       scale_acc += s * (level > 0 ? 1 : -1) * 16;
       updates++;
     }
+
+    // tap C + 1 (tap 1 here) takes its step one edge late
+    acc[1] += tied_pending;
+    tied_pending = tied_step;
     loop_cycle(&r, 0, 0);
     for (int k = 1; k < 32; k++) acc_ok &= dm_bt_adapt_acc(r.m, k) == acc[k];
     scale_ok &= dm_bt_target_scale(r.m) == scale_acc >> 8;

@@ -54,27 +54,58 @@ module dm_adapt_taps
   logic [CURSOR_W-1:0] cursor_q;
 
   // ---------------------------------------------------------------------------
-  // Pull of tap C + 1
+  // Steps
   // ---------------------------------------------------------------------------
-  // An alpha step of AA moves tap C + 1 by the main tap times that step. The
-  // main tap is held, so its register copy is exact whenever a pull comes.
-  logic signed [COEF_W-1:0] main_q;
-  pull_t                    pull_size;
-  pull_t                    pull;
+  logic [ADAPT_MU_W:0] shift;
+
+  assign shift = (ADAPT_MU_W + 1)'(ADAPT_FRAC) - (ADAPT_MU_W + 1)'(mu);
+
+  // ---------------------------------------------------------------------------
+  // Tap C + 1
+  // ---------------------------------------------------------------------------
+  // Tap C + 1 takes its own step and the pull of an alpha step one edge late
+  // and from registers, so the pull puts no adder behind the late error sign
+  // or the target step. The main tap is held, so its register copy is exact
+  // whenever a pull comes.
+  logic signed [  COEF_W-1:0] main_q;
+  pull_t                      pull_size;
+  pull_t                      pull_q;
+  step_t                      tied_step_q;
+  logic                       tied_pos_q;
+  logic                       tied_neg_q;
+  logic        [CURSOR_W-1:0] tied_index;
+  sum_t                       tied_base;
+  acc_t                       tied_next;
+
+  assign tied_index = cursor_q + 1'b1;
+  assign pull_size  = PULL_W'(main_q) <<< pull_shift;
 
   always_ff @(posedge clk) begin
-    main_q <= acc_q[cursor_q][ADAPT_ACC_W-1-:COEF_W];
+    main_q      <= acc_q[cursor_q][ADAPT_ACC_W-1-:COEF_W];
+    tied_step_q <= STEP_W'(signed'(window[tied_index])) <<< shift;
   end
 
-  assign pull_size = PULL_W'(main_q) <<< pull_shift;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pull_q     <= '0;
+      tied_pos_q <= 1'b0;
+      tied_neg_q <= 1'b0;
+    end else begin
+      pull_q     <= pull_up ? pull_size : (pull_down ? -pull_size : '0);
+      tied_pos_q <= update && error_pos;
+      tied_neg_q <= update && error_neg;
+    end
+  end
+
+  assign tied_base = SUM_W'(signed'(acc_q[tied_index])) + SUM_W'(pull_q);
 
   always_comb begin
-    if (pull_up) begin
-      pull = pull_size;
-    end else if (pull_down) begin
-      pull = -pull_size;
+    if (tied_pos_q) begin
+      tied_next = saturate_acc(tied_base - SUM_W'(tied_step_q));
+    end else if (tied_neg_q) begin
+      tied_next = saturate_acc(tied_base + SUM_W'(tied_step_q));
     end else begin
-      pull = '0;
+      tied_next = saturate_acc(tied_base);
     end
   end
 
@@ -83,15 +114,10 @@ module dm_adapt_taps
   // ---------------------------------------------------------------------------
   // The reload also runs through rst_n, so the accumulators hold the active
   // set from the first cycle after it.
-  logic [ADAPT_MU_W:0] shift;
-
-  assign shift = (ADAPT_MU_W + 1)'(ADAPT_FRAC) - (ADAPT_MU_W + 1)'(mu);
-
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic  held;
-    logic  pulled;
+    logic  tied;
     step_t step;
-    sum_t  base;
     sum_t  raised;
     sum_t  lowered;
 
@@ -103,26 +129,26 @@ module dm_adapt_taps
     end
 
     if (k > 0) begin : g_follower
-      assign pulled = (cursor_q == CURSOR_W'(k - 1)) && (pull_up || pull_down);
-      assign base   = SUM_W'(signed'(acc_q[k])) + (pulled ? SUM_W'(pull) : '0);
+      assign tied = cursor_q == CURSOR_W'(k - 1);
     end else begin : g_first
-      assign pulled = 1'b0;
-      assign base   = SUM_W'(signed'(acc_q[k]));
+      assign tied = 1'b0;
     end
 
     assign step    = STEP_W'(signed'(window[k])) <<< shift;
-    assign raised  = base + SUM_W'(step);
-    assign lowered = base - SUM_W'(step);
+    assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
+    assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
 
     always_ff @(posedge clk) begin
       if (!rst_n || reload) begin
         acc_q[k] <= {active.coef[k], {ADAPT_FRAC{1'b0}}};
-      end else if (update && !held && error_pos) begin
-        acc_q[k] <= saturate_acc(lowered);
-      end else if (update && !held && error_neg) begin
-        acc_q[k] <= saturate_acc(raised);
-      end else if (pulled) begin
-        acc_q[k] <= saturate_acc(base);
+      end else if (tied) begin
+        acc_q[k] <= tied_next;
+      end else if (update && !held) begin
+        if (error_pos) begin
+          acc_q[k] <= saturate_acc(lowered);
+        end else if (error_neg) begin
+          acc_q[k] <= saturate_acc(raised);
+        end
       end
     end
   end

@@ -226,11 +226,14 @@ The entries are reset by ``presetn`` to this table with ``L = 64`` and
 ``alpha = 0`` and are kept through ``rst_n``.
 
 While ``LEVEL_CTRL.FREEZE`` is 0, the estimator learns from the late tap.
-In every cycle ``c`` in which the late tap carries a valid vector it takes
+It also learns with ``FREEZE`` at 1 in every cycle in which the sequencer is
+not disabled, the lane is in MLSE mode and ``ADAPT_CTRL.ALPHA_EN`` is 1,
+because a frozen table cannot follow a moving ``alpha``. The estimator is
+frozen in a cycle in which neither holds. In every cycle ``c`` in which the late tap carries a valid vector it takes
 one position ``p``, the symbol ``a = sym[p]``, the previous symbol
 ``a' = sym[p-1]`` and ``y[p]``. The position starts at 1 after ``rst_n`` and
 steps through 1 to ``LANE_WIDTH - 1`` and back to 1, one step for every
-valid late-tap vector, frozen or not. When ``FREEZE`` was 0 in cycle ``c``,
+valid late-tap vector, frozen or not. When it was not frozen in cycle ``c``,
 entry ``i = 4a + a'`` is updated at the edge ending cycle ``c + 1``::
 
     E[i] = sat16( E[i] + s * 2**STEP )
@@ -606,9 +609,10 @@ reload at that edge wins, and ``rst_n`` drops both terms. There is no tap
 ``C + 1`` when ``C`` is 31.
 
 The sequencer loads the level table at MLSE enable with the same
-``ADAPT_INIT.ALPHA`` that ``AA`` starts from. The estimator learns from
-reset, so the table then follows ``alpha`` as it moves. ``LEVEL_CTRL.STEP``
-at 5 lets every entry keep up with the fastest ``alpha`` of ``MU_TARGET`` 6.
+``ADAPT_INIT.ALPHA`` that ``AA`` starts from, and the estimator learns while
+``alpha`` adapts (see Level estimator), so the table follows ``alpha`` as it
+moves. ``LEVEL_CTRL.STEP`` at 5 lets every entry keep up with the fastest
+``alpha`` of ``MU_TARGET`` 6.
 
 A commit counter ``m`` counts cycles modulo ``2**COMMIT_LOG2`` from 0 in the
 first cycle after ``rst_n``. A write sequence starts in a cycle with ``m = 0``
@@ -1350,7 +1354,7 @@ MLSE_CFG           18:16    SHIFT            RW      3           Branch metric r
 MLSE_MERGES        31:0     COUNT            RO      0           Saturating
 MLSE_VECTORS       31:0     COUNT            RO      0           Saturating
 MLSE_CMD           0        CLEAR            WO      0           Clear both MLSE counters
-LEVEL_CTRL         0        FREEZE           RW      0           Learning stopped
+LEVEL_CTRL         0        FREEZE           RW      1           Learning stopped, except while ``alpha`` adapts
 LEVEL_CTRL         6:4      STEP             RW      5           Update step ``2**STEP`` in 1/64 LSB
 LEVEL_INIT         8:0      SCALE            RW      64          Level scale ``L`` for ``INIT``
 LEVEL_INIT         23:16    ALPHA            RW      0           Target ``alpha`` for ``INIT``, 256 is 1.0

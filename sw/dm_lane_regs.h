@@ -467,7 +467,7 @@
 #define DM_MLSE_CFG_RESET           0x00030040u
 #define DM_MLSE_MERGES_RESET        0x00000000u
 #define DM_MLSE_VECTORS_RESET       0x00000000u
-#define DM_LEVEL_CTRL_RESET         0x00000050u
+#define DM_LEVEL_CTRL_RESET         0x00000051u
 #define DM_LEVEL_INIT_RESET         0x00000040u
 #define DM_CDR_CTRL_RESET           0x00002020u
 #define DM_CDR_GAIN_RESET           0x0D050902u

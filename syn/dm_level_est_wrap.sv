@@ -21,6 +21,7 @@ module dm_level_est_wrap
     input  logic [              1:0]                  wr_bytes,
     input  logic                                      init,
     input  logic                                      freeze,
+    input  logic                                      follow,
     input  logic [ LEVEL_STEP_W-1:0]                  step,
     input  logic [      SCALE_W-1:0]                  init_scale,
     input  logic [      ALPHA_W-1:0]                  init_alpha,
@@ -60,6 +61,7 @@ module dm_level_est_wrap
       .clk     (clk),
       .rst_n   (rst_n),
       .presetn (presetn),
+      .follow  (follow),
       .late_tap(late_tap),
       .host    (host),
       .level   (level)

@@ -121,7 +121,9 @@ void bt_level_edge(dm_bt_t *m, const bt_vec_t *late) {
   }
   if (!late) return;
   int p = m->level_position;
-  if (!(m->level_ctrl_seen & DM_LEVEL_CTRL_FREEZE)) {
+  int follow = m->loop.active && m->loop.mlse_mode &&
+               (m->loop.seen.adapt_ctrl & DM_ADAPT_CTRL_ALPHA_EN);
+  if (!(m->level_ctrl_seen & DM_LEVEL_CTRL_FREEZE) || follow) {
     m->level_stage.valid = 1;
     m->level_stage.index = 4 * late->sym[p] + late->sym[p - 1];
     m->level_stage.y = late->y[p];

@@ -1570,7 +1570,7 @@ static void test_regs_mlse(void) {
   CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_CMD, &err) == 0 && !err, "MLSE_CMD reads 0");
-  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x50 && !err, "LEVEL_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x51 && !err, "LEVEL_CTRL reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, &err) == 0x40 && !err, "LEVEL_INIT reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_CMD, &err) == 0 && !err, "LEVEL_CMD reads 0");
   static const uint32_t table_reset[4] = {0xFFFFD000u, 0xFFFFF000u, 0x1000u, 0x3000u};

@@ -16,7 +16,7 @@ bind dm_level_est dm_level_checker #(
     .wr_data   (host.wr_data),
     .wr_bytes  (host.wr_bytes),
     .init      (host.init | host.seq_init),
-    .freeze    (host.freeze),
+    .freeze    (host.freeze && !follow),
     .step      (host.step),
     .init_scale(host.seq_init ? host.seq_scale : host.init_scale),
     .init_alpha(host.seq_init ? host.seq_alpha : host.init_alpha),

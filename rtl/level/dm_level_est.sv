@@ -10,6 +10,7 @@ module dm_level_est
     input logic                clk,
     input logic                rst_n,
     input logic                presetn,
+    input logic                follow,
           dm_decision_if.snk   late_tap,
           dm_level_host_if.est host,
           dm_level_if.est      level
@@ -105,7 +106,7 @@ module dm_level_est
       if (late_tap.valid) begin
         position_q <= (position_q == LAST_POSITION) ? FIRST_POSITION : position_q + 1'b1;
       end
-      sample_valid_q <= late_tap.valid && !host.freeze;
+      sample_valid_q <= late_tap.valid && (!host.freeze || follow);
     end
   end
 

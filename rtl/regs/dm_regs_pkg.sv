@@ -557,7 +557,7 @@ package dm_regs_pkg;
   localparam logic [MLSE_MARGIN_W-1:0] MLSE_MARGIN_RESET = 11'd64;
   localparam logic [MLSE_SHIFT_W-1:0] MLSE_SHIFT_RESET = 3'd3;
 
-  localparam logic LEVEL_FREEZE_RESET = 1'b0;
+  localparam logic LEVEL_FREEZE_RESET = 1'b1;
   localparam logic [LEVEL_STEP_W-1:0] LEVEL_STEP_RESET = 3'd5;
   localparam logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 9'd64;
   localparam logic [ALPHA_W-1:0] LEVEL_ALPHA_RESET = 8'd0;

@@ -186,12 +186,19 @@ module dm_lane
   // ---------------------------------------------------------------------------
   // Level estimator
   // ---------------------------------------------------------------------------
+  // The table learns whatever LEVEL_CTRL.FREEZE says while alpha adapts, since
+  // a frozen table cannot follow a moving target.
+  logic level_follow;
+
+  assign level_follow = seq.active && seq.mlse_mode && loop_csr.adapt_cfg.alpha_en;
+
   dm_level_est #(
       .LANES(LANE_WIDTH)
   ) u_level_est (
       .clk     (clk),
       .rst_n   (rst_n),
       .presetn (presetn),
+      .follow  (level_follow),
       .late_tap(late_tap),
       .host    (level_host),
       .level   (level)

@@ -1570,7 +1570,7 @@ static void test_regs_mlse(void) {
   CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_CMD, &err) == 0 && !err, "MLSE_CMD reads 0");
-  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x21 && !err, "LEVEL_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_CTRL, &err) == 0x51 && !err, "LEVEL_CTRL reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, &err) == 0x40 && !err, "LEVEL_INIT reset");
   CHECK(rig_read(&r, NULL, DM_LEVEL_CMD, &err) == 0 && !err, "LEVEL_CMD reads 0");
   static const uint32_t table_reset[4] = {0xFFFFD000u, 0xFFFFF000u, 0x1000u, 0x3000u};
@@ -2011,10 +2011,12 @@ static void test_adaptation(void) {
   int32_t acc[32] = {0};
   int32_t scale_acc = 60 * 256;
   uint32_t updates = 0;
+  int32_t tied_pending = 0;
   int acc_ok = 1, scale_ok = 1, count_ok = 1, write_ok = 1;
   for (int64_t c = first; c < first + 159; c++) {
     int step = (int)((c - first) & 63);
     int written = step ? dm_bt_adapt_coef(acc[step & 31]) : 256;
+    int32_t tied_step = 0;
     if (c - first >= 64) {
       int64_t v = c - 60;
       int p = 1 + (int)((v - first) % 31);
@@ -2024,11 +2026,16 @@ static void test_adaptation(void) {
       for (int k = 1; k < 32; k++) {
         int q = p - k;
         int w = q >= 0 ? fed[v & 127][q] : (v - 1 >= first ? fed[(v - 1) & 127][q + 32] : 0);
-        acc[k] -= s * w * 16;
+        if (k == 1) tied_step = -s * w * 16;
+        else acc[k] -= s * w * 16;
       }
       scale_acc += s * (level > 0 ? 1 : -1) * 16;
       updates++;
     }
+
+    // tap C + 1 (tap 1 here) takes its step one edge late
+    acc[1] += tied_pending;
+    tied_pending = tied_step;
     loop_cycle(&r, 0, 0);
     for (int k = 1; k < 32; k++) acc_ok &= dm_bt_adapt_acc(r.m, k) == acc[k];
     scale_ok &= dm_bt_target_scale(r.m) == scale_acc >> 8;
@@ -2069,7 +2076,7 @@ static void test_regs_loops(void) {
     uint32_t mask;
   } rw[] = {
     {DM_CDR_CTRL, 0x00002020u, 0x00003F71u},   {DM_CDR_GAIN, 0x0D050902u, 0x1F1F1F1Fu},
-    {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x000084C0u, 0x0000FFF3u},
+    {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x000086C2u, 0x0000FFF3u},
     {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x00000002u, 0x00000007u},
     {DM_SEQ_LOCK, 0x03331008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
     {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},

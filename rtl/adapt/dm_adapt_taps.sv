@@ -13,6 +13,9 @@ module dm_adapt_taps
     input  logic                                     error_pos,
     input  logic                                     error_neg,
     input  logic      [ADAPT_MU_W-1:0]               mu,
+    input  logic                                     pull_up,
+    input  logic                                     pull_down,
+    input  logic      [ADAPT_MU_W-1:0]               pull_shift,
     input  logic      [      TAPS-1:0][SAMPLE_W-1:0] window,
     input  logic      [  CURSOR_W-1:0]               index,
     output logic      [  CURSOR_W-1:0]               cursor,
@@ -25,12 +28,14 @@ module dm_adapt_taps
   localparam int STEP_W = SAMPLE_W + ADAPT_FRAC;
   localparam int SUM_W = ADAPT_ACC_W + 1;
   localparam int ROUND_W = SUM_W - ADAPT_FRAC;
+  localparam int PULL_W = COEF_W + TARGET_FRAC + 1;
   localparam int COEF_MAX = (1 << (COEF_W - 1)) - 1;
   localparam int COEF_MIN = -(1 << (COEF_W - 1));
 
   typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [PULL_W-1:0] pull_t;
 
   localparam acc_t ACC_MAX = {1'b0, {(ADAPT_ACC_W - 1) {1'b1}}};
   localparam acc_t ACC_MIN = {1'b1, {(ADAPT_ACC_W - 1) {1'b0}}};
@@ -49,16 +54,69 @@ module dm_adapt_taps
   logic [CURSOR_W-1:0] cursor_q;
 
   // ---------------------------------------------------------------------------
-  // Accumulators
+  // Steps
   // ---------------------------------------------------------------------------
-  // The reload also runs through rst_n, so the accumulators hold the active
-  // set from the first cycle after it.
   logic [ADAPT_MU_W:0] shift;
 
   assign shift = (ADAPT_MU_W + 1)'(ADAPT_FRAC) - (ADAPT_MU_W + 1)'(mu);
 
+  // ---------------------------------------------------------------------------
+  // Tap C + 1
+  // ---------------------------------------------------------------------------
+  // Tap C + 1 takes its own step and the pull of an alpha step one edge late
+  // and from registers, so the pull puts no adder behind the late error sign
+  // or the target step. The main tap is held, so its register copy is exact
+  // whenever a pull comes.
+  logic signed [  COEF_W-1:0] main_q;
+  pull_t                      pull_size;
+  pull_t                      pull_q;
+  step_t                      tied_step_q;
+  logic                       tied_pos_q;
+  logic                       tied_neg_q;
+  logic        [CURSOR_W-1:0] tied_index;
+  sum_t                       tied_base;
+  acc_t                       tied_next;
+
+  assign tied_index = cursor_q + 1'b1;
+  assign pull_size  = PULL_W'(main_q) <<< pull_shift;
+
+  always_ff @(posedge clk) begin
+    main_q      <= acc_q[cursor_q][ADAPT_ACC_W-1-:COEF_W];
+    tied_step_q <= STEP_W'(signed'(window[tied_index])) <<< shift;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pull_q     <= '0;
+      tied_pos_q <= 1'b0;
+      tied_neg_q <= 1'b0;
+    end else begin
+      pull_q     <= pull_up ? pull_size : (pull_down ? -pull_size : '0);
+      tied_pos_q <= update && error_pos;
+      tied_neg_q <= update && error_neg;
+    end
+  end
+
+  assign tied_base = SUM_W'(signed'(acc_q[tied_index])) + SUM_W'(pull_q);
+
+  always_comb begin
+    if (tied_pos_q) begin
+      tied_next = saturate_acc(tied_base - SUM_W'(tied_step_q));
+    end else if (tied_neg_q) begin
+      tied_next = saturate_acc(tied_base + SUM_W'(tied_step_q));
+    end else begin
+      tied_next = saturate_acc(tied_base);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  // The reload also runs through rst_n, so the accumulators hold the active
+  // set from the first cycle after it.
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic  held;
+    logic  tied;
     step_t step;
     sum_t  raised;
     sum_t  lowered;
@@ -70,6 +128,12 @@ module dm_adapt_taps
       assign held = (cursor_q == CURSOR_W'(k));
     end
 
+    if (k > 0) begin : g_follower
+      assign tied = cursor_q == CURSOR_W'(k - 1);
+    end else begin : g_first
+      assign tied = 1'b0;
+    end
+
     assign step    = STEP_W'(signed'(window[k])) <<< shift;
     assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
     assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
@@ -77,6 +141,8 @@ module dm_adapt_taps
     always_ff @(posedge clk) begin
       if (!rst_n || reload) begin
         acc_q[k] <= {active.coef[k], {ADAPT_FRAC{1'b0}}};
+      end else if (tied) begin
+        acc_q[k] <= tied_next;
       end else if (update && !held) begin
         if (error_pos) begin
           acc_q[k] <= saturate_acc(lowered);

@@ -112,6 +112,11 @@ half-LSB units) and gain ``g`` (unsigned, 512 is unity) is::
 The intermediate values are exact. The reset values (``o = 0``, ``g = 512``)
 pass every sample unchanged.
 
+For the calibration, the ingress also flags every corrected sample of
+positions 0 to 31 whose input code ``x``, after alignment, was at a rail
+(+127 or -128). The flags leave with the corrected vector and are 0 while
+its samples are 0.
+
 Loss of signal is judged on the corrected samples of positions 0 to 31 of
 every vector. A window is ``2**WIN_LOG2`` vectors long, and windows follow one
 another without gaps from the first vector after ``rst_n``. The measure of a
@@ -722,7 +727,7 @@ Port              Type                   Description
 ``samples``       ``dm_sample_if.snk``   Corrected vector at the ingress output
 ``los``           in                     ``STATUS.LOS``
 ``csr``           ``dm_tical_csr_if``    Settings and status (``tical`` modport)
-``cal``           ``dm_cal_if.cal``      Enable, offset, gain and trim per slice
+``cal``           ``dm_cal_if.cal``      Enable, offset, gain and trim per slice, rail flags
 ================  =====================  ===============================================
 
 Cycles below are cycles at the unit input. Vector ``v`` of the ADC port is
@@ -746,7 +751,8 @@ and its error is ``e = x - L a``. ``L`` is the decision level of the unit
 ``e = x``. The skew term ``d`` is ``e`` when the neighbour after is at least
 0 and the neighbour before is negative, ``-e`` in the opposite case, and 0
 when both have one sign. A slice that samples late makes its sum of ``d``
-larger than that of the other slices. A hit is a term with ``|x|`` at least
+larger than that of the other slices. A hit is a term whose sample came
+from a rail code at the ADC port (see Ingress) or has ``|x|`` at least
 ``CAL_SAT.LEVEL``, the level being read in the cycle of the term.
 
 The decided error removes most of the data from the offset and skew
@@ -842,10 +848,11 @@ A slice stuck at or near an ADC limit gives no useful estimate and corrupts
 the skew terms of both neighbours. While it is saturated its own offset,
 gain and trim hold, the trims of its two neighbours hold, and it is left out
 of the gain mean and of both common-mode removals. The other slices carry
-on. ``CAL_SAT.LEVEL`` must sit above the largest corrected sample of a
-healthy slice and below the limit of a stuck slice after its gain
-correction. The defaults suit the channel profiles, whose outer levels are
-near 108 LSB.
+on. A slice stuck at a rail gives a hit in every term from its raw code,
+whatever its offset and gain corrections. ``CAL_SAT.LEVEL`` adds slices
+stuck near a rail and must sit above the largest corrected sample of a
+healthy slice. The defaults suit the channel profiles, whose outer levels
+are near 108 LSB.
 
 Resets
 ------
@@ -1335,7 +1342,7 @@ CAL_CTRL           11:8     WIN_LOG2         RW      12          Accumulation of
 CAL_CTRL           18:16    OFFSET_STEP      RW      2           Step ``2**OFFSET_STEP`` in 1/16 offset LSB
 CAL_CTRL           22:20    GAIN_STEP        RW      2           Step ``2**GAIN_STEP`` in 1/16 gain LSB
 CAL_CTRL           26:24    TRIM_STEP        RW      2           Step ``2**TRIM_STEP`` in 1/16 trim LSB
-CAL_SAT            7:0      LEVEL            RW      120         Smallest ``|x|`` that counts as a hit
+CAL_SAT            7:0      LEVEL            RW      120         Smallest ``|x|`` that counts as a hit, rail codes aside
 CAL_SAT            31:16    COUNT            RW      256         Most hits per period of a slice not saturated
 CAL_STATUS         6:0      LEVEL            RO      0           Decision level ``L``
 CAL_SATURATED      31:0     SLICE            RO      0           One bit per slice

@@ -19,7 +19,8 @@ module dm_ingress_wrap
     input  logic                                    cal_enable,
     input  logic         [SLICES-1:0][OFFSET_W-1:0] cal_offset,
     input  logic         [SLICES-1:0][  GAIN_W-1:0] cal_gain,
-    input  logic         [SLICES-1:0][  TRIM_W-1:0] cal_trim
+    input  logic         [SLICES-1:0][  TRIM_W-1:0] cal_trim,
+    output logic         [SLICES-1:0]               cal_rail
 );
 
   dm_sample_if #(.LANES(LANES)) raw ();
@@ -53,5 +54,6 @@ module dm_ingress_wrap
   assign out_sample = out.sample;
 
   assign csr_los    = csr.los;
+  assign cal_rail   = cal.rail;
 
 endmodule

@@ -24,7 +24,8 @@ module dm_tical_wrap
     output logic                                         cal_enable,
     output logic       [       SLICES-1:0][OFFSET_W-1:0] cal_offset,
     output logic       [       SLICES-1:0][  GAIN_W-1:0] cal_gain,
-    output logic       [       SLICES-1:0][  TRIM_W-1:0] cal_trim
+    output logic       [       SLICES-1:0][  TRIM_W-1:0] cal_trim,
+    input  logic       [       SLICES-1:0]               cal_rail
 );
 
   dm_sample_if #(.LANES(LANES)) samples ();
@@ -39,6 +40,7 @@ module dm_tical_wrap
   assign csr.offset     = csr_offset;
   assign csr.gain       = csr_gain;
   assign csr.trim       = csr_trim;
+  assign cal.rail       = cal_rail;
 
   dm_tical #(
       .LANES(LANES)

@@ -237,15 +237,16 @@ static void los_vector(dm_bt_t *m, const bt_vec_t *e) {
 static void ingress_vector(dm_bt_t *m, bt_vec_t *e) {
   const bt_vec_t *prev = vec_at(m, e->number - 1);
   const bt_cfg_t *cfg = &e->cfg;
-  if (m->options & DM_BT_OPT_BYPASS_INGRESS) {
-    memcpy(e->c, e->raw, (size_t)m->lanes);
-    return;
-  }
+  int bypass = (m->options & DM_BT_OPT_BYPASS_INGRESS) != 0;
+  e->rail = 0;
   for (int p = 0; p < m->lanes; p++) {
     int s = p & 31;
     int x = e->raw[p];
-    if (cfg->align >> s & 1) x = prev ? prev->raw[p] : 0;
-    e->c[p] = (int8_t)dm_bt_correct(x, cfg->offset[s], cfg->gain[s]);
+    if (!bypass && (cfg->align >> s & 1)) x = prev ? prev->raw[p] : 0;
+    e->c[p] = bypass ? (int8_t)x : (int8_t)dm_bt_correct(x, cfg->offset[s], cfg->gain[s]);
+
+    // Rail codes for the calibration's saturation test
+    if (p < 32 && (x == 127 || x == -128)) e->rail |= 1u << p;
   }
 }
 

@@ -124,6 +124,7 @@ typedef struct {
   int      computed;
   int8_t   raw[DM_BT_LANES_MAX];
   int8_t   c[DM_BT_LANES_MAX];
+  uint32_t rail;                    // positions 0 to 31 corrected from a code at a rail
   int16_t  y[DM_BT_LANES_MAX];
   uint8_t  slicer_sym[DM_BT_LANES_MAX];
   uint8_t  slicer_rel[DM_BT_LANES_MAX];

@@ -178,7 +178,7 @@ static void accumulate(dm_bt_t *m, struct bt_tical *u) {
     u->error_sum[s] += error;
     u->mag_sum[s] += magnitude;
     u->skew_sum[s] += skew;
-    u->hit_sum[s] += magnitude >= hit_level;
+    u->hit_sum[s] += magnitude >= hit_level || (now->rail >> s & 1);
   }
 }
 

@@ -134,6 +134,7 @@ package tb_cal_pkg;
         "cal_conv_p1":         t_conv(1);
         "cal_conv_p2":         t_conv(2);
         "cal_sat_slice":       t_sat_slice();
+        "cal_sat_rail":        t_sat_rail();
         "cal_los":             t_los();
         "cal_override_freeze": t_override_freeze();
         default:               tb_log::error($sformatf("unknown test '%s'", test));
@@ -451,6 +452,90 @@ package tb_cal_pkg;
         tb_log::error($sformatf("slice %0d did not resume after the release", slice));
       loops.check_still_locked("after the saturation");
       loops.measure_data(200000, "after the saturation", 1.0e-3);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // cal_sat_rail
+    // -------------------------------------------------------------------------
+    // One slice with its gain corrected down by 4 % and 3 LSB of offset toward
+    // zero is stuck at each rail in turn. At +127 its corrected code is 119,
+    // below the default CAL_SAT.LEVEL of 120, so only its raw code shows it.
+    // The slice is released from manual with a step of 1/16 LSB, so its port
+    // values stay put until the first edge, and the acquisition step returns
+    // for the periods that check the hold.
+    task t_sat_rail();
+      localparam int GAIN_LOW   = 491;
+      localparam int OFFSET_LOW = 6;
+
+      tb_loops          loops = new(env);
+      bit               locked;
+      longint           enabled;
+      int               slice;
+      int               lower;
+      int               upper;
+      int unsigned      saturated;
+      cal_value_t       corner;
+      cal_value_t       first[SLICES];
+      bit [SLICES-1:0]  moved;
+
+      bring_up_loops(loops, 0, cal_ctrl(1, LOCK_WIN_LOG2, STEP_ACQUIRE), 6.0, locked, enabled);
+      if (!locked) return;
+      wait_edges(6);
+
+      slice = tb_rand_range(0, SLICES - 1);
+      lower = (slice + SLICES - 1) % SLICES;
+      upper = (slice + 1) % SLICES;
+
+      for (int rail = 1; rail >= -1; rail -= 2) begin
+
+        // Load the corner values through a manual period
+        read_values();
+        corner        = values[slice];
+        corner.gain   = GAIN_LOW;
+        corner.offset = -rail * OFFSET_LOW;
+        env.write(tb_regs::CAL_SLICE + 4 * slice, slice_word(corner, 1));
+        wait_edges(1);
+        env.write(tb_regs::CAL_CTRL, cal_ctrl(1, LOCK_WIN_LOG2, 0));
+        env.write(tb_regs::CAL_SLICE + 4 * slice, slice_word(corner));
+        tb_chan_set_saturate(slice, rail);
+        tb_log::info($sformatf("slice %0d held at the %s rail, %s", slice,
+                               rail > 0 ? "positive" : "negative", value_text(corner)));
+
+        // Flag from the first full period, values and neighbour trims held
+        wait_edges(1);
+        env.write(tb_regs::CAL_CTRL, cal_ctrl(1, LOCK_WIN_LOG2, STEP_ACQUIRE));
+        read_values();
+        if (!same(values[slice], corner))
+          tb_log::error($sformatf("slice %0d left its corner values: %s", slice,
+                                  value_text(values[slice])));
+        first = values;
+        moved = '0;
+        for (int period = 0; period < 4; period++) begin
+          wait_edges(1);
+          read_saturated(saturated);
+          read_values();
+          if (saturated != 32'(1) << slice)
+            tb_log::error($sformatf("CAL_SATURATED 0x%08h with slice %0d at the %s rail", saturated,
+                                    slice, rail > 0 ? "positive" : "negative"));
+          if (!same(values[slice], corner))
+            tb_log::error($sformatf("stuck slice %0d moved: %s, held %s", slice,
+                                    value_text(values[slice]), value_text(corner)));
+          if (values[lower].trim != first[lower].trim || values[upper].trim != first[upper].trim)
+            tb_log::error($sformatf("neighbour trims moved: %0d and %0d, held %0d and %0d",
+                                    values[lower].trim, values[upper].trim, first[lower].trim,
+                                    first[upper].trim));
+          for (int s = 0; s < SLICES; s++) if (!same(values[s], first[s])) moved[s] = 1;
+        end
+        if (moved == '0) tb_log::error("no slice moved beside the stuck one");
+
+        // Release
+        tb_chan_set_saturate(slice, 0);
+        wait_edges(2);
+        read_saturated(saturated);
+        if (saturated != 0)
+          tb_log::error($sformatf("CAL_SATURATED 0x%08h two periods after the release", saturated));
+      end
+      loops.check_still_locked("after both rails");
     endtask
 
     // -------------------------------------------------------------------------

@@ -12,7 +12,7 @@ module dm_ingress
           dm_sample_if.snk  raw,
           dm_sample_if.src  out,
           dm_csr_if.ingress csr,
-          dm_cal_if.unit    cal
+          dm_cal_if.ingress cal
 );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +116,35 @@ module dm_ingress
   end
 
   assign out.valid = valid_q[STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Rail codes toward the calibration
+  // ---------------------------------------------------------------------------
+  // The flags follow positions 0 to 31 through the correction stages, so they
+  // leave with the corrected samples and are cleared with them.
+  localparam logic [SAMPLE_W-1:0] CODE_HIGH = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic [SAMPLE_W-1:0] CODE_LOW = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+
+  logic [SLICES-1:0] rail_sum_q;
+  logic [SLICES-1:0] rail_product_q;
+  logic [SLICES-1:0] rail_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      rail_sum_q[s] <= aligned[s] == CODE_HIGH || aligned[s] == CODE_LOW;
+    end
+    rail_product_q <= rail_sum_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !valid_q[STAGES-2]) begin
+      rail_q <= '0;
+    end else begin
+      rail_q <= rail_product_q;
+    end
+  end
+
+  assign cal.rail = rail_q;
 
   // ---------------------------------------------------------------------------
   // Loss of signal

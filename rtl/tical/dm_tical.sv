@@ -34,6 +34,7 @@ module dm_tical
       .clk           (clk),
       .rst_n         (rst_n),
       .samples       (samples),
+      .rail          (cal.rail),
       .accumulate    (accumulate),
       .first         (first),
       .rotate        (rotate),

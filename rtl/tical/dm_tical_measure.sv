@@ -11,6 +11,7 @@ module dm_tical_measure
     input  logic                                                     clk,
     input  logic                                                     rst_n,
            dm_sample_if.snk                                          samples,
+    input  logic            [         SLICES-1:0]                    rail,
     input  logic                                                     accumulate,
     input  logic                                                     first,
     input  logic                                                     rotate,
@@ -40,6 +41,7 @@ module dm_tical_measure
   // position 0 of the next vector, so every width takes the terms one cycle
   // after the vector arrives.
   sample_t [WINDOW-1:0] window_q;
+  logic    [SLICES-1:0] rail_q;
   sample_t              earlier_q;
   sample_t              last_q;
   logic                 last_valid_q;
@@ -49,6 +51,7 @@ module dm_tical_measure
     for (int j = 0; j < WINDOW; j++) begin
       window_q[j] <= samples.sample[j];
     end
+    rail_q <= rail;
     earlier_q <= last_q;
     last_q <= samples.sample[LANES-1];
   end
@@ -147,7 +150,7 @@ module dm_tical_measure
     assign magnitude_base = first ? '0 : magnitude_sum_q[s];
     assign skew_base      = first ? '0 : skew_sum_q[s];
     assign hits_base      = first ? '0 : hits_q[s];
-    assign hit            = magnitude >= sat_level;
+    assign hit            = magnitude >= sat_level || rail_q[s];
 
     always_ff @(posedge clk) begin
       if (accumulate) begin

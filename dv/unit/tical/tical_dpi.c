@@ -31,6 +31,9 @@
 #define BULK_TRIM       20
 #define SAT_COUNT_NEVER 0xFFFF
 #define SAT_COUNT_RESET 256
+#define SAT_LEVEL_RESET 120
+#define SAT_LEVEL_NONE  255     // no corrected sample reaches it, so only rail codes hit
+#define INGRESS_CYCLES  4       // raw vector driven in call k is at the unit input in call k + 4
 
 typedef struct {
   int    profile;
@@ -82,6 +85,7 @@ static uint64_t   rng;
 static int64_t    cycle;
 static int        known;          // the model state is defined
 static int        previous_enable;
+static uint32_t   rail_ring[INGRESS_CYCLES];  // rail codes of positions 0 to 31 on the way
 static char       message[512];
 
 static int        round_index;
@@ -172,7 +176,7 @@ static void default_cfg(void) {
   c->offset_step = STEP_ACQUIRE;
   c->gain_step   = STEP_ACQUIRE;
   c->trim_step   = STEP_ACQUIRE;
-  c->sat_level   = 120;
+  c->sat_level   = SAT_LEVEL_RESET;
   c->sat_count   = SAT_COUNT_RESET;
   for (int s = 0; s < SLICES; s++) {
     drive.host.manual[s] = 0;
@@ -360,6 +364,7 @@ static void on_commit(void) {
           fail("mean gain or trim moved over the long run");
         held_slice = between(0, SLICES - 1);
         dm_chan_set_slice_saturate(chan, held_slice, DM_CHAN_SAT_HIGH);
+        drive.cfg.sat_level = SAT_LEVEL_NONE;
         held_offset  = model.offset[held_slice];
         held_gain    = model.gain[held_slice];
         for (int k = 0; k < 3; k++) held_trim[k] = model.trim[(held_slice + SLICES - 1 + k) % SLICES];
@@ -368,8 +373,10 @@ static void on_commit(void) {
       break;
     }
 
-    // Saturated slice: own estimates and neighbour skews held (S4)
+    // Saturated slice: own estimates and neighbour skews held (S4). The level
+    // is out of reach, so the flag comes from the raw code at either rail.
     case STAGE_SATURATE:
+      if (stage_periods == 6) dm_chan_set_slice_saturate(chan, held_slice, DM_CHAN_SAT_LOW);
       if (stage_periods >= 2) {
         if (!(model.saturated >> held_slice & 1)) fail("saturated slice not flagged");
         if (model.saturated & ~(1u << held_slice)) fail("a slice flagged that does not saturate");
@@ -382,9 +389,11 @@ static void on_commit(void) {
       }
       if (stage_periods == 12) {
         if (model.updates < 10) fail("updates stopped while one slice saturated");
-        printf("tb_tical: slice %d saturated for 12 periods, its gain %d and trims %d %d %d held\n",
+        printf("tb_tical: slice %d at +127 and -128 for 6 periods each, its gain %d and trims "
+               "%d %d %d held\n",
                held_slice, held_gain, held_trim[0], held_trim[1], held_trim[2]);
         dm_chan_set_slice_saturate(chan, held_slice, DM_CHAN_SAT_OFF);
+        drive.cfg.sat_level = SAT_LEVEL_RESET;
         enter(STAGE_RELEASE);
       }
       break;
@@ -619,6 +628,7 @@ int tical_dpi_init(int seed, int width) {
   if (!rng) rng = 1;
   tm_init(&model, lanes);
   memset(&drive, 0, sizeof(drive));
+  memset(rail_ring, 0, sizeof(rail_ring));
   round_index = 0;
   start_round();
   return 0;
@@ -660,6 +670,7 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
   drive.valid = in_valid;
   drive.los   = los;
   for (int p = 0; p < lanes; p++) drive.sample[p] = (int8_t)get_bits(in_sample, 8 * p, 8);
+  drive.rail = rail_ring[cycle % INGRESS_CYCLES];
   previous_enable = drive.cfg.enable;
   tm_cycle(&model, &drive);
   if (!drive.rst_n || !drive.cfg.enable) known = 1;
@@ -676,6 +687,9 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
   for (int s = 0; s < SLICES; s++) trims[s] = get_signed(trim_port, 6 * s, 6);
   dm_chan_step(chan, 0, trims, raw);
   for (int p = 0; p < lanes; p++) put_bits(sample, 8 * p, 8, (uint8_t)raw[p]);
+  rail_ring[cycle % INGRESS_CYCLES] = 0;
+  for (int s = 0; s < SLICES; s++)
+    if (raw[s] == 127 || raw[s] == -128) rail_ring[cycle % INGRESS_CYCLES] |= 1u << s;
   *valid = 1;
   *rst_n = applied.rst_n;
 

@@ -161,7 +161,7 @@ void tm_cycle(tm_t *m, const tm_in_t *in) {
         m->sum_offset[s] += error;
         m->sum_magnitude[s] += magnitude;
         m->sum_skew[s] += skew;
-        if (magnitude >= cfg->sat_level) m->sat_hits[s]++;
+        if (magnitude >= cfg->sat_level || (m->window_rail >> s & 1)) m->sat_hits[s]++;
       }
     }
   }
@@ -219,6 +219,7 @@ void tm_cycle(tm_t *m, const tm_in_t *in) {
     m->window_valid = in->valid && m->last_valid;
     m->window[0]    = m->last_sample;
     for (int j = 0; j <= TM_SLICES && j < m->lanes; j++) m->window[j + 1] = in->sample[j];
+    m->window_rail  = in->rail;
     m->last_valid  = in->valid;
     m->last_sample = in->sample[m->lanes - 1];
   }

@@ -57,6 +57,7 @@ typedef struct {
   int       valid;
   int       los;
   int8_t    sample[TM_LANES_MAX];
+  uint32_t  rail;        // positions 0 to 31 corrected from a raw code at a rail
   tm_cfg_t  cfg;
   tm_host_t host;
 } tm_in_t;
@@ -79,6 +80,7 @@ typedef struct {
   int      last_sample;          // position LANES-1 of the previous vector
   int      window_valid;
   int      window[TM_SLICES + 2];
+  uint32_t window_rail;
 
   // Level L from the last period, the decisions of the next use it
   int      level;

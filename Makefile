@@ -67,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint test test-builds test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -277,7 +277,7 @@ test-runs: $(OCTAL_DIR)/eight_lanes.res $(foreach t,$(W32_TESTS),$(BUILD)/test/$
 
 # ---- Elaboration -------------------------------------------------------------
 
-elab: $(foreach w,$(WIDTHS),elab-$(w))
+elab: $(foreach w,$(WIDTHS),elab-$(w)) boundary
 
 # At LANE_WIDTH=32 the design is flattened, so a loop through several modules
 # is found too. At full width every module is checked once in its own
@@ -315,6 +315,30 @@ elab-%: FORCE
 	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
 	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
 	fi
+
+# ---- Paths between units -----------------------------------------------------
+
+# make synth times every unit alone, so a path through logic on both sides of
+# a unit boundary is not timed there. The check reads the lane at width 32
+# with its hierarchy kept and lists every unit output bit that feeds another
+# unit and is not driven by a flip-flop, looking through wires, submodules and
+# ports passed through from a registered source. It fails on a port missing
+# from syn/boundary_exceptions.txt and on an exception that no longer occurs.
+BOUNDARY_DIR    := $(BUILD)/boundary
+BOUNDARY_SCRIPT  = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=32 --keep-hierarchy \
+                   --disable-instance-caching=false $(call f_opt,$(RTL_F)); \
+                   hierarchy -check -top dm_lane; proc; write_json $(BOUNDARY_DIR)/lane_w32.json
+
+boundary: FORCE
+	@mkdir -p $(BOUNDARY_DIR)
+	@yosys -q -l $(BOUNDARY_DIR)/read.log -p '$(BOUNDARY_SCRIPT)' > /dev/null 2>&1 \
+	  || { grep -E -A3 '^ERROR|error:' $(BOUNDARY_DIR)/read.log | head -n 20; \
+	       echo "boundary: FAILED, log $(BOUNDARY_DIR)/read.log"; exit 1; }
+	@rc=0; python3 syn/boundary.py $(BOUNDARY_DIR)/lane_w32.json syn/boundary_exceptions.txt dm_lane \
+	  > $(BOUNDARY_DIR)/boundary.md 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then tail -n 1 $(BOUNDARY_DIR)/boundary.md; \
+	else grep -E 'NOT LISTED|STALE|Error|error' $(BOUNDARY_DIR)/boundary.md | head -n 40; \
+	  tail -n 1 $(BOUNDARY_DIR)/boundary.md; echo "boundary: FAILED, report $(BOUNDARY_DIR)/boundary.md"; exit 1; fi
 
 # ---- Synthesis ---------------------------------------------------------------
 
@@ -355,7 +379,7 @@ define syn_time
 	  > $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log 2>&1 \
 	  || { tail -n 30 $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log; \
 	       echo "synth $(call syn_name,$(1),$(2),$(3)): timing FAILED"; exit 1; }
-	@grep -E '^\|' $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log \
+	@grep -E '^(\||ports:)' $(BUILD)/synth/report_$(call syn_name,$(1),$(2),$(3)).log \
 	  | tee $(BUILD)/synth/timing_$(call syn_name,$(1),$(2),$(3)).md
 endef
 
@@ -425,6 +449,7 @@ $(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       o
 $(call syn_given_line, mlse_blocks,    7,     1070478, 125730.8,   271,        one block from synth-mlse less its shared logic times 7)
 
 synth: FORCE
+	@$(MAKE) --no-print-directory boundary
 	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS)
 	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
 	@echo "| unit | cells | area (um2) | worst slack (ps) | how |"

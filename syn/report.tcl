@@ -79,3 +79,33 @@ foreach unit [lsort [dict keys $cells]] {
   set total_area [expr {$total_area + $unit_area}]
 }
 puts [format "| total | %d | %.1f | %s | | |" $total_cells $total_area $worst_slack]
+
+# ---- Unit ports --------------------------------------------------------------
+
+# A neighbour unit was timed with its inputs arriving 416 ps (20 %) after the
+# clock. The worst arrival at an output port is printed apart from the table,
+# so a combinational unit output can be held against that figure.
+set data_inputs [list]
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk rst_n presetn} [get_full_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
+set port_checks [list \
+  "register to output" [list -from [all_registers -clock_pins] -to [all_outputs]] arrival \
+  "input to register"  [list -from $data_inputs -to [all_registers -data_pins]]  slack \
+  "input to output"    [list -from $data_inputs -to [all_outputs]]               arrival]
+foreach {label range figure} $port_checks {
+  set paths [find_timing_paths -path_delay max -group_path_count 1 -corner WC {*}$range]
+  if {[llength $paths] == 0} {
+    puts "ports: $label: no path"
+    continue
+  }
+  set path [lindex $paths 0]
+  set value [get_property $path slack]
+  if {$figure == "arrival"} {
+    set value [get_property [lindex [get_property $path points] end] arrival]
+  }
+  puts [format "ports: %s: worst %s %.0f ps, %s to %s" $label $figure $value \
+          [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}

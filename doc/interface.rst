@@ -507,10 +507,12 @@ modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
 ``2**-12`` code per cycle. A 4-bit update counter ``u`` is 0 in the first
 cycle after ``rst_n`` and counts up by one in every cycle. With
 ``N = 2**UPDATE_LOG2`` of that cycle, an update edge is the edge ending a
-cycle with ``u mod N = N - 1``. ``MAX_STEP`` and ``FREEZE`` are also
-taken in that cycle, and the gains in the cycle before it. At that edge the loop takes the sum ``S`` of
-``det(c - 6)`` over the cycles ``c`` since the previous update edge,
-including this one, and::
+cycle with ``u mod N = N - 1``. ``MAX_STEP`` and ``FREEZE`` are also taken
+in that cycle, and the gains in the cycle before it. At that edge the loop
+takes the sum ``S`` of ``det(c - 6)`` over the cycles ``c`` since the
+previous update edge, including this one, and decides whether to update.
+The update is written at the next edge, the write edge, with the ``F`` of
+the cycle between the two edges::
 
     P  = round(S / 2**KP)
     I  = round(S / 2**KI)
@@ -518,30 +520,37 @@ including this one, and::
     PH = (PH + clamp(P + N F', 4096 MAX_STEP)) mod 2**19
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
-signed 16-bit range. ``KP`` and ``KI`` are the acquisition gains of
-``CDR_GAIN`` when the sequencer was in frequency search, phase lock, wait
-for signal or disabled in the cycle before the edge, and the tracking gains
-otherwise. The code is the integer part of ``PH``, so a step never
-moves it by more than ``MAX_STEP``, and a wrap across the UI boundary is an
-ordinary step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2``
-is the integer part of ``PH`` after the edge ending cycle ``c``. The
+signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are those of the
+update edge. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
+when the sequencer was in frequency search, phase lock, wait for signal or
+disabled in the cycle before the update edge, and the tracking gains
+otherwise. The code is the integer part of ``PH``, so a step never moves it
+by more than ``MAX_STEP``, and a wrap across the UI boundary is an ordinary
+step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the
+integer part of ``PH`` after the edge ending cycle ``c``. An update edge
+ending cycle ``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The
 sequencer's lock test sees ``P``, limited to the range ``-2**19`` to
-``2**19 - 1``, of every update made.
+``2**19 - 1``, in the cycle of the write edge of every update made.
 
-Updates are made in frequency search, phase lock, FFE training, MLSE enable
-and locked, while ``CDR_CTRL.FREEZE`` is 0. At an update edge without an
-update, ``F`` and ``PH`` hold and the sum restarts. Outside update edges:
+Updates are made at update edges in frequency search, phase lock, FFE
+training, MLSE enable and locked, while ``CDR_CTRL.FREEZE`` is 0. At an
+update edge without an update, ``F`` and ``PH`` hold at the write edge that
+follows, and the sum restarts. The other loads of the loop state follow.
 
 - At the edge ending the first cycle of every bin of the frequency search,
-  ``F`` takes the bin's preset and ``PH`` holds. When that edge is an update
-  edge, the preset replaces the update and the sum restarts.
-- At the edge ending the first cycle of an acquisition, ``F`` is cleared.
+  ``F`` takes the bin's preset. When that edge is an update edge, the preset
+  replaces the update and the sum restarts. When it is a write edge, the
+  preset wins over the write of ``F``, and ``PH`` still takes the step
+  formed with the ``F`` before the preset.
+- At the edge ending the first cycle of an acquisition, ``F`` is cleared. A
+  write at that edge still moves ``PH``.
 - At the edge ending every cycle in which the sequencer is disabled, ``PH``
   is loaded with ``PI_MANUAL`` of that cycle and a zero fraction, and ``F``
-  is cleared.
+  is cleared. A write at that edge is dropped.
 
-``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline and the carried
-values. ``PH`` is kept, and ``presetn`` clears it.
+``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline, the carried
+values and an update not yet written. ``PH`` is kept, and ``presetn`` clears
+it.
 
 Adaptation
 ----------

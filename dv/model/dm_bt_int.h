@@ -255,7 +255,15 @@ typedef struct {
   int64_t  det_sum;                 // since the last update edge
   int      kp_next;                 // gains picked for the next cycle
   int      ki_next;
+  int      log2_next;               // N and MAX_STEP picked for the next cycle
+  int      max_step_next;
   bt_carry_t carry;                 // one set for both taps
+  int      pend_valid;              // update edge ended the last cycle
+  int64_t  pend_sum;                // S, gains, N and MAX_STEP of that edge
+  int      pend_kp;
+  int      pend_ki;
+  int      pend_period;
+  int      pend_max_step;
 
   // adaptation
   int32_t  acc[DM_BT_TAPS];         // CA[k]

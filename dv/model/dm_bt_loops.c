@@ -501,9 +501,13 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
   bt_loops_t *l = &m->loop;
   const bt_loop_regs_t *r = &l->seen;
   int state = l->state;
+
+  // N and MAX_STEP are taken one cycle ahead of the edge, like the gains
+  int period = 1 << l->log2_next;
+  int max_step = l->max_step_next;
   int log2 = BT_FIELD(r->cdr_ctrl, BT_CDR_UPDATE_LOG2);
-  if (log2 > 4) log2 = 4;
-  int period = 1 << log2;
+  l->log2_next = log2 > 4 ? 4 : log2;
+  l->max_step_next = BT_FIELD(r->cdr_ctrl, BT_CDR_MAX_STEP);
 
   l->det[m->cycle & DET_MASK] = det;
   l->step_p = 0;
@@ -521,27 +525,43 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
     l->freq = 0;
     l->update_count = 0;
     l->det_sum = 0;
+    l->pend_valid = 0;
     memset(l->det, 0, sizeof(l->det));
     memset(&l->carry, 0, sizeof(l->carry));
     return;
   }
 
-  // N, gains, MAX_STEP and FREEZE as seen in this cycle, no latching. The
-  // sum restarts at every update edge, whether or not an update is made.
+  // An update edge with the loop running and FREEZE at 0 takes S, the gains,
+  // N and MAX_STEP, and the edge ending the next cycle writes F and PH. A
+  // clear or preset of F in that cycle wins over its write, and PH still takes
+  // the step formed from F before it. The sum restarts at every update edge.
   int update_edge = (l->update_count & (period - 1)) == period - 1;
   int64_t sum = l->det_sum + l->det[(m->cycle - DET_DELAY) & DET_MASK];
   l->det_sum = update_edge ? 0 : sum;
   int acquiring = state == DM_STATE_FREQ_SEARCH || state == DM_STATE_PHASE_LOCK;
   int tracking = state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE || state == DM_STATE_LOCKED;
+  int preset = state == DM_STATE_FREQ_SEARCH && l->bin_first;
+  int freq = l->freq;
+  if (l->pend_valid) {
+    l->step_p = clamp64(dm_bt_round_shift(l->pend_sum, l->pend_kp), -DRIFT_LIMIT, DRIFT_LIMIT - 1);
+    if (state != DM_STATE_DISABLED)
+      dm_bt_cdr_update(l->pend_sum, l->pend_kp, l->pend_ki, l->pend_period, l->pend_max_step,
+                       &freq, &l->phase);
+  }
   if (state == DM_STATE_WAIT_SIGNAL && l->first) {
     l->freq = 0;
-  } else if (state == DM_STATE_FREQ_SEARCH && l->bin_first) {
+  } else if (preset) {
     l->freq = dm_bt_freq_preset(l->bin, BT_FIELD(r->seq_freq, BT_SEQ_STEP));
-  } else if (update_edge && (acquiring || tracking) && !BT_FIELD(r->cdr_ctrl, BT_CDR_FREEZE)) {
-    dm_bt_cdr_update(sum, kp, ki, period, BT_FIELD(r->cdr_ctrl, BT_CDR_MAX_STEP), &l->freq,
-                     &l->phase);
-    l->step_p = clamp64(dm_bt_round_shift(sum, kp), -DRIFT_LIMIT, DRIFT_LIMIT - 1);
+  } else if (state != DM_STATE_DISABLED) {
+    l->freq = freq;
   }
+  l->pend_valid = update_edge && (acquiring || tracking) && !BT_FIELD(r->cdr_ctrl, BT_CDR_FREEZE) &&
+                  !preset;
+  l->pend_sum = sum;
+  l->pend_kp = kp;
+  l->pend_ki = ki;
+  l->pend_period = period;
+  l->pend_max_step = max_step;
   l->update_count = (l->update_count + 1) & 15;
 }
 

@@ -216,12 +216,19 @@ module dm_cdr
   // ---------------------------------------------------------------------------
   logic [CDR_UCOUNT_W-1:0] update_count_q;
   logic [  CDR_LOG2_W-1:0] update_log2;
+  logic [  CDR_STEP_W-1:0] max_step;
   logic [CDR_UCOUNT_W-1:0] update_mask;
   logic                    update_edge;
 
-  // Settings above 4 act as 4, the reach of the counter
-  assign update_log2 = loop_csr.cdr_cfg.update_log2 > CDR_LOG2_W'(CDR_LOG2_MAX) ?
-      CDR_LOG2_W'(CDR_LOG2_MAX) : loop_csr.cdr_cfg.update_log2;
+  // UPDATE_LOG2 and MAX_STEP are taken one cycle ahead, so the update edge
+  // and the detector sum decode from flops rather than from the register file.
+  // Settings above 4 act as 4, the reach of the counter.
+  always_ff @(posedge clk) begin
+    update_log2 <= loop_csr.cdr_cfg.update_log2 > CDR_LOG2_W'(CDR_LOG2_MAX) ?
+        CDR_LOG2_W'(CDR_LOG2_MAX) : loop_csr.cdr_cfg.update_log2;
+    max_step    <= loop_csr.cdr_cfg.max_step;
+  end
+
   assign update_mask = CDR_UCOUNT_W'((1 << update_log2) - 1);
   assign update_edge = (update_count_q & update_mask) == update_mask;
 
@@ -263,32 +270,137 @@ module dm_cdr
   end
 
   // ---------------------------------------------------------------------------
-  // Loop filter
+  // Loop filter, update edge
   // ---------------------------------------------------------------------------
-  freq_t                        freq_q;
+  // The update is spread over two edges. The update edge decides the update
+  // and registers every term that depends on S and the settings, and the write
+  // edge one cycle later adds F and writes F and PH. A single-edge update
+  // misses 2.08 ns by the margin layout needs.
   logic        [CDR_GAIN_W-1:0] kp;
   logic        [CDR_GAIN_W-1:0] ki;
   sum_t                         proportional;
   sum_t                         integral;
-  logic signed [       SUM_W:0] freq_sum;
-  logic                         freq_high;
-  logic                         freq_low;
-  freq_t                        freq_next;
+  step_t                        step_limit;
+  step_t                        step_prop;
+  step_t                        integral_scaled;
+  step_t                        top_scaled;
+  step_t                        bottom_scaled;
+  logic                         prop_high;
+  logic                         prop_low;
+  logic        [CDR_PROP_W-1:0] prop_limited;
 
-  // The gains are picked one cycle ahead so the shifters decode from flops,
-  // which is what closes the update path at 2.08 ns.
+  function automatic logic [PHASE_W-1:0] clamp_step(
+      input logic [PHASE_W-1:0] raw, input step_t above, input step_t below,
+      input logic [PHASE_W-1:0] limit_high, input logic [PHASE_W-1:0] limit_low);
+    if (!above[STEP_W-1] && above != '0) begin
+      return limit_high;
+    end
+    if (below[STEP_W-1]) begin
+      return limit_low;
+    end
+    return raw;
+  endfunction
+
+  // The gains are picked one cycle ahead so the shifters decode from flops
   always_ff @(posedge clk) begin
     kp <= seq.track_gains ? loop_csr.cdr_cfg.kp_trk : loop_csr.cdr_cfg.kp_acq;
     ki <= seq.track_gains ? loop_csr.cdr_cfg.ki_trk : loop_csr.cdr_cfg.ki_acq;
   end
 
-  assign proportional = round_shift(sum_q, kp);
-  assign integral     = round_shift(sum_q, ki);
-  assign freq_sum     = (SUM_W + 1)'(signed'(freq_q)) + (SUM_W + 1)'(integral);
+  assign proportional    = round_shift(sum_q, kp);
+  assign integral        = round_shift(sum_q, ki);
+  assign step_limit      = STEP_W'({max_step, PHASE_FRAC'(0)});
+  assign step_prop       = STEP_W'(proportional);
+  assign integral_scaled = STEP_W'(integral) <<< update_log2;
+  assign top_scaled      = STEP_W'(FREQ_MAX) <<< update_log2;
+  assign bottom_scaled   = STEP_W'(FREQ_MIN) <<< update_log2;
+
+  // Saturate when the bits above the result disagree with its sign
+  assign prop_high = !proportional[SUM_W-1] && |proportional[SUM_W-2:CDR_PROP_W-1];
+  assign prop_low  = proportional[SUM_W-1] && !(&proportional[SUM_W-2:CDR_PROP_W-1]);
+
+  always_comb begin
+    if (prop_high) begin
+      prop_limited = CDR_PROP_W'(PROP_MAX);
+    end else if (prop_low) begin
+      prop_limited = CDR_PROP_W'(PROP_MIN);
+    end else begin
+      prop_limited = CDR_PROP_W'(proportional);
+    end
+  end
+
+  // Pending update
+  // The step for F + I at either rail of F is complete here. The free step
+  // keeps N F for the write edge, so its clamp tests are registered as
+  // P + N I shifted by each limit. Every sum is written out in full, so each
+  // maps to one carry-save tree.
+  logic                    update;
+  logic                    pending_q;
+  sum_t                    integral_q;
+  step_t                   free_q;
+  step_t                   free_above_q;
+  step_t                   free_below_q;
+  logic [     PHASE_W-1:0] step_top_q;
+  logic [     PHASE_W-1:0] step_bottom_q;
+  logic [     PHASE_W-1:0] limit_high_q;
+  logic [     PHASE_W-1:0] limit_low_q;
+  logic [  CDR_LOG2_W-1:0] log2_q;
+  logic [  CDR_PROP_W-1:0] prop_q;
+
+  assign update = update_edge && seq.cdr_run && !loop_csr.cdr_cfg.freeze && !seq.freq_preset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= update;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_edge) begin
+      integral_q    <= integral;
+      free_q        <= step_prop + integral_scaled;
+      free_above_q  <= step_prop - step_limit + integral_scaled;
+      free_below_q  <= step_prop + step_limit + integral_scaled;
+      step_top_q    <= clamp_step(
+          PHASE_W'(step_prop + top_scaled),
+          step_prop - step_limit + top_scaled,
+          step_prop + step_limit + top_scaled,
+          PHASE_W'(step_limit),
+          PHASE_W'(-step_limit)
+      );
+      step_bottom_q <= clamp_step(
+          PHASE_W'(step_prop + bottom_scaled),
+          step_prop - step_limit + bottom_scaled,
+          step_prop + step_limit + bottom_scaled,
+          PHASE_W'(step_limit),
+          PHASE_W'(-step_limit)
+      );
+      limit_high_q  <= PHASE_W'(step_limit);
+      limit_low_q   <= PHASE_W'(-step_limit);
+      log2_q        <= update_log2;
+      prop_q        <= prop_limited;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop filter, write edge
+  // ---------------------------------------------------------------------------
+  freq_t                        freq_q;
+  logic signed [       SUM_W:0] freq_sum;
+  logic                         freq_high;
+  logic                         freq_low;
+  freq_t                        freq_next;
+  step_t                        freq_scaled;
+  logic        [ PHASE_W-1:0]   step_free;
+  logic        [ PHASE_W-1:0]   step;
+
+  assign freq_sum = (SUM_W + 1)'(signed'(freq_q)) + (SUM_W + 1)'(integral_q);
 
   // Saturate when the bits above F disagree with its sign
-  assign freq_high    = !freq_sum[SUM_W] && |freq_sum[SUM_W-1:FREQ_W-1];
-  assign freq_low     = freq_sum[SUM_W] && !(&freq_sum[SUM_W-1:FREQ_W-1]);
+  assign freq_high = !freq_sum[SUM_W] && |freq_sum[SUM_W-1:FREQ_W-1];
+  assign freq_low  = freq_sum[SUM_W] && !(&freq_sum[SUM_W-1:FREQ_W-1]);
 
   always_comb begin
     if (freq_high) begin
@@ -300,65 +412,20 @@ module dm_cdr
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Phase step
-  // ---------------------------------------------------------------------------
-  // The step is formed for F' unsaturated (N F + N I), at the top and at the
-  // bottom of its range, each with its clamp tests, and the saturation of
-  // F + I only selects among them. The serial form misses 2.08 ns.
-  step_t               step_limit;
-  step_t               step_prop;
-  step_t               freq_scaled;
-  step_t               integral_scaled;
-  step_t               top_scaled;
-  step_t               bottom_scaled;
-  logic  [PHASE_W-1:0] step_free;
-  logic  [PHASE_W-1:0] step_top;
-  logic  [PHASE_W-1:0] step_bottom;
-  logic  [PHASE_W-1:0] step;
-
-  function automatic logic [PHASE_W-1:0] clamp_step(
-      input logic [PHASE_W-1:0] raw, input step_t above, input step_t below, input step_t limit);
-    if (!above[STEP_W-1] && above != '0) begin
-      return PHASE_W'(limit);
-    end
-    if (below[STEP_W-1]) begin
-      return PHASE_W'(-limit);
-    end
-    return raw;
-  endfunction
-
-  assign step_limit = STEP_W'({loop_csr.cdr_cfg.max_step, PHASE_FRAC'(0)});
-  assign step_prop = STEP_W'(proportional);
-  assign freq_scaled = STEP_W'(freq_q) <<< update_log2;
-  assign integral_scaled = STEP_W'(integral) <<< update_log2;
-  assign top_scaled = STEP_W'(FREQ_MAX) <<< update_log2;
-  assign bottom_scaled = STEP_W'(FREQ_MIN) <<< update_log2;
-
+  assign freq_scaled = STEP_W'(freq_q) <<< log2_q;
   assign step_free = clamp_step(
-      PHASE_W'(step_prop + freq_scaled + integral_scaled),
-      step_prop - step_limit + freq_scaled + integral_scaled,
-      step_prop + step_limit + freq_scaled + integral_scaled,
-      step_limit
-  );
-  assign step_top = clamp_step(
-      PHASE_W'(step_prop + top_scaled),
-      step_prop - step_limit + top_scaled,
-      step_prop + step_limit + top_scaled,
-      step_limit
-  );
-  assign step_bottom = clamp_step(
-      PHASE_W'(step_prop + bottom_scaled),
-      step_prop - step_limit + bottom_scaled,
-      step_prop + step_limit + bottom_scaled,
-      step_limit
+      PHASE_W'(free_q + freq_scaled),
+      free_above_q + freq_scaled,
+      free_below_q + freq_scaled,
+      limit_high_q,
+      limit_low_q
   );
 
   always_comb begin
     if (freq_high) begin
-      step = step_top;
+      step = step_top_q;
     end else if (freq_low) begin
-      step = step_bottom;
+      step = step_bottom_q;
     end else begin
       step = step_free;
     end
@@ -367,70 +434,47 @@ module dm_cdr
   // ---------------------------------------------------------------------------
   // Frequency and phase
   // ---------------------------------------------------------------------------
-  // PH is kept as a base and the last step, so the update path ends before the
-  // phase adder. Their sum is read in the next cycle.
+  // A clear or a preset of F in the write cycle wins over the write of F,
+  // and PH still takes the step formed from F before it.
   logic               freq_clear;
-  logic               update;
-  logic [PHASE_W-1:0] phase_base_q;
-  logic [PHASE_W-1:0] phase_step_q;
-  logic [PHASE_W-1:0] phase_value;
+  logic               write;
+  logic [PHASE_W-1:0] phase_q;
 
   assign freq_clear = !rst_n || !seq.active || seq.acq_start;
-  assign update      = rst_n && update_edge && seq.cdr_run && !loop_csr.cdr_cfg.freeze &&
-      !seq.freq_preset;
-  assign phase_value = phase_base_q + phase_step_q;
+  assign write      = rst_n && pending_q;
 
   always_ff @(posedge clk) begin
     if (freq_clear) begin
       freq_q <= '0;
     end else if (seq.freq_preset) begin
       freq_q <= seq.freq_bin;
-    end else if (update) begin
+    end else if (write) begin
       freq_q <= freq_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
-      phase_base_q <= '0;
-      phase_step_q <= '0;
+      phase_q <= '0;
     end else if (!seq.active) begin
-      phase_base_q <= {loop_csr.pi_manual, PHASE_FRAC'(0)};
-      phase_step_q <= '0;
-    end else if (update) begin
-      phase_base_q <= phase_value;
-      phase_step_q <= step;
+      phase_q <= {loop_csr.pi_manual, PHASE_FRAC'(0)};
+    end else if (write) begin
+      phase_q <= phase_q + step;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Proportional term toward the lock test
   // ---------------------------------------------------------------------------
-  logic prop_high;
-  logic prop_low;
-
-  // Saturate when the bits above the result disagree with its sign
-  assign prop_high = !proportional[SUM_W-1] && |proportional[SUM_W-2:CDR_PROP_W-1];
-  assign prop_low = proportional[SUM_W-1] && !(&proportional[SUM_W-2:CDR_PROP_W-1]);
-
-  assign phase.prop_valid = update;
-
-  always_comb begin
-    if (prop_high) begin
-      phase.prop = CDR_PROP_W'(PROP_MAX);
-    end else if (prop_low) begin
-      phase.prop = CDR_PROP_W'(PROP_MIN);
-    end else begin
-      phase.prop = CDR_PROP_W'(proportional);
-    end
-  end
+  assign phase.prop_valid = pending_q;
+  assign phase.prop       = prop_q;
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign loop_csr.cdr_freq  = freq_q;
-  assign loop_csr.cdr_phase = phase_value;
+  assign loop_csr.cdr_phase = phase_q;
   assign phase.enable       = loop_csr.seq_cfg.auto_en;
-  assign phase.code         = phase_value[PHASE_W-1:PHASE_FRAC];
+  assign phase.code         = phase_q[PHASE_W-1:PHASE_FRAC];
 
 endmodule

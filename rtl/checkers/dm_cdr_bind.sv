@@ -30,7 +30,7 @@ bind dm_cdr dm_cdr_checker #(
     .update_count   (update_count_q),
     .sum            (sum_q),
     .freq           (freq_q),
-    .phase          (phase_value),
+    .phase          (phase_q),
     .phase_enable   (phase.enable),
     .phase_code     (phase.code),
     .prop_valid     (phase.prop_valid),

@@ -164,8 +164,15 @@ module dm_cdr_checker
   int     period;
   logic   edge_ref;
 
-  assign period   = 1 << (int'(cdr_cfg.update_log2) > CDR_LOG2_MAX ?
-                          CDR_LOG2_MAX : int'(cdr_cfg.update_log2));
+  // N and MAX_STEP of the cycle before
+  int     max_step;
+
+  always_ff @(posedge clk) begin
+    period   <= 1 << (int'(cdr_cfg.update_log2) > CDR_LOG2_MAX ?
+                      CDR_LOG2_MAX : int'(cdr_cfg.update_log2));
+    max_step <= int'(cdr_cfg.max_step);
+  end
+
   assign edge_ref = count_ref % period == period - 1;
   assign sum_now = sum_ref + delay_line[CDR_DET_LATENCY-1];
 
@@ -189,6 +196,8 @@ module dm_cdr_checker
   // ---------------------------------------------------------------------------
   // Reference loop
   // ---------------------------------------------------------------------------
+  // The update edge decides the update and takes S, the gains, N and MAX_STEP.
+  // The write edge one cycle later takes F of its own cycle.
   longint freq_ref;
   longint phase_ref;
   longint freq_next;
@@ -197,6 +206,12 @@ module dm_cdr_checker
   longint prop_ref;
   longint phase_next;
   logic   update_ref;
+  logic   pending_ref;
+  longint pending_sum;
+  int     pending_kp;
+  int     pending_ki;
+  int     pending_period;
+  longint pending_limit;
 
   assign update_ref = rst_n && edge_ref && seq_cdr_run && !cdr_cfg.freeze && !seq_freq_preset;
 
@@ -209,14 +224,20 @@ module dm_cdr_checker
     ki <= seq_track_gains ? int'(cdr_cfg.ki_trk) : int'(cdr_cfg.ki_acq);
   end
 
-  always_comb begin
-    longint limit;
+  always_ff @(posedge clk) begin
+    pending_ref    <= update_ref;
+    pending_sum    <= sum_now;
+    pending_kp     <= kp;
+    pending_ki     <= ki;
+    pending_period <= period;
+    pending_limit  <= longint'(max_step) << PHASE_FRAC;
+  end
 
-    limit      = longint'(cdr_cfg.max_step) << PHASE_FRAC;
-    freq_next  = clamp(freq_ref + round_shift(sum_now, ki), FREQ_MIN, FREQ_MAX);
-    prop_ref   = round_shift(sum_now, kp);
-    step_raw   = prop_ref + longint'(period) * freq_next;
-    step       = clamp(step_raw, -limit, limit);
+  always_comb begin
+    freq_next  = clamp(freq_ref + round_shift(pending_sum, pending_ki), FREQ_MIN, FREQ_MAX);
+    prop_ref   = round_shift(pending_sum, pending_kp);
+    step_raw   = prop_ref + longint'(pending_period) * freq_next;
+    step       = clamp(step_raw, -pending_limit, pending_limit);
     phase_next = (phase_ref + step + PHASE_MOD) % PHASE_MOD;
   end
 
@@ -225,7 +246,7 @@ module dm_cdr_checker
       freq_ref <= 0;
     end else if (seq_freq_preset) begin
       freq_ref <= longint'(signed'(seq_freq_bin));
-    end else if (update_ref) begin
+    end else if (pending_ref) begin
       freq_ref <= freq_next;
     end
 
@@ -233,7 +254,7 @@ module dm_cdr_checker
       phase_ref <= 0;
     end else if (!seq_active) begin
       phase_ref <= longint'(pi_manual) << PHASE_FRAC;
-    end else if (update_ref) begin
+    end else if (rst_n && pending_ref) begin
       phase_ref <= phase_next;
     end
   end
@@ -298,7 +319,7 @@ module dm_cdr_checker
   else $error("PH is %0d, expected %0d", phase, phase_ref);
 
   a_prop_valid :
-  assert property (disable iff (!lane_started) prop_valid == update_ref);
+  assert property (disable iff (!lane_started) prop_valid == pending_ref);
 
   a_prop_value :
   assert property (disable iff (!lane_started) prop_valid |-> longint'(signed'(prop)) == clamp(
@@ -318,7 +339,10 @@ module dm_cdr_checker
   cover property (disable iff (!started) update_ref);
 
   c_update_clamped :
-  cover property (disable iff (!started) update_ref && step != step_raw);
+  cover property (disable iff (!started) pending_ref && step != step_raw);
+
+  c_preset_on_write_edge :
+  cover property (disable iff (!started) pending_ref && seq_freq_preset);
 
   c_code_wrap :
   cover property (disable iff (!started) seq_active && $past(

@@ -82,3 +82,28 @@ S4    A saturated slice drives the skew trims of its neighbours   Medium    Neig
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit
 ====  ==========================================================  ========  ==========================================================  ============================================================
+
+Code review of the complete lane
+================================
+
+The complete lane was reviewed as code, with its synthesis reports. Its
+findings are listed in the following table.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+C4    Clock recovery met 2.08 ns with only +6 ps on its           High      Update spread over two edges. The update edge registers     ``make synth-unit-cdr`` (+523 ps, was +6), ``make
+      phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (55
+      every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions with their depth, run by ``make elab`` and ``make
+      a unit boundary was never timed. The ``P`` output of clock            later. ``P`` and its valid flag leave from flops, and       synth``). ``acq_*`` at -150 ppm and +147 or +150 ppm on the
+      recovery toward the lock test arrived at 1,309 ps.                    ``UPDATE_LOG2`` and ``MAX_STEP`` are taken one cycle        three profiles, ``cdr_wrap``, ``pi_wrap``, ``drift``,
+                                                                            ahead. The model and the datasheet carry the extra cycle.   ``los_relock``, ``host_relock``, ``seq_timeouts``,
+                                                                            ``make boundary`` lists every unit output that feeds        ``throughput_relock`` and ``ber_loops_p0`` at width 32,
+                                                                            another unit and no flip-flop drives, and fails on one      ``pi_code`` against the model in every cycle. ``make
+                                                                            missing from its list of exceptions.                        acq-model``, every corner locked within 29,215 cycles.
+C5    ``CAL_SAT.LEVEL`` was compared with corrected samples. A    Medium    The ingress flags positions 0 to 31 whose code before       ``cal_sat_rail`` at width 32 (that slice at +127 and at
+      slice with its gain corrected down by 4 % and 3 LSB of                correction is at a rail and passes the flags with the       -128, flagged, held and its neighbours' trims held, fails
+      offset, stuck at +127, reads 119 and was never flagged at             corrected vector. A flagged term is a hit whatever the      without the change), ``tical`` unit test (level out of
+      the default level of 120.                                             level.                                                      reach, both rails), ``cal_sat_slice``, ``cal_los``,
+                                                                                                                                        ``cal_override_freeze``.
+====  ==========================================================  ========  ==========================================================  ============================================================

@@ -506,9 +506,9 @@ The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
 ``2**-12`` code per cycle. A 4-bit update counter ``u`` is 0 in the first
 cycle after ``rst_n`` and counts up by one in every cycle. With
-``N = 2**UPDATE_LOG2`` of that cycle, an update edge is the edge ending a
-cycle with ``u mod N = N - 1``. ``MAX_STEP`` and ``FREEZE`` are also taken
-in that cycle, and the gains in the cycle before it. At that edge the loop
+``N = 2**UPDATE_LOG2`` of the cycle before, an update edge is the edge
+ending a cycle with ``u mod N = N - 1``. ``FREEZE`` is taken in that cycle,
+and ``MAX_STEP`` and the gains in the cycle before it. At that edge the loop
 takes the sum ``S`` of ``det(c - 6)`` over the cycles ``c`` since the
 previous update edge, including this one, and decides whether to update.
 The update is written at the next edge, the write edge, with the ``F`` of
@@ -520,8 +520,8 @@ the cycle between the two edges::
     PH = (PH + clamp(P + N F', 4096 MAX_STEP)) mod 2**19
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
-signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are those of the
-update edge. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
+signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are the ones the
+update edge takes. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
 when the sequencer was in frequency search, phase lock, wait for signal or
 disabled in the cycle before the update edge, and the tracking gains
 otherwise. The code is the integer part of ``PH``, so a step never moves it

@@ -284,9 +284,14 @@ static void start_round(void) {
 
 // Start values for the limit cases, loaded while disabled. The common mode
 // of the first update, set by the other 31 slices, carries the outlier past
-// its limit in gain and in trim.
+// its limit in gain and in trim. For the lower limits the slice opposite the
+// outlier also starts at the lowest offset and is stuck at +127, unflagged,
+// and with the plain sample as its error it is pushed below the limit. A
+// rail code flags a stuck slice whenever COUNT is below the period, so the
+// random cases may not reach that limit.
 static void load_outlier(int high) {
   outlier_slice = between(0, SLICES - 1);
+  int opposite  = (outlier_slice + SLICES / 2) % SLICES;
   for (int s = 0; s < SLICES; s++) {
     if (s == outlier_slice) {
       drive.host.gain[s] = high ? TM_GAIN_MAX : 0;
@@ -295,8 +300,12 @@ static void load_outlier(int high) {
       drive.host.gain[s] = high ? BULK_GAIN_LOW : BULK_GAIN_HIGH;
       drive.host.trim[s] = high ? -BULK_TRIM : BULK_TRIM;
     }
+    int floor_case = !high && s == opposite;
+    drive.host.offset[s] = floor_case ? TM_OFFSET_MIN : 0;
+    dm_chan_set_slice_saturate(chan, s, floor_case ? DM_CHAN_SAT_HIGH : DM_CHAN_SAT_OFF);
   }
   drive.cfg.sat_count = SAT_COUNT_NEVER;
+  drive.cfg.decided   = high ? ROUNDS[round_index].decided : 0;
   drive.cfg.enable    = 0;
 }
 

@@ -1812,8 +1812,10 @@ static void test_seq_causes(void) {
   CHECK(loop_until_change(&r, 10) == 1, "to wait");
 
   // every window bad: each bin presets F at the edge ending its first cycle,
-  // PH steps by F at every other edge (N = 1, S = 0), and the search fails
-  int state = 1, bin = 0, bins_seen = 0, ok = 1, last_state = 1, last_bin = 0;
+  // and the search fails. With N = 1 and S = 0 every search cycle but a
+  // bin's first decides an update, which the next edge writes, so PH steps
+  // there by the F of its cycle, a preset at that edge notwithstanding.
+  int state = 1, bin = 0, bins_seen = 0, ok = 1, last_state = 1, last_bin = 0, pending = 0;
   for (int i = 0; i < 3000 && !(state == 1 && dm_bt_seq_cause(r.m) == 2); i++) {
     int freq = dm_bt_cdr_freq(r.m), phase = dm_bt_cdr_phase(r.m);
     int first = state == 2 && (last_state != 2 || bin != last_bin);
@@ -1821,12 +1823,14 @@ static void test_seq_causes(void) {
     last_state = state;
     last_bin = bin;
     loop_cycle(&r, 0, 0);
+    int want_phase = pending ? (phase + freq) & 0x7FFFF : phase;
     if (entered == 2 && first) {
       bins_seen++;
-      ok &= dm_bt_cdr_freq(r.m) == dm_bt_freq_preset(bin, 100) && dm_bt_cdr_phase(r.m) == phase;
+      ok &= dm_bt_cdr_freq(r.m) == dm_bt_freq_preset(bin, 100) && dm_bt_cdr_phase(r.m) == want_phase;
     } else if (entered == 2) {
-      ok &= dm_bt_cdr_freq(r.m) == freq && dm_bt_cdr_phase(r.m) == ((phase + freq) & 0x7FFFF);
+      ok &= dm_bt_cdr_freq(r.m) == freq && dm_bt_cdr_phase(r.m) == want_phase;
     }
+    pending = entered == 2 && !first;
     bin = dm_bt_seq_bin(r.m);
     state = dm_bt_seq_state(r.m);
   }
@@ -1937,7 +1941,9 @@ static void test_cdr_lane(void) {
   while (dm_bt_seq_state(r.m) != 4 && dm_bt_cycle(r.m) < 5000) loop_cycle(&r, 0, 0);
   CHECK(dm_bt_seq_state(r.m) == 4, "training");
 
-  // The tracking gains act from the edge after the first training cycle
+  // The tracking gains act from the write edge two cycles after the first
+  // training cycle
+  loop_cycle(&r, 0, 0);
   loop_cycle(&r, 0, 0);
   int ok = 1, clamped = 0, wrapped = 0, code_ok = 1;
   int codes[600];
@@ -1966,7 +1972,9 @@ static void test_cdr_lane(void) {
 
   // N taken in every cycle: after a switch from N = 1 to N = 4 the sum runs
   // from the last update edge, so every update after the first sums 4 cycles,
-  // S = 4000 and P = 125, with I held at 0 by KI_TRK 20
+  // S = 4000 and P = 125, with I held at 0 by KI_TRK 20. N is taken one cycle
+  // ahead and each update is written one edge later, so the last two updates
+  // with N = 1 land in the two cycles after the switch.
   loop_cycle(&r, DM_CTRL, 0);
   loop_cycle(&r, DM_CDR_CTRL, 1u << 8);
   loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
@@ -1974,6 +1982,8 @@ static void test_cdr_lane(void) {
   loop_cycle(&r, DM_CDR_GAIN, (20u << 24) | (5u << 16) | (10u << 8) | 3u);
   loop_cycle(&r, 0, 0);
   loop_cycle(&r, DM_CDR_CTRL, (32u << 8) | (2u << 4));
+  loop_cycle(&r, 0, 0);
+  loop_cycle(&r, 0, 0);
   freq = dm_bt_cdr_freq(r.m);
   int updates = 0, step_ok = 1, last_update = -1, spacing_ok = 1;
   for (int i = 0; i < 13; i++) {

@@ -112,6 +112,11 @@ half-LSB units) and gain ``g`` (unsigned, 512 is unity) is::
 The intermediate values are exact. The reset values (``o = 0``, ``g = 512``)
 pass every sample unchanged.
 
+For the calibration, the ingress also flags every corrected sample of
+positions 0 to 31 whose input code ``x``, after alignment, was at a rail
+(+127 or -128). The flags leave with the corrected vector and are 0 while
+its samples are 0.
+
 Loss of signal is judged on the corrected samples of positions 0 to 31 of
 every vector. A window is ``2**WIN_LOG2`` vectors long, and windows follow one
 another without gaps from the first vector after ``rst_n``. The measure of a
@@ -504,11 +509,13 @@ The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
 ``2**-12`` code per cycle. A 4-bit update counter ``u`` is 0 in the first
 cycle after ``rst_n`` and counts up by one in every cycle. With
-``N = 2**UPDATE_LOG2`` of that cycle, an update edge is the edge ending a
-cycle with ``u mod N = N - 1``. ``MAX_STEP`` and ``FREEZE`` are also
-taken in that cycle, and the gains in the cycle before it. At that edge the loop takes the sum ``S`` of
-``det(c - 6)`` over the cycles ``c`` since the previous update edge,
-including this one, and::
+``N = 2**UPDATE_LOG2`` of the cycle before, an update edge is the edge
+ending a cycle with ``u mod N = N - 1``. ``FREEZE`` is taken in that cycle,
+and ``MAX_STEP`` and the gains in the cycle before it. At that edge the loop
+takes the sum ``S`` of ``det(c - 6)`` over the cycles ``c`` since the
+previous update edge, including this one, and decides whether to update.
+The update is written at the next edge, the write edge, with the ``F`` of
+the cycle between the two edges::
 
     P  = round(S / 2**KP)
     I  = round(S / 2**KI)
@@ -516,30 +523,37 @@ including this one, and::
     PH = (PH + clamp(P + N F', 4096 MAX_STEP)) mod 2**19
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
-signed 16-bit range. ``KP`` and ``KI`` are the acquisition gains of
-``CDR_GAIN`` when the sequencer was in frequency search, phase lock, wait
-for signal or disabled in the cycle before the edge, and the tracking gains
-otherwise. The code is the integer part of ``PH``, so a step never
-moves it by more than ``MAX_STEP``, and a wrap across the UI boundary is an
-ordinary step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2``
-is the integer part of ``PH`` after the edge ending cycle ``c``. The
+signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are the ones the
+update edge takes. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
+when the sequencer was in frequency search, phase lock, wait for signal or
+disabled in the cycle before the update edge, and the tracking gains
+otherwise. The code is the integer part of ``PH``, so a step never moves it
+by more than ``MAX_STEP``, and a wrap across the UI boundary is an ordinary
+step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the
+integer part of ``PH`` after the edge ending cycle ``c``. An update edge
+ending cycle ``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The
 sequencer's lock test sees ``P``, limited to the range ``-2**19`` to
-``2**19 - 1``, of every update made.
+``2**19 - 1``, in the cycle of the write edge of every update made.
 
-Updates are made in frequency search, phase lock, FFE training, MLSE enable
-and locked, while ``CDR_CTRL.FREEZE`` is 0. At an update edge without an
-update, ``F`` and ``PH`` hold and the sum restarts. Outside update edges:
+Updates are made at update edges in frequency search, phase lock, FFE
+training, MLSE enable and locked, while ``CDR_CTRL.FREEZE`` is 0. At an
+update edge without an update, ``F`` and ``PH`` hold at the write edge that
+follows, and the sum restarts. The other loads of the loop state follow.
 
 - At the edge ending the first cycle of every bin of the frequency search,
-  ``F`` takes the bin's preset and ``PH`` holds. When that edge is an update
-  edge, the preset replaces the update and the sum restarts.
-- At the edge ending the first cycle of an acquisition, ``F`` is cleared.
+  ``F`` takes the bin's preset. When that edge is an update edge, the preset
+  replaces the update and the sum restarts. When it is a write edge, the
+  preset wins over the write of ``F``, and ``PH`` still takes the step
+  formed with the ``F`` before the preset.
+- At the edge ending the first cycle of an acquisition, ``F`` is cleared. A
+  write at that edge still moves ``PH``.
 - At the edge ending every cycle in which the sequencer is disabled, ``PH``
   is loaded with ``PI_MANUAL`` of that cycle and a zero fraction, and ``F``
-  is cleared.
+  is cleared. A write at that edge is dropped.
 
-``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline and the carried
-values. ``PH`` is kept, and ``presetn`` clears it.
+``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline, the carried
+values and an update not yet written. ``PH`` is kept, and ``presetn`` clears
+it.
 
 Adaptation
 ----------
@@ -757,7 +771,7 @@ Port              Type                   Description
 ``samples``       ``dm_sample_if.snk``   Corrected vector at the ingress output
 ``los``           in                     ``STATUS.LOS``
 ``csr``           ``dm_tical_csr_if``    Settings and status (``tical`` modport)
-``cal``           ``dm_cal_if.cal``      Enable, offset, gain and trim per slice
+``cal``           ``dm_cal_if.cal``      Enable, offset, gain and trim per slice, rail flags
 ================  =====================  ===============================================
 
 Cycles below are cycles at the unit input. Vector ``v`` of the ADC port is
@@ -781,7 +795,8 @@ and its error is ``e = x - L a``. ``L`` is the decision level of the unit
 ``e = x``. The skew term ``d`` is ``e`` when the neighbour after is at least
 0 and the neighbour before is negative, ``-e`` in the opposite case, and 0
 when both have one sign. A slice that samples late makes its sum of ``d``
-larger than that of the other slices. A hit is a term with ``|x|`` at least
+larger than that of the other slices. A hit is a term whose sample came
+from a rail code at the ADC port (see Ingress) or has ``|x|`` at least
 ``CAL_SAT.LEVEL``, the level being read in the cycle of the term.
 
 The decided error removes most of the data from the offset and skew
@@ -877,10 +892,11 @@ A slice stuck at or near an ADC limit gives no useful estimate and corrupts
 the skew terms of both neighbours. While it is saturated its own offset,
 gain and trim hold, the trims of its two neighbours hold, and it is left out
 of the gain mean and of both common-mode removals. The other slices carry
-on. ``CAL_SAT.LEVEL`` must sit above the largest corrected sample of a
-healthy slice and below the limit of a stuck slice after its gain
-correction. The defaults suit the channel profiles, whose outer levels are
-near 108 LSB.
+on. A slice stuck at a rail gives a hit in every term from its raw code,
+whatever its offset and gain corrections. ``CAL_SAT.LEVEL`` adds slices
+stuck near a rail and must sit above the largest corrected sample of a
+healthy slice. The defaults suit the channel profiles, whose outer levels
+are near 108 LSB.
 
 Resets
 ------
@@ -1370,7 +1386,7 @@ CAL_CTRL           11:8     WIN_LOG2         RW      12          Accumulation of
 CAL_CTRL           18:16    OFFSET_STEP      RW      2           Step ``2**OFFSET_STEP`` in 1/16 offset LSB
 CAL_CTRL           22:20    GAIN_STEP        RW      2           Step ``2**GAIN_STEP`` in 1/16 gain LSB
 CAL_CTRL           26:24    TRIM_STEP        RW      2           Step ``2**TRIM_STEP`` in 1/16 trim LSB
-CAL_SAT            7:0      LEVEL            RW      120         Smallest ``|x|`` that counts as a hit
+CAL_SAT            7:0      LEVEL            RW      120         Smallest ``|x|`` that counts as a hit, rail codes aside
 CAL_SAT            31:16    COUNT            RW      256         Most hits per period of a slice not saturated
 CAL_STATUS         6:0      LEVEL            RO      0           Decision level ``L``
 CAL_SATURATED      31:0     SLICE            RO      0           One bit per slice

@@ -236,9 +236,9 @@ wrapper. A sample is binned in two register stages and then read, added and
 written back, with the last written word forwarded, so samples of
 consecutive cycles that fall into one word are counted correctly. The
 comparison of slicer and final decisions holds the early-tap symbols for
-50 cycles in a RAM through the wrapper and counts the differences, the
-unreliable flags and the symbol errors in a two-stage tree of popcounts over
-groups of 32 positions. The SNR estimate squares one sample per vector, and
+50 cycles in a RAM through the wrapper and counts the differences and the
+unreliable flags in a two-stage tree of popcounts over groups of 32
+positions. The SNR estimate squares one sample per vector, and
 its dB value comes from two piecewise-linear base-2 logarithms of the
 window sums, so it needs no divider either.
 

@@ -82,3 +82,17 @@ S4    A saturated slice drives the skew trims of its neighbours   Medium    Neig
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit
 ====  ==========================================================  ========  ==========================================================  ============================================================
+
+Code review of the complete lane
+================================
+
+The code of the complete lane was reviewed after integration. The findings
+are listed in the following table.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+C6    The monitor's known-symbol error counters have no source    Low       Counters, inputs and registers removed (0xA50 and 0xA54     ``monitor`` unit test, model self-test ``bt``, and at width
+      in the lane (``known_valid`` tied low)                                reserved), the PRBS31 checker counts errors on the          32 ``mon_counters``, ``mon_snapshot``, ``mon_saturation``,
+                                                                            selected path                                               ``regs_reset``, ``regs_access``
+====  ==========================================================  ========  ==========================================================  ============================================================

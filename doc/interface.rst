@@ -901,16 +901,13 @@ Port               Dir    Width                           Description
 ``early_tap``      in     ``dm_decision_if``              Slicer output, vector ``v`` in cycle ``v + 10``
 ``late_tap``       in     ``dm_decision_if``              Path select output, vector ``v`` in cycle ``v + 60``
 ``target``         in     ``dm_target_if``                ``L`` and ``alpha`` of the adaptation engine
-``known_valid``    in     1                               ``known_sym`` holds the sent symbols of the late tap
-``known_sym``      in     ``LANE_WIDTH`` x 2              Sent symbols, aligned with the late tap
 ``merges``         in     ``clog2(LANE_WIDTH/32 + 1)``    MLSE merge events in this cycle
 ``relock``         in     1                               A relock started in this cycle
 ``los_event``      in     1                               Loss of signal was asserted in this cycle
 ``csr``            --     ``dm_monitor_csr_if``           Settings, commands and readback
 =================  =====  ==============================  ===================================================
 
-The early tap's ``rel`` and ``mlse`` are not used. Until a source of sent
-symbols exists in the lane, ``known_valid`` is tied to 0. In the lane,
+The early tap's ``rel`` and ``mlse`` are not used. In the lane,
 ``merges`` is the merge count of the vector on ``mlse_out`` in the same
 cycle, ``relock`` is 1 in the first cycle of wait for signal after every
 relock (the cycle after a ``SEQ_CMD.RELOCK`` access), and ``los_event`` is 1
@@ -1003,7 +1000,7 @@ samples with an error power of at least 64 per sample stays below 0.1 dB.
 Counters and snapshot
 ---------------------
 
-The monitor keeps nine counters of 32 bits. Each saturates at ``2**32 - 1``
+The monitor keeps seven counters of 32 bits. Each saturates at ``2**32 - 1``
 and is cleared by ``rst_n`` and by ``MON_CMD.CLEAR``. A vector on the late tap
 in cycle ``c`` is counted at the edge ending cycle ``c + 3`` when ``rst_n`` is
 high from cycle ``c`` to ``c + 3``. An event input in cycle ``t`` is counted at
@@ -1018,8 +1015,6 @@ Counter              Increment
 ``MLSE_VECTORS``     1 for every valid late-tap vector with ``mlse`` at 1 whose early-tap
                      copy was seen
 ``DISAGREE``         Positions of such a vector whose ``sym`` differs from the early tap
-``KNOWN_VECTORS``    1 for every valid late-tap vector with ``known_valid`` at 1
-``SYMBOL_ERRORS``    Positions of such a vector whose ``sym`` differs from ``known_sym``
 ``MERGES``           The value of ``merges``
 ``RELOCKS``          1 for every cycle with ``relock`` at 1
 ``LOS_EVENTS``       1 for every cycle with ``los_event`` at 1
@@ -1191,8 +1186,7 @@ Offset       Name                 Type    Description
 0xA44        MON_LOW_REL          RO      Symbols with reliability 0, snapshot
 0xA48        MON_MLSE_VECTORS     RO      MLSE vectors compared, snapshot
 0xA4C        MON_DISAGREE         RO      Slicer and MLSE disagreements, snapshot
-0xA50        MON_KNOWN_VECTORS    RO      Vectors with known symbols, snapshot
-0xA54        MON_SYMBOL_ERRORS    RO      Symbol errors, snapshot
+0xA50-0xA54  Reserved             --      Not mapped
 0xA58        MON_MERGES           RO      MLSE merge events, snapshot
 0xA5C        MON_RELOCKS          RO      Relocks, snapshot
 0xA60        MON_LOS_EVENTS       RO      Loss-of-signal events, snapshot
@@ -1202,6 +1196,11 @@ Offset       Name                 Type    Description
 0xA70        SNR_ERROR_HI         RO      Error power ``E``, bits 47:32, snapshot
 0xA74        SNR_RESULT           RO      SNR in dB and window count, snapshot
 ===========  ===================  ======  =====================================
+
+The words at 0xA50 and 0xA54 are reserved. As at every other address that is
+not in the map, an access completes with ``PSLVERR``, reads return 0 and
+writes are ignored. The lane counts errors on the selected path with the
+PRBS31 checker (``PRBS_ERRORS``).
 
 Fields
 ------
@@ -1364,8 +1363,6 @@ MON_VECTORS        31:0     COUNT            RO      0           Saturating
 MON_LOW_REL        31:0     COUNT            RO      0           Saturating
 MON_MLSE_VECTORS   31:0     COUNT            RO      0           Saturating
 MON_DISAGREE       31:0     COUNT            RO      0           Saturating
-MON_KNOWN_VECTORS  31:0     COUNT            RO      0           Saturating
-MON_SYMBOL_ERRORS  31:0     COUNT            RO      0           Saturating
 MON_MERGES         31:0     COUNT            RO      0           Saturating
 MON_RELOCKS        31:0     COUNT            RO      0           Saturating
 MON_LOS_EVENTS     31:0     COUNT            RO      0           Saturating

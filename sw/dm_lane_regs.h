@@ -80,8 +80,6 @@
 #define DM_MON_LOW_REL              0xA44u
 #define DM_MON_MLSE_VECTORS         0xA48u
 #define DM_MON_DISAGREE             0xA4Cu
-#define DM_MON_KNOWN_VECTORS        0xA50u
-#define DM_MON_SYMBOL_ERRORS        0xA54u
 #define DM_MON_MERGES               0xA58u
 #define DM_MON_RELOCKS              0xA5Cu
 #define DM_MON_LOS_EVENTS           0xA60u
@@ -503,8 +501,6 @@
 #define DM_MON_LOW_REL_RESET          0x00000000u
 #define DM_MON_MLSE_VECTORS_RESET     0x00000000u
 #define DM_MON_DISAGREE_RESET         0x00000000u
-#define DM_MON_KNOWN_VECTORS_RESET    0x00000000u
-#define DM_MON_SYMBOL_ERRORS_RESET    0x00000000u
 #define DM_MON_MERGES_RESET           0x00000000u
 #define DM_MON_RELOCKS_RESET          0x00000000u
 #define DM_MON_LOS_EVENTS_RESET       0x00000000u

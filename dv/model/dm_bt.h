@@ -63,12 +63,10 @@ extern "C" {
 #define DM_BT_MON_LOW_REL       1
 #define DM_BT_MON_MLSE_VECTORS  2
 #define DM_BT_MON_DISAGREE      3
-#define DM_BT_MON_KNOWN_VECTORS 4
-#define DM_BT_MON_SYMBOL_ERRORS 5
-#define DM_BT_MON_MERGES        6
-#define DM_BT_MON_RELOCKS       7
-#define DM_BT_MON_LOS_EVENTS    8
-#define DM_BT_MON_COUNTERS      9
+#define DM_BT_MON_MERGES        4
+#define DM_BT_MON_RELOCKS       5
+#define DM_BT_MON_LOS_EVENTS    6
+#define DM_BT_MON_COUNTERS      7
 
 // Histogram states, as in HIST_STATUS.STATE
 #define DM_HIST_IDLE            0
@@ -271,11 +269,6 @@ uint64_t dm_bt_mon_snr_error(const dm_bt_t *m);
 uint32_t dm_bt_mon_snr_windows(const dm_bt_t *m);
 uint32_t dm_bt_mon_hist(const dm_bt_t *m, int bin);
 int      dm_bt_mon_hist_state(const dm_bt_t *m);
-
-// Sent symbols for the late tap of the current cycle (known_valid and
-// known_sym), call between dm_bt_begin and dm_bt_end. The lane ties
-// known_valid to 0, which is the default.
-void     dm_bt_mon_known(dm_bt_t *m, const uint8_t *sym);
 
 // -----------------------------------------------------------------------------
 // Arithmetic kernels (also used by the self-test)

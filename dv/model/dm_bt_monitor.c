@@ -68,8 +68,6 @@ struct bt_monitor {
   int      relock;
   int      los_event;
   int      los_prev;
-  int      known_valid;
-  uint8_t  known_sym[DM_BT_LANES_MAX];
 
   // histogram
   int      state;
@@ -201,7 +199,6 @@ void bt_monitor_begin(dm_bt_t *m) {
   u->relock = m->loop.relock_irq;
   u->los_event = m->los && !u->los_prev;
   u->los_prev = m->los;
-  u->known_valid = 0;
 
   mon_img_t *im = &u->img[m->cycle & MON_IMG_MASK];
   im->cycle = m->cycle;
@@ -215,12 +212,6 @@ void bt_monitor_begin(dm_bt_t *m) {
     for (int i = 0; i < 3; i++) u->loose[i][u->loose_count] = u->live.count[loose_counter[i]];
     u->loose_count++;
   }
-}
-
-void dm_bt_mon_known(dm_bt_t *m, const uint8_t *sym) {
-  struct bt_monitor *u = m->monitor;
-  u->known_valid = sym != NULL;
-  if (sym) memcpy(u->known_sym, sym, (size_t)m->lanes);
 }
 
 // -----------------------------------------------------------------------------
@@ -322,10 +313,6 @@ static void count_late(dm_bt_t *m, struct bt_monitor *u, const bt_vec_t *late) {
     add[DM_BT_MON_MLSE_VECTORS]++;
     for (int p = 0; p < lanes; p++) add[DM_BT_MON_DISAGREE] += late->sym[p] != late->slicer_sym[p];
   }
-  if (u->known_valid) {
-    add[DM_BT_MON_KNOWN_VECTORS]++;
-    for (int p = 0; p < lanes; p++) add[DM_BT_MON_SYMBOL_ERRORS] += late->sym[p] != u->known_sym[p];
-  }
 }
 
 static void count_events(dm_bt_t *m, struct bt_monitor *u) {
@@ -398,9 +385,12 @@ static uint32_t merge(uint32_t old, uint32_t wdata, uint32_t strb, uint32_t mask
   return ((old & ~bytes) | (wdata & bytes)) & mask;
 }
 
+// 0xA50 and 0xA54 are reserved words between the two counter runs
 static int snap_index(uint32_t addr) {
   if (addr < DM_MON_VECTORS || addr > DM_SNR_RESULT) return -1;
-  return (int)(addr - DM_MON_VECTORS) / 4;
+  if (addr <= DM_MON_DISAGREE) return (int)(addr - DM_MON_VECTORS) / 4;
+  if (addr < DM_MON_MERGES) return -1;
+  return DM_BT_MON_MERGES + (int)(addr - DM_MON_MERGES) / 4;
 }
 
 static uint32_t snap_word(const mon_set_t *s, int index) {

@@ -2639,8 +2639,6 @@ typedef struct {
   uint32_t merges_prev;
   int64_t  clear_cycle;
   int64_t  snap_cycle;
-  int64_t  known_cycle;
-  int      known_flips;
   int      mismatches;
 } mon_track_t;
 
@@ -2662,10 +2660,6 @@ static void mon_track(const rig_t *r, mon_track_t *k) {
     if (mlse) {
       add[DM_BT_MON_MLSE_VECTORS]++;
       for (int p = 0; p < r->lanes; p++) add[DM_BT_MON_DISAGREE] += sym[p] != k->early_sym[v & 255][p];
-    }
-    if (k->known_cycle == c) {
-      add[DM_BT_MON_KNOWN_VECTORS]++;
-      add[DM_BT_MON_SYMBOL_ERRORS] += (uint64_t)k->known_flips;
     }
   }
   int los = dm_bt_los(m);
@@ -2696,7 +2690,7 @@ static void test_mon_counters(void) {
   mon_track_t *k = &track;
   memset(k, 0, sizeof(*k));
   k->los_prev = 1;
-  k->clear_cycle = k->snap_cycle = k->known_cycle = -1;
+  k->clear_cycle = k->snap_cycle = -1;
 
   for (int64_t c = 0; c < 700; c++) {
     int noise = c >= 400 && c < 406 ? -1 : c >= 100 && c < 300 ? 50 : 20;
@@ -2710,19 +2704,6 @@ static void test_mon_counters(void) {
     else if (c == 500) {
       k->snap_cycle = k->clear_cycle = c;
       mon_cycle(&r, noise, 1, DM_MON_CMD, DM_MON_CMD_SNAPSHOT | DM_MON_CMD_CLEAR);
-    } else if (c == 200) {
-      // sent symbols on the late tap, with five of them changed
-      uint8_t known[DM_BT_LANES_MAX];
-      int64_t v;
-      int8_t *s = mon_fill(&r, noise);
-      dm_bt_begin(r.m, 1, 1);
-      CHECK(dm_bt_late_tap(r.m, &v, NULL, known, NULL, NULL), "late tap in cycle 200");
-      for (int p = 0; p < 5; p++) known[3 * p] ^= 1;
-      dm_bt_mon_known(r.m, known);
-      k->known_cycle = c;
-      k->known_flips = 5;
-      dm_bt_sample(r.m, s);
-      dm_bt_end(r.m, 1);
     } else {
       mon_cycle(&r, noise, 0, 0, 0);
     }
@@ -2733,19 +2714,30 @@ static void test_mon_counters(void) {
   CHECK(k->snap[DM_BT_MON_MLSE_VECTORS] > 100 && k->snap[DM_BT_MON_DISAGREE] > 0,
         "MLSE vectors %llu, disagreements %llu", (unsigned long long)k->snap[DM_BT_MON_MLSE_VECTORS],
         (unsigned long long)k->snap[DM_BT_MON_DISAGREE]);
-  CHECK(k->snap[DM_BT_MON_KNOWN_VECTORS] == 1 && k->snap[DM_BT_MON_SYMBOL_ERRORS] == 5, "known");
   CHECK(k->snap[DM_BT_MON_LOS_EVENTS] == 1, "one LOS event, %llu",
         (unsigned long long)k->snap[DM_BT_MON_LOS_EVENTS]);
   CHECK(k->snap[DM_BT_MON_MERGES] > 0, "merge events");
 
   // readable registers take the snapshot and change only with the next one
+  static const uint32_t counter_addr[DM_BT_MON_COUNTERS] = {
+      DM_MON_VECTORS, DM_MON_LOW_REL, DM_MON_MLSE_VECTORS, DM_MON_DISAGREE,
+      DM_MON_MERGES,  DM_MON_RELOCKS, DM_MON_LOS_EVENTS};
   for (int i = 0; i < DM_BT_MON_COUNTERS; i++) {
-    uint32_t addr = DM_MON_VECTORS + 4u * (uint32_t)i;
+    uint32_t addr = counter_addr[i];
     uint32_t seen = mon_cycle(&r, 20, 0, addr, 0);
     CHECK(seen == k->snap[i] && dm_bt_read_ok(r.m, addr, seen), "MON counter %d reads %u", i, seen);
     CHECK(dm_bt_mon_snapshot(r.m, i) == k->snap[i], "snapshot %d", i);
   }
   CHECK(dm_bt_read_ok(r.m, DM_MON_MERGES, (uint32_t)k->snap[DM_BT_MON_MERGES]), "merges read");
+
+  // reserved words between the counter runs
+  for (uint32_t addr = 0xA50u; addr <= 0xA54u; addr += 4u) {
+    uint32_t seen = 1;
+    int err = rig_cycle(&r, mon_fill(&r, 20), 0, 1, addr, 0, &seen);
+    CHECK(err && seen == 0, "read of reserved 0x%03X: error %d, data %u", addr, err, seen);
+    err = rig_cycle(&r, mon_fill(&r, 20), 1, 1, addr, 0xFFFFFFFFu, NULL);
+    CHECK(err, "write of reserved 0x%03X completes with PSLVERR", addr);
+  }
   dm_bt_free(r.m);
 }
 

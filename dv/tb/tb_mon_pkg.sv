@@ -56,17 +56,28 @@ package tb_mon_pkg;
   // ---------------------------------------------------------------------------
   // Counters and histogram
   // ---------------------------------------------------------------------------
-  localparam int COUNTERS       = 9;
+  localparam int COUNTERS       = 7;
   localparam int C_VECTORS      = 0;
   localparam int C_LOW_REL      = 1;
   localparam int C_MLSE_VECTORS = 2;
   localparam int C_DISAGREE     = 3;
-  localparam int C_KNOWN        = 4;
-  localparam int C_SYMBOL_ERR   = 5;
-  localparam int C_MERGES       = 6;
-  localparam int C_RELOCKS      = 7;
-  localparam int C_LOS_EVENTS   = 8;
-  localparam int SET_WORDS      = 14;
+  localparam int C_MERGES       = 4;
+  localparam int C_RELOCKS      = 5;
+  localparam int C_LOS_EVENTS   = 6;
+  localparam int SET_WORDS      = 12;
+  localparam int W_SIGNAL_LO    = COUNTERS;
+  localparam int W_SIGNAL_HI    = COUNTERS + 1;
+  localparam int W_ERROR_LO     = COUNTERS + 2;
+  localparam int W_ERROR_HI     = COUNTERS + 3;
+  localparam int W_RESULT       = COUNTERS + 4;
+
+  // Two reserved words (0xA50, 0xA54) split the set after DISAGREE
+  localparam int ADDR_RESERVED = 'ha50;
+  localparam int RESERVED_WORDS = 2;
+
+  function automatic int set_address(int index);
+    return ADDR_SNAP + 4 * (index < C_MERGES ? index : index + RESERVED_WORDS);
+  endfunction
 
   localparam int BINS         = 256;
   localparam int CLEAR_CYCLES = 128;
@@ -91,8 +102,6 @@ package tb_mon_pkg;
         "LOW_REL",
         "MLSE_VECTORS",
         "DISAGREE",
-        "KNOWN_VECTORS",
-        "SYMBOL_ERRORS",
         "MERGES",
         "RELOCKS",
         "LOS_EVENTS"
@@ -734,8 +743,8 @@ package tb_mon_pkg;
 
     task read_set(output int unsigned words[SET_WORDS]);
       for (int i = 0; i < SET_WORDS; i++) begin
-        env.read(ADDR_SNAP + 4 * i, words[i]);
-        if (env.apb.err) tb_log::error($sformatf("read 0x%03h refused", ADDR_SNAP + 4 * i));
+        env.read(set_address(i), words[i]);
+        if (env.apb.err) tb_log::error($sformatf("read 0x%03h refused", set_address(i)));
       end
     endtask
 
@@ -747,12 +756,12 @@ package tb_mon_pkg;
       set = ref_model.snap;
       for (int i = 0; i < COUNTERS; i++)
         expect_value($sformatf("%s, MON_%s", what, counter_name(i)), words[i], set.count[i]);
-      expect_value({what, ", SNR_SIGNAL_LO"}, words[9], set.signal & 'hffff_ffff);
-      expect_value({what, ", SNR_SIGNAL_HI"}, words[10], set.signal >> 32);
-      expect_value({what, ", SNR_ERROR_LO"}, words[11], set.error & 'hffff_ffff);
-      expect_value({what, ", SNR_ERROR_HI"}, words[12], set.error >> 32);
-      expect_value({what, ", SNR_RESULT.WINDOWS"}, words[13] >> 16, set.windows);
-      check_db({what, ", SNR_RESULT.DB"}, $signed(words[13][15:0]), set);
+      expect_value({what, ", SNR_SIGNAL_LO"}, words[W_SIGNAL_LO], set.signal & 'hffff_ffff);
+      expect_value({what, ", SNR_SIGNAL_HI"}, words[W_SIGNAL_HI], set.signal >> 32);
+      expect_value({what, ", SNR_ERROR_LO"}, words[W_ERROR_LO], set.error & 'hffff_ffff);
+      expect_value({what, ", SNR_ERROR_HI"}, words[W_ERROR_HI], set.error >> 32);
+      expect_value({what, ", SNR_RESULT.WINDOWS"}, words[W_RESULT] >> 16, set.windows);
+      check_db({what, ", SNR_RESULT.DB"}, $signed(words[W_RESULT][15:0]), set);
     endtask
 
     // The datasheet's bound against the exact sums, and the looser one
@@ -899,7 +908,8 @@ package tb_mon_pkg;
       for (int addr = 'ha00; addr < 'hc00; addr += 4) begin
         bit named = addr inside {ADDR_MON_CMD, ADDR_HIST_CFG, ADDR_HIST_POS, ADDR_HIST_STATUS,
                                  ADDR_HIST_INDEX, ADDR_HIST_DATA, ADDR_SNR_CFG} ||
-            (addr >= ADDR_SNAP && addr <= ADDR_SNR_RESULT);
+            (addr >= ADDR_SNAP && addr <= ADDR_SNR_RESULT &&
+             !(addr >= ADDR_RESERVED && addr < ADDR_RESERVED + 4 * RESERVED_WORDS));
         env.read(addr, value);
         checks++;
         if (env.apb.err == named)
@@ -1111,7 +1121,7 @@ package tb_mon_pkg;
       wait_windows(ref_model.windows_done + 3, 3000);
       env.run(RESULT_LAG + 2);
       snapshot_check("noiseless channel");
-      db = $signed(words[13][15:0]);
+      db = $signed(words[W_RESULT][15:0]);
       tb_log::figure($sformatf("noiseless channel: S %0d, E %0d, DB %0d", ref_model.snap.signal,
                                ref_model.snap.error, db));
 
@@ -1245,12 +1255,23 @@ package tb_mon_pkg;
       tb_chan_set_los(0);
       wait_los(0, 200, "LOS release after the relocks");
 
-      // Every counter once more, with the sent symbols never known
+      // Every counter once more
       env.run(300);
       command(CMD_SNAPSHOT, cycle);
       check_set("end of the test", words);
-      expect_value("MON_KNOWN_VECTORS", words[C_KNOWN], 0);
-      expect_value("MON_SYMBOL_ERRORS", words[C_SYMBOL_ERR], 0);
+
+      // Reserved words between the counters
+      for (int addr = ADDR_RESERVED; addr < ADDR_RESERVED + 4 * RESERVED_WORDS; addr += 4) begin
+        int unsigned value;
+        env.read(addr, value);
+        checks++;
+        if (!env.apb.err || value != 0)
+          tb_log::error($sformatf("reserved 0x%03h read pslverr %0b data 0x%08h, expected 1 and 0",
+                                  addr, env.apb.err, value));
+        env.write(addr, 32'hffff_ffff);
+        checks++;
+        if (!env.apb.err) tb_log::error($sformatf("write of reserved 0x%03h not refused", addr));
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -1268,7 +1289,7 @@ package tb_mon_pkg;
           checks++;
           if (again[i] != first[i])
             tb_log::error($sformatf("%s: word 0x%03h changed from 0x%08h to 0x%08h without a snapshot",
-                                    what, ADDR_SNAP + 4 * i, first[i], again[i]));
+                                    what, set_address(i), first[i], again[i]));
         end
       end
     endtask

@@ -1336,7 +1336,7 @@ package tb_tests_pkg;
     // Calibration and monitor ranges, from the register map of the datasheet
     function bit unit_range_mapped(int addr);
       if (addr inside {['h800 : 'h810], ['h880 : 'h97c]}) return 1;
-      return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha74]};
+      return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha4c], ['ha58 : 'ha74]};
     endfunction
 
     task check_unit_ranges();

@@ -14,8 +14,6 @@ module dm_monitor
           dm_decision_if.snk                                 early_tap,
           dm_decision_if.snk                                 late_tap,
           dm_target_if.unit                                  target,
-    input logic                                              known_valid,
-    input logic                     [  LANES-1:0][SYM_W-1:0] known_sym,
     input logic                     [MERGE_W-1:0]            merges,
     input logic                                              relock,
     input logic                                              los_event,
@@ -74,10 +72,8 @@ module dm_monitor
   // ---------------------------------------------------------------------------
   logic             vector_seen;
   logic             mlse_seen;
-  logic             known_seen;
   logic [INC_W-1:0] low_rel_count;
   logic [INC_W-1:0] disagree_count;
-  logic [INC_W-1:0] error_count;
 
   dm_monitor_compare #(
       .LANES(LANES)
@@ -90,14 +86,10 @@ module dm_monitor
       .late_mlse     (late_tap.mlse),
       .late_sym      (late_tap.sym),
       .late_rel      (late_tap.rel),
-      .known_valid   (known_valid),
-      .known_sym     (known_sym),
       .vector_seen   (vector_seen),
       .mlse_seen     (mlse_seen),
-      .known_seen    (known_seen),
       .low_rel_count (low_rel_count),
-      .disagree_count(disagree_count),
-      .error_count   (error_count)
+      .disagree_count(disagree_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -113,10 +105,8 @@ module dm_monitor
       .snapshot        (csr.snapshot),
       .vector_seen     (vector_seen),
       .mlse_seen       (mlse_seen),
-      .known_seen      (known_seen),
       .low_rel_count   (low_rel_count),
       .disagree_count  (disagree_count),
-      .error_count     (error_count),
       .merges          (merges),
       .relock          (relock),
       .los_event       (los_event),

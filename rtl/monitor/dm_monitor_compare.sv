@@ -17,14 +17,10 @@ module dm_monitor_compare
     input  logic                                 late_mlse,
     input  logic [         LANES-1:0][SYM_W-1:0] late_sym,
     input  logic [         LANES-1:0]            late_rel,
-    input  logic                                 known_valid,
-    input  logic [         LANES-1:0][SYM_W-1:0] known_sym,
     output logic                                 vector_seen,
     output logic                                 mlse_seen,
-    output logic                                 known_seen,
     output logic [VECTOR_COUNT_W-1:0]            low_rel_count,
-    output logic [VECTOR_COUNT_W-1:0]            disagree_count,
-    output logic [VECTOR_COUNT_W-1:0]            error_count
+    output logic [VECTOR_COUNT_W-1:0]            disagree_count
 );
 
   // ---------------------------------------------------------------------------
@@ -39,10 +35,9 @@ module dm_monitor_compare
   localparam int GROUP = COMPARE_GROUP;
   localparam int GROUPS = LANES / GROUP;
   localparam int GROUP_W = COMPARE_GROUP_W;
-  localparam int KINDS = 3;
+  localparam int KINDS = 2;
   localparam int LOW_REL = 0;
   localparam int DISAGREE = 1;
-  localparam int WRONG = 2;
 
   if (LANES % GROUP != 0) begin : g_lanes_check
     $error("dm_monitor_compare needs a multiple of 32 positions");
@@ -86,32 +81,26 @@ module dm_monitor_compare
   // Stage 0: per-position flags
   // ---------------------------------------------------------------------------
   logic                        mlse_compare;
-  logic                        known_compare;
   logic [KINDS-1:0][LANES-1:0] flag;
   logic                        vector_0;
   logic                        mlse_0;
-  logic                        known_0;
   logic [KINDS-1:0][LANES-1:0] flag_0;
 
   assign mlse_compare  = late_valid && late_mlse && early_seen_q[TAP_DISTANCE-1];
-  assign known_compare = late_valid && known_valid;
 
   for (genvar p = 0; p < LANES; p++) begin : g_flag
     assign flag[LOW_REL][p]  = late_valid && !late_rel[p];
     assign flag[DISAGREE][p] = mlse_compare && (late_sym[p] != early_word[p]);
-    assign flag[WRONG][p]    = known_compare && (late_sym[p] != known_sym[p]);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vector_0 <= 1'b0;
       mlse_0   <= 1'b0;
-      known_0  <= 1'b0;
       flag_0   <= '0;
     end else begin
       vector_0 <= late_valid;
       mlse_0   <= mlse_compare;
-      known_0  <= known_compare;
       flag_0   <= flag;
     end
   end
@@ -122,7 +111,6 @@ module dm_monitor_compare
   logic [KINDS-1:0][GROUPS-1:0][GROUP_W-1:0] group_count;
   logic                                      vector_1;
   logic                                      mlse_1;
-  logic                                      known_1;
   logic [KINDS-1:0][GROUPS-1:0][GROUP_W-1:0] count_1;
 
   for (genvar k = 0; k < KINDS; k++) begin : g_kind
@@ -141,12 +129,10 @@ module dm_monitor_compare
     if (!rst_n) begin
       vector_1 <= 1'b0;
       mlse_1   <= 1'b0;
-      known_1  <= 1'b0;
       count_1  <= '0;
     end else begin
       vector_1 <= vector_0;
       mlse_1   <= mlse_0;
-      known_1  <= known_0;
       count_1  <= group_count;
     end
   end
@@ -171,18 +157,15 @@ module dm_monitor_compare
     if (!rst_n) begin
       vector_seen <= 1'b0;
       mlse_seen   <= 1'b0;
-      known_seen  <= 1'b0;
       total_2     <= '0;
     end else begin
       vector_seen <= vector_1;
       mlse_seen   <= mlse_1;
-      known_seen  <= known_1;
       total_2     <= total;
     end
   end
 
   assign low_rel_count  = total_2[LOW_REL];
   assign disagree_count = total_2[DISAGREE];
-  assign error_count    = total_2[WRONG];
 
 endmodule

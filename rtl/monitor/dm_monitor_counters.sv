@@ -15,10 +15,8 @@ module dm_monitor_counters
     input  logic                                  snapshot,
     input  logic                                  vector_seen,
     input  logic                                  mlse_seen,
-    input  logic                                  known_seen,
     input  logic [        INC_W-1:0]              low_rel_count,
     input  logic [        INC_W-1:0]              disagree_count,
-    input  logic [        INC_W-1:0]              error_count,
     input  logic [      MERGE_W-1:0]              merges,
     input  logic                                  relock,
     input  logic                                  los_event,
@@ -61,8 +59,6 @@ module dm_monitor_counters
   assign step[CNT_LOW_REL]       = low_rel_count;
   assign step[CNT_MLSE_VECTORS]  = INC_W'(mlse_seen);
   assign step[CNT_DISAGREE]      = disagree_count;
-  assign step[CNT_KNOWN_VECTORS] = INC_W'(known_seen);
-  assign step[CNT_SYMBOL_ERRORS] = error_count;
   assign step[CNT_MERGES]        = INC_W'(merges_q);
   assign step[CNT_RELOCKS]       = INC_W'(relock_q);
   assign step[CNT_LOS_EVENTS]    = INC_W'(los_event_q);

@@ -77,11 +77,9 @@ package dm_monitor_pkg;
   localparam int CNT_LOW_REL = 1;
   localparam int CNT_MLSE_VECTORS = 2;
   localparam int CNT_DISAGREE = 3;
-  localparam int CNT_KNOWN_VECTORS = 4;
-  localparam int CNT_SYMBOL_ERRORS = 5;
-  localparam int CNT_MERGES = 6;
-  localparam int CNT_RELOCKS = 7;
-  localparam int CNT_LOS_EVENTS = 8;
-  localparam int MON_COUNTERS = 9;
+  localparam int CNT_MERGES = 4;
+  localparam int CNT_RELOCKS = 5;
+  localparam int CNT_LOS_EVENTS = 6;
+  localparam int MON_COUNTERS = 7;
 
 endpackage

@@ -31,8 +31,6 @@ module dm_regs_monitor
   localparam int LOW_REL = REG_MON_LOW_REL - MON_FIRST;
   localparam int MLSE_VECTORS = REG_MON_MLSE_VECTORS - MON_FIRST;
   localparam int DISAGREE = REG_MON_DISAGREE - MON_FIRST;
-  localparam int KNOWN_VECTORS = REG_MON_KNOWN_VECTORS - MON_FIRST;
-  localparam int SYMBOL_ERRORS = REG_MON_SYMBOL_ERRORS - MON_FIRST;
   localparam int MERGES = REG_MON_MERGES - MON_FIRST;
   localparam int RELOCKS = REG_MON_RELOCKS - MON_FIRST;
   localparam int LOS_EVENTS = REG_MON_LOS_EVENTS - MON_FIRST;
@@ -74,8 +72,6 @@ module dm_regs_monitor
     word[LOW_REL] = monitor_csr.counters[CNT_LOW_REL];
     word[MLSE_VECTORS] = monitor_csr.counters[CNT_MLSE_VECTORS];
     word[DISAGREE] = monitor_csr.counters[CNT_DISAGREE];
-    word[KNOWN_VECTORS] = monitor_csr.counters[CNT_KNOWN_VECTORS];
-    word[SYMBOL_ERRORS] = monitor_csr.counters[CNT_SYMBOL_ERRORS];
     word[MERGES] = monitor_csr.counters[CNT_MERGES];
     word[RELOCKS] = monitor_csr.counters[CNT_RELOCKS];
     word[LOS_EVENTS] = monitor_csr.counters[CNT_LOS_EVENTS];
@@ -140,8 +136,6 @@ module dm_regs_monitor
       write[LOW_REL],
       write[MLSE_VECTORS],
       write[DISAGREE],
-      write[KNOWN_VECTORS],
-      write[SYMBOL_ERRORS],
       write[MERGES],
       write[RELOCKS],
       write[LOS_EVENTS],

@@ -91,8 +91,6 @@ package dm_regs_pkg;
     REG_MON_LOW_REL,
     REG_MON_MLSE_VECTORS,
     REG_MON_DISAGREE,
-    REG_MON_KNOWN_VECTORS,
-    REG_MON_SYMBOL_ERRORS,
     REG_MON_MERGES,
     REG_MON_RELOCKS,
     REG_MON_LOS_EVENTS,
@@ -197,8 +195,6 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_LOW_REL = 12'hA44;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_MLSE_VECTORS = 12'hA48;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_DISAGREE = 12'hA4C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MON_KNOWN_VECTORS = 12'hA50;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MON_SYMBOL_ERRORS = 12'hA54;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_MERGES = 12'hA58;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_RELOCKS = 12'hA5C;
   localparam logic [APB_ADDR_W-1:0] ADDR_MON_LOS_EVENTS = 12'hA60;
@@ -296,8 +292,6 @@ package dm_regs_pkg;
       REG_MON_LOW_REL:       return ADDR_MON_LOW_REL;
       REG_MON_MLSE_VECTORS:  return ADDR_MON_MLSE_VECTORS;
       REG_MON_DISAGREE:      return ADDR_MON_DISAGREE;
-      REG_MON_KNOWN_VECTORS: return ADDR_MON_KNOWN_VECTORS;
-      REG_MON_SYMBOL_ERRORS: return ADDR_MON_SYMBOL_ERRORS;
       REG_MON_MERGES:        return ADDR_MON_MERGES;
       REG_MON_RELOCKS:       return ADDR_MON_RELOCKS;
       REG_MON_LOS_EVENTS:    return ADDR_MON_LOS_EVENTS;
@@ -389,10 +383,6 @@ package dm_regs_pkg;
       REG_MON_MLSE_VECTORS
   ) | one_hot(
       REG_MON_DISAGREE
-  ) | one_hot(
-      REG_MON_KNOWN_VECTORS
-  ) | one_hot(
-      REG_MON_SYMBOL_ERRORS
   ) | one_hot(
       REG_MON_MERGES
   ) | one_hot(

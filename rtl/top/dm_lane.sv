@@ -214,11 +214,8 @@ module dm_lane
   // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
-  // The lane has no source of sent symbols. known_valid is tied low and the
-  // known-symbol counters stay at 0.
   logic                             los_q;
   logic                             los_event;
-  logic [LANE_WIDTH-1:0][SYM_W-1:0] known_sym;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +226,6 @@ module dm_lane
   end
 
   assign los_event = csr.los & ~los_q;
-  assign known_sym = '0;
 
   dm_monitor #(
       .LANES(LANE_WIDTH)
@@ -239,8 +235,6 @@ module dm_lane
       .early_tap  (early_tap),
       .late_tap   (late_tap),
       .target     (target),
-      .known_valid(1'b0),
-      .known_sym  (known_sym),
       .merges     (mlse_merges),
       .relock     (loop_csr.seq_relock),
       .los_event  (los_event),

@@ -68,8 +68,6 @@ module tb_monitor #(
   // ---------------------------------------------------------------------------
   logic                          clk;
   logic                          rst_n;
-  logic                          known_valid;
-  logic [  LANES-1:0][SYM_W-1:0] known_sym;
   logic [MERGE_W-1:0]            merges;
   logic                          relock;
   logic                          los_event;
@@ -87,8 +85,6 @@ module tb_monitor #(
       .early_tap  (early_tap),
       .late_tap   (late_tap),
       .target     (target),
-      .known_valid(known_valid),
-      .known_sym  (known_sym),
       .merges     (merges),
       .relock     (relock),
       .los_event  (los_event),
@@ -231,8 +227,6 @@ module tb_monitor #(
   vector_t                          in_late;
   logic                             in_mlse;
   logic      [LANES-1:0]            in_rel;
-  logic                             in_known_valid;
-  logic      [LANES-1:0][SYM_W-1:0] in_known;
   int                               in_merges;
   logic                             in_relock;
   logic                             in_los;
@@ -420,11 +414,6 @@ module tb_monitor #(
       for (int p = 0; p < LANES; p++) in_late.sym[p] = SYM_W'($urandom);
     end
     for (int p = 0; p < LANES; p++) in_rel[p] = $urandom_range(0, 9) != 0;
-    in_known_valid = $urandom_range(0, 1) == 0;
-    in_known = in_late.sym;
-    for (int p = 0; p < LANES; p++) begin
-      if ($urandom_range(0, 29) == 0) in_known[p] = SYM_W'($urandom);
-    end
 
     // input events, dense through the saturation window
     if (at >= PRELOAD_AT && at < SATURATE_END) begin
@@ -462,8 +451,6 @@ module tb_monitor #(
     late_tap.y      = in_late.y;
     late_tap.sym    = in_late.sym;
     late_tap.rel    = in_rel;
-    known_valid     = in_known_valid;
-    known_sym       = in_known;
     merges          = MERGE_W'(in_merges);
     relock          = in_relock;
     los_event       = in_los;
@@ -486,7 +473,6 @@ module tb_monitor #(
     logic seen;
     int   low_rel;
     int   differ;
-    int   wrong;
 
     // snapshot of the values before the edge
     if (!in_rst_n) begin
@@ -529,11 +515,9 @@ module tb_monitor #(
       if (!seen) unseen++;
       low_rel = 0;
       differ  = 0;
-      wrong   = 0;
       for (int p = 0; p < LANES; p++) begin
         if (!in_rel[p]) low_rel++;
         if (in_late.sym[p] != ring[(at-TAP_DISTANCE+RING)%RING].sym[p]) differ++;
-        if (in_late.sym[p] != in_known[p]) wrong++;
       end
       add_at[at+VECTOR_LAG][CNT_VECTORS] += 1;
       add_at[at+VECTOR_LAG][CNT_LOW_REL] += longint'(low_rel);
@@ -541,10 +525,6 @@ module tb_monitor #(
         add_at[at+VECTOR_LAG][CNT_MLSE_VECTORS] += 1;
         add_at[at+VECTOR_LAG][CNT_DISAGREE] += longint'(differ);
         disagreements += longint'(differ);
-      end
-      if (in_known_valid) begin
-        add_at[at+VECTOR_LAG][CNT_KNOWN_VECTORS] += 1;
-        add_at[at+VECTOR_LAG][CNT_SYMBOL_ERRORS] += longint'(wrong);
       end
     end
     add_at[at+EVENT_LAG][CNT_MERGES] += longint'(in_merges);

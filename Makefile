@@ -56,6 +56,13 @@ VL_SIM_FLAGS   := --binary --assert --timing -Wno-fatal -fno-dfg \
                   --build-jobs $(BUILD_JOBS)
 RUN_FLAGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The unit testbenches and the width-32 lane testbench count line, branch and
+# cover points, and every run leaves its counts next to its result. The
+# mutant runs build without them (COVERAGE=no).
+COVERAGE       ?= yes
+VL_COV_FLAGS   := $(if $(filter yes,$(COVERAGE)),--coverage-line --coverage-user)
+COV_RUN_FLAGS   = +verilator+coverage+file+$(abspath $(@:.res=.dat))
+
 # LANES builds the lane testbench and the width-parameterized unit
 # testbenches at a reduced width, as the mutant runs do.
 LANES          ?=
@@ -67,7 +74,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint test coverage test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -76,6 +83,7 @@ ci:
 	$(MAKE) --no-print-directory elab || rc=1; \
 	$(MAKE) --no-print-directory -j1 mutants || rc=1; \
 	$(MAKE) --no-print-directory test || rc=1; \
+	$(MAKE) --no-print-directory coverage || rc=1; \
 	exit $$rc
 
 clean:
@@ -126,7 +134,7 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard $$(call f_all,dv/unit/$$*/fil
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build unit/$*"
-	+@verilator $(VL_SIM_FLAGS) $(call unit_width_opt,$*) --top-module tb_$* -Mdir $(@D)/obj -o $(abspath $@) \
+	+@verilator $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(call unit_width_opt,$*) --top-module tb_$* -Mdir $(@D)/obj -o $(abspath $@) \
 	  $(call f_opt,$<) $(abspath $(filter %.o,$^)) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build unit/$*: FAILED, log $(@D)/build.log"; exit 1; }
 
@@ -146,7 +154,7 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build tb_lane at width 32"
-	+@verilator $(VL_SIM_FLAGS) +define+TB_LANES=32 --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
+	+@verilator $(VL_SIM_FLAGS) $(VL_COV_FLAGS) +define+TB_LANES=32 --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
 	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
 	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane at width 32: FAILED, log $(@D)/build.log"; exit 1; }
@@ -218,7 +226,8 @@ else echo "PASS" > $@; fi
 endef
 
 $(BUILD)/test/unit/%.res: FORCE
-	@$(call run_sim,$(BUILD)/unit/$*/sim,,$(UNIT_TIMEOUT))
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/unit/$*/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
 
 # C self-tests of the reference model
 $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
@@ -232,7 +241,8 @@ $(BUILD)/test/%.res: FORCE
 	@$(call run_sim,$(BUILD)/lane/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(TESTS_LIST)),$(TEST_TIMEOUT))
 
 $(BUILD)/test/w32/%.res: FORCE
-	@$(call run_sim,$(BUILD)/lane32/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(W32_LIST)),$(W32_TIMEOUT))
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/lane32/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(W32_LIST)) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
 
 MODEL_SIMS    := $(foreach m,$(MODEL_TESTS),$(BUILD)/model/test_$(m))
 MODEL_RESULTS := $(foreach m,$(MODEL_TESTS),$(BUILD)/test/model/$(m).res)
@@ -274,6 +284,36 @@ test-builds: $(OCTAL_SIM) $(if $(TESTS),$(BUILD)/lane/sim) $(if $(W32_TESTS),$(B
 # The longest runs are started first
 test-runs: $(OCTAL_DIR)/eight_lanes.res $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res) \
            $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS)
+
+# ---- Coverage ----------------------------------------------------------------
+
+# Merges the counts that make test left from the unit tests and the width-32
+# lane tests, and reports them by unit. It runs no simulation. A run without
+# counts fails the report, unless the test is a listed known issue.
+COV_DIR     := $(BUILD)/coverage
+COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top
+COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS)
+COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_PLAN    := doc/test_plan.rst
+
+coverage: FORCE
+	@rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR)
+	@known=$$(sed -e 's/[[:space:]]*\#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
+	files=""; missing=0; \
+	for name in $(COV_RUNS); do \
+	  data=$(BUILD)/test/$$name.dat; \
+	  if [ -s $$data ]; then files="$$files $$data"; \
+	  elif grep -q -x -F "$$name" <<< "$$known"; then echo "coverage: no counts from $$name, a known issue"; \
+	  else echo "coverage: no counts from $$name ($$data)"; missing=1; fi; \
+	done; \
+	[ $$missing -eq 0 ] || { echo "coverage: FAILED, counts missing, run make test first"; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$files > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "coverage: FAILED, merge"; exit 1; }
+	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "coverage: FAILED, annotation"; exit 1; }
+	@python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUDE) \
+	  --plan $(COV_PLAN) --units "$(COV_UNITS)" --misses $(COV_DIR)/misses.txt | tee $(COV_DIR)/report.txt
 
 # ---- Elaboration -------------------------------------------------------------
 

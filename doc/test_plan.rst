@@ -133,6 +133,10 @@ Test                      Content
                           ``SEQ_RELOCKS`` and the relock interrupt
 ``seq_resets``            ``rst_n`` and ``presetn`` alone in every sequencer state,
                           an access in the first cycle after each
+``seq_limits``            Sequencer and clock recovery settings below their floors
+                          or above their reach, lock with the MLSE off, and a
+                          search far beyond the frequency range at the largest
+                          loop gains, against the model in every cycle
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
@@ -177,6 +181,70 @@ in every cycle while the sequencer runs, so these tests are also closed-loop
 exactness tests. The eight-lane testbench has no bit-true model. The loop
 tests program the search grid and gains for the lane width they run at,
 because the reset values suit width 224.
+
+Coverage
+========
+
+Line and branch coverage of the RTL is collected from the unit tests and
+the width-32 lane tests, and ``make coverage`` reports it by unit after
+``make test``. The bound checkers in ``rtl/checkers`` are not counted. Every
+unit and the total must reach 90% of the line points and 90% of the branch
+points. A point that cannot be reached at width 32 is left out in
+``dv/coverage/exclusions.txt`` with its reason.
+
+Verilator 5.052 counts a line point for every block of statements and for
+every arm of an ``if`` with an ``else`` and of a ``case``. It counts a branch
+point for both arms of an ``if`` without an ``else`` and of every ``?:``. The
+branch figure is taken over the branch points together with the line points
+of the ``if`` and ``case`` arms, so every arm of every decision is counted
+once.
+
+Cover points
+------------
+
+Every cover point below is a ``cover property`` in the bound checker of its
+unit, and ``make coverage`` fails unless each one was hit in at least one
+run.
+
+==============================  ==========  ==============================================================
+Cover point                     Checker     Case
+==============================  ==========  ==============================================================
+``c_seq_disabled``              seq         Sequencer in ``DISABLED``
+``c_seq_wait_signal``           seq         Sequencer in ``WAIT_SIGNAL``
+``c_seq_freq_search``           seq         Sequencer in ``FREQ_SEARCH``
+``c_seq_phase_lock``            seq         Sequencer in ``PHASE_LOCK``
+``c_seq_train``                 seq         Sequencer in ``TRAIN``
+``c_seq_mlse_enable``           seq         Sequencer in ``MLSE_ENABLE``
+``c_seq_locked``                seq         Sequencer in ``LOCKED``
+``c_seq_relock_los``            seq         Relock on loss of signal
+``c_seq_relock_search``         seq         Relock after the last frequency bin failed
+``c_seq_relock_timeout``        seq         Relock on a time-out of a transient state
+``c_seq_relock_lol``            seq         Relock on loss of lock
+``c_seq_relock_host``           seq         Relock by ``SEQ_CMD.RELOCK``
+``c_ffe_commit_preset``         ffe         Preset load by a relock, at a vector boundary under traffic
+``c_ffe_commit_seq``            ffe         Sequencer commit of the shadow bank under traffic
+``c_ffe_commit_host``           ffe         Host commit under traffic
+``c_ffe_commit_adapt``          ffe         Adaptation commit under traffic
+``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
+``c_ffe_publish``               ffe         Preset publish
+``c_stream_fifo_full``          stream      Output FIFO full
+``c_stream_drop_gap``           stream      Beat dropped, then the next written beat carries the gap bit
+``c_stream_drain``              stream      Beat delivered after the output enable was cleared
+``c_path_to_mlse``              decoder     Late tap switches from slicer to MLSE decisions
+``c_path_to_slicer``            decoder     Late tap switches from MLSE to slicer decisions
+``c_prbs_lock``                 decoder     PRBS31 checker locks
+``c_prbs_unlock``               decoder     PRBS31 checker unlocks
+``c_los_assert``                ingress     Loss of signal asserted
+``c_los_deassert``              ingress     Loss of signal released
+``c_code_wrap_up``              cdr         Phase code wraps from 127 to 0 on a forward step
+``c_code_wrap_down``            cdr         Phase code wraps from 0 to 127 on a backward step
+``c_mlse_metric_wrap``          mlse        Path metric of block 0 wraps while the MLSE decides
+``c_write_over_update``         level       Level-table write to the entry of a learning update
+``c_tical_saturated``           tical       Calibration with a saturated slice
+``c_monitor_saturation``        monitor     Monitor counter at its limit
+``c_rst_n_alone``               cdr         ``rst_n`` asserted alone under traffic
+``c_presetn_alone``             cdr         ``presetn`` asserted alone under traffic
+==============================  ==========  ==============================================================
 
 Planned tests
 =============

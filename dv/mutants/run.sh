@@ -44,11 +44,11 @@ run_one() {
   else
     sim=build/lane/sim
   fi
-  if ! timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 BUILD_JOBS=2 "$sim" > "$copy/build.log" 2>&1; then
+  if ! timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 COVERAGE=no BUILD_JOBS=2 "$sim" > "$copy/build.log" 2>&1; then
     echo "build error, no kill"
     return
   fi
-  make -C "$copy" --no-print-directory LANES=32 "build/test/$test.res" > "$copy/run.log" 2>&1
+  make -C "$copy" --no-print-directory LANES=32 COVERAGE=no "build/test/$test.res" > "$copy/run.log" 2>&1
   result=$(cat "$copy/build/test/$test.res" 2> /dev/null || echo "FAIL no result")
 
     # A survivor with an equivalence check of its own is proved equal to the

@@ -209,6 +209,7 @@ package tb_loops_pkg;
         "host_relock":       t_host_relock();
         "seq_timeouts":      t_seq_timeouts();
         "seq_resets":        t_seq_resets();
+        "seq_limits":        t_seq_limits();
         "throughput_relock": t_throughput_relock();
         default:             tb_log::error($sformatf("unknown loop test '%s'", test));
       endcase
@@ -1172,6 +1173,35 @@ package tb_loops_pkg;
       expect_relock(CAUSE_LOS, relocks, 100, "command in the cycle LOS asserts");
       tb_chan_set_los(0);
       wait_state(SEQ_LOCKED, 2000, "locked at the end", seen);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // seq_limits
+    // -------------------------------------------------------------------------
+    // Every setting below its floor or above its reach, and training straight
+    // to lock with the MLSE left off. The model follows every cycle.
+    task t_seq_limits();
+      bit seen;
+
+      bring_up_fast(0, 0, 0, 0);
+      mlse = 0;
+      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, 0));
+      env.write(ADDR_SEQ_LOCK, seq_lock(0, 'hffff, 255));
+      env.write(ADDR_SEQ_FREQ, seq_freq(0, 0));
+      env.write(ADDR_SEQ_LIMIT, seq_limit(0, 0));
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 7, max_step));
+      enable_lane();
+      wait_state(SEQ_LOCKED, 5000, "lock with the MLSE off", seen);
+      env.run(1000);
+      wait_state(SEQ_LOCKED, 100, "still locked", seen);
+
+      // Search bins far beyond the integrator range with the loop gains at
+      // their largest, and no window ever good
+      set_thresh(0);
+      env.write(ADDR_CDR_GAIN, cdr_gain(0, 0, 0, 0));
+      env.write(ADDR_SEQ_FREQ, seq_freq('hffff, 15));
+      env.write(ADDR_SEQ_CMD, 1);
+      env.run(4000);
     endtask
 
     // -------------------------------------------------------------------------

@@ -331,4 +331,30 @@ module dm_cdr_checker
   c_preset_on_update_edge :
   cover property (disable iff (!started) rst_n && edge_ref && seq_cdr_run && seq_freq_preset);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  // A step is below half the code range, so a code that moves the other way
+  // round than its step has wrapped.
+  c_code_wrap_up :
+  cover property (disable iff (!started) seq_active && $past(
+      seq_active
+  ) && code_step > 0 && phase_code < code_q);
+
+  c_code_wrap_down :
+  cover property (disable iff (!started) seq_active && $past(
+      seq_active
+  ) && code_step < 0 && phase_code > code_q);
+
+  c_rst_n_alone :
+  cover property (disable iff (!started) presetn && $past(
+      presetn && rst_n && early_valid
+  ) && !rst_n);
+
+  c_presetn_alone :
+  cover property (disable iff (!started) rst_n && $past(
+      presetn && rst_n && early_valid
+  ) && !presetn);
+
 endmodule

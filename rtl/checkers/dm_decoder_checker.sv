@@ -125,6 +125,24 @@ module dm_decoder_checker
   assert property (@(posedge clk) disable iff (!rst_n) prbs_locked |-> prbs_reference != '0)
   else $error("PRBS checker locked with an all-zero reference");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_path_to_mlse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    late_valid && $past(late_valid) && late_mlse && !$past(late_mlse));
+
+  c_path_to_slicer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    late_valid && $past(late_valid) && !late_mlse && $past(late_mlse));
+
+  c_prbs_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) prbs_locked && !$past(prbs_locked));
+
+  c_prbs_unlock :
+  cover property (@(posedge clk) disable iff (!rst_n) !prbs_locked && $past(prbs_locked));
+
 endmodule
 
 bind dm_decoder dm_decoder_checker #(

@@ -188,4 +188,26 @@ module dm_ffe_checker
   a_output_latency :
   assert property (@(posedge clk) rst_n && (&running_q) |-> out_valid == $past(in_valid, STAGES));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_ffe_commit_preset :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_SEQ_PRESET);
+
+  c_ffe_commit_seq :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_SEQ_SHADOW);
+
+  c_ffe_commit_host :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_HOST);
+
+  c_ffe_commit_adapt :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_ADAPT);
+
+  c_ffe_commit_meets_relock :
+  cover property (@(posedge clk) lane_up && seq_preset && (host_commit || adapt_commit || pending));
+
+  c_ffe_publish :
+  cover property (@(posedge clk) lane_up && host_publish);
+
 endmodule

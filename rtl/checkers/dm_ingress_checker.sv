@@ -92,4 +92,14 @@ module dm_ingress_checker
   ) |-> window_end_q[2])
   else $error("LOS changed other than three cycles after a window ended");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_los_assert :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && los && !$past(los));
+
+  c_los_deassert :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !los && $past(los));
+
 endmodule

@@ -22,5 +22,6 @@ bind dm_mlse dm_mlse_checker #(
     .out_rel   (mlse_out.rel),
     .merges    (csr.mlse_merges),
     .vectors   (csr.mlse_vectors),
-    .out_merges(merges)
+    .out_merges(merges),
+    .stage_pm  (g_block[0].u_block.stage_pm)
 );

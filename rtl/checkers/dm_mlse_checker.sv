@@ -29,7 +29,10 @@ module dm_mlse_checker
     input logic [  LANES-1:0]            out_rel,
     input logic [COUNT_W-1:0]            merges,
     input logic [COUNT_W-1:0]            vectors,
-    input logic [MERGE_W-1:0]            out_merges
+    input logic [MERGE_W-1:0]            out_merges,
+
+    // Path metrics of the first block
+    input logic [MLSE_STATES-1:0][MLSE_PM_W-1:0] stage_pm[MLSE_STEPS/2]
 );
 
   localparam int BLOCKS = LANES / MLSE_BLOCK;
@@ -152,5 +155,32 @@ module dm_mlse_checker
   a_input_load :
   assert property (@(posedge clk) disable iff (!rst_n) enable |=> in_y_q == $past(in_y))
   else $error("MLSE input register missed a vector");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // The metric of state 0 grows by less than half its range from one stage to
+  // the next, so a top bit that falls between stages marks a wrap.
+  localparam int STAGES = MLSE_STEPS / 2;
+  localparam int PM_TOP = MLSE_PM_W - 1;
+
+  logic [STAGES-1:0] pm_top_q;
+  logic              metric_wrap;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < STAGES; k++) begin
+      pm_top_q[k] <= stage_pm[k][0][PM_TOP];
+    end
+  end
+
+  always_comb begin
+    metric_wrap = 1'b0;
+    for (int k = 1; k < STAGES; k++) begin
+      metric_wrap |= pm_top_q[k-1] && !stage_pm[k][0][PM_TOP];
+    end
+  end
+
+  c_mlse_metric_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) enable && out_valid && out_mlse && metric_wrap);
 
 endmodule

@@ -98,4 +98,20 @@ module dm_monitor_checker
   assert property (disable iff (!rst_n) snr_signal == '0 && snr_error != '0 |-> snr_db == DB_MIN)
   else $error("SNR of a window without signal power is not at its lower limit");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  logic at_limit;
+
+  always_comb begin
+    at_limit = 1'b0;
+    for (int i = 0; i < MON_COUNTERS; i++) begin
+      at_limit |= live[i] == COUNT_MAX;
+    end
+  end
+
+  c_monitor_saturation :
+  cover property (disable iff (!rst_n) at_limit && !clear);
+
 endmodule

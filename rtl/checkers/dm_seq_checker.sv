@@ -255,4 +255,44 @@ module dm_seq_checker
       }
   ));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_seq_disabled :
+  cover property (state == SEQ_DISABLED);
+
+  c_seq_wait_signal :
+  cover property (state == SEQ_WAIT_SIGNAL);
+
+  c_seq_freq_search :
+  cover property (state == SEQ_FREQ_SEARCH);
+
+  c_seq_phase_lock :
+  cover property (state == SEQ_PHASE_LOCK);
+
+  c_seq_train :
+  cover property (state == SEQ_TRAIN);
+
+  c_seq_mlse_enable :
+  cover property (state == SEQ_MLSE_ENABLE);
+
+  c_seq_locked :
+  cover property (state == SEQ_LOCKED);
+
+  c_seq_relock_los :
+  cover property (relock && cause == CAUSE_LOS);
+
+  c_seq_relock_search :
+  cover property (relock && cause == CAUSE_SEARCH);
+
+  c_seq_relock_timeout :
+  cover property (relock && cause == CAUSE_TIMEOUT);
+
+  c_seq_relock_lol :
+  cover property (relock && cause == CAUSE_LOL);
+
+  c_seq_relock_host :
+  cover property (relock && cause == CAUSE_HOST);
+
 endmodule

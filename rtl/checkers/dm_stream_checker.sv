@@ -168,6 +168,31 @@ module dm_stream_checker
     push && !incoming[LOCK_BIT] |-> incoming[DATA_W+:LANES] == '0)
   else $error("reliability flag set while unlocked");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  logic dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (drop) begin
+      dropped_q <= 1'b1;
+    end else if (push) begin
+      dropped_q <= 1'b0;
+    end
+  end
+
+  c_stream_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(stored) == OUT_FIFO_DEPTH);
+
+  c_stream_drop_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) push && dropped_q && incoming[GAP_BIT]);
+
+  c_stream_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) !writing && accept);
+
 endmodule
 
 bind dm_stream_out dm_stream_checker #(

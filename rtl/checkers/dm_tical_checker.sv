@@ -102,4 +102,11 @@ module dm_tical_checker
     else $error("slice %0d does not carry its register values after a load", s);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_tical_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) enable && saturated != '0);
+
 endmodule

@@ -58,9 +58,11 @@ RUN_FLAGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The unit testbenches and the width-32 lane testbench count line, branch and
 # cover points, and every run leaves its counts next to its result. The
-# mutant runs build without them (COVERAGE=no).
+# mutant runs build without them (COVERAGE=no). The lane registers about
+# 21,000 points in one function, which takes gcc over half an hour at -O1, so
+# functions are split every 500 statements.
 COVERAGE       ?= yes
-VL_COV_FLAGS   := $(if $(filter yes,$(COVERAGE)),--coverage-line --coverage-user)
+VL_COV_FLAGS   := $(if $(filter yes,$(COVERAGE)),--coverage-line --coverage-user --output-split-cfuncs 500)
 COV_RUN_FLAGS   = +verilator+coverage+file+$(abspath $(@:.res=.dat))
 
 # LANES builds the lane testbench and the width-parameterized unit

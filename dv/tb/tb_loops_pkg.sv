@@ -1202,6 +1202,11 @@ package tb_loops_pkg;
       env.write(ADDR_SEQ_FREQ, seq_freq('hffff, 15));
       env.write(ADDR_SEQ_CMD, 1);
       env.run(4000);
+
+      // Every window good again, so the loop locks and tracks at those gains
+      set_thresh('hffff);
+      env.write(ADDR_SEQ_CMD, 1);
+      env.run(4000);
     endtask
 
     // -------------------------------------------------------------------------

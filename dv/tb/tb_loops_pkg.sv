@@ -1203,7 +1203,9 @@ package tb_loops_pkg;
       env.write(ADDR_SEQ_CMD, 1);
       env.run(4000);
 
-      // Every window good again, so the loop locks and tracks at those gains
+      // Every window good again, with a frequency offset far beyond the
+      // search range, tracked at those gains
+      tb_loops_set_ppm(5000.0);
       set_thresh('hffff);
       env.write(ADDR_SEQ_CMD, 1);
       env.run(4000);

@@ -115,4 +115,7 @@ C5    ``CAL_SAT.LEVEL`` was compared with corrected samples. A    Medium    The 
       offset, stuck at +127, reads 119 and was never flagged at             corrected vector. A flagged term is a hit whatever the      without the change), ``tical`` unit test (level out of
       the default level of 120.                                             level.                                                      reach, both rails), ``cal_sat_slice``, ``cal_los``,
                                                                                                                                         ``cal_override_freeze``.
+C6    The monitor's known-symbol error counters have no source    Low       Counters, inputs and registers removed (0xA50 and 0xA54     ``monitor`` unit test, model self-test ``bt``, and at width
+      in the lane (``known_valid`` tied low)                                reserved), the PRBS31 checker counts errors on the          32 ``mon_counters``, ``mon_snapshot``, ``mon_saturation``,
+                                                                            selected path                                               ``regs_reset``, ``regs_access``
 ====  ==========================================================  ========  ==========================================================  ============================================================

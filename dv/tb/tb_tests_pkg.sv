@@ -104,7 +104,8 @@ package tb_tests_pkg;
         "ber_loops_p1":    t_ber_loops(1);
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
-        "host_relock", "seq_timeouts", "seq_resets", "throughput_relock": t_loops();
+        "host_relock", "seq_timeouts", "seq_resets", "seq_limits", "throughput_relock":
+        t_loops();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();
           else if (test.substr(0, 3) == "mon_") t_mon();
@@ -1336,7 +1337,7 @@ package tb_tests_pkg;
     // Calibration and monitor ranges, from the register map of the datasheet
     function bit unit_range_mapped(int addr);
       if (addr inside {['h800 : 'h810], ['h880 : 'h97c]}) return 1;
-      return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha74]};
+      return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha4c], ['ha58 : 'ha74]};
     endfunction
 
     task check_unit_ranges();

@@ -217,4 +217,25 @@ module dm_ffe_checker
   assert property (@(posedge clk) presetn |=> (shadow == $past(shadow)) ||
       $past(owner_host ? host_wr_shadow : (lane_up && adapt_wr && adapt_enable)));
 
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_ffe_commit_preset :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_SEQ_PRESET);
+
+  c_ffe_commit_seq :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_SEQ_SHADOW);
+
+  c_ffe_commit_host :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_HOST);
+
+  c_ffe_commit_adapt :
+  cover property (@(posedge clk) lane_up && in_valid && commit_done && commit_src == COMMIT_ADAPT);
+
+  c_ffe_commit_meets_relock :
+  cover property (@(posedge clk) lane_up && seq_preset && (host_commit || adapt_commit || pending));
+
+  c_ffe_publish :
+  cover property (@(posedge clk) lane_up && host_publish);
+
 endmodule

@@ -183,6 +183,18 @@ exactness tests. The eight-lane testbench has no bit-true model. The loop
 tests program the search grid and gains for the lane width they run at,
 because the reset values suit width 224.
 
+Under host ownership in MLSE mode the loop tests bring the lane up as the
+datasheet describes for the host-owned flow. The preset bank holds the
+full-response design, which the slicer needs during acquisition. The shadow
+bank holds the design for the 1+alphaD target at the alpha of the profile's
+SNR point, and ``ADAPT_INIT`` holds its target scale and ``alpha`` (the
+point's alpha times 256, rounded). The sequencer commits that set at MLSE
+enable and initialises the level table from the same two values, and
+``alpha`` stays there because the adaptation engine does not run. The slicer
+scale and margin stay those of the preset design. ``host_relock`` keeps its
+own 1+0.5D shadow set, and tests under adaptation ownership start from the
+preset with ``alpha`` at 0.
+
 Formal proofs
 =============
 

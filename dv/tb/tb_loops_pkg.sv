@@ -337,6 +337,13 @@ package tb_loops_pkg;
       return snr;
     endfunction
 
+    function real point_alpha(int profile);
+      tb_ber_test reader = new(env);
+      real        snr = 0.0;
+      if (!reader.read_point(profile, snr)) tb_log::error("no SNR point for the profile");
+      return reader.alpha;
+    endfunction
+
     task open(int profile, real snr_db, real ppm);
       this.profile = profile;
       this.snr_db  = snr_db;
@@ -404,6 +411,13 @@ package tb_loops_pkg;
       level = tb_chan_design_scale();
     endtask
 
+    task design_target(int cursor, real target_alpha, output int coef[TAPS], output int level);
+      if (tb_chan_design_target(cursor, target_alpha) != 0)
+        tb_log::error("channel 1 + alpha D design failed");
+      for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design_coef(k);
+      level = tb_chan_design_scale();
+    endtask
+
     task load_staging(int coef[TAPS], int cursor);
       for (int k = 0; k < TAPS; k++) env.write(tb_regs::STAGING_COEF + 4 * k, coef[k] & 'h3ff);
       env.write(tb_regs::STAGING_CURSOR, cursor);
@@ -455,11 +469,14 @@ package tb_loops_pkg;
       env.watch_pi    = 1;
     endtask
 
-    // Design channel at its BER point: preset and shadow from the design at
-    // the test cursor
+    // Design channel at its BER point, preset from the full-response design
+    // at the test cursor. Under host ownership in MLSE mode the shadow holds
+    // the 1 + alpha D design at the alpha of the point, which the sequencer
+    // commits at MLSE enable together with a level table from ADAPT_INIT.
     task bring_up(int profile, real ppm, bit adapt_owner = 0, bit mlse = 1,
                   bit measure_los = 0, real snr_offset = 0.0, int scale_limit = 0);
       string owner;
+      real   target_alpha;
       this.adapt_owner = adapt_owner;
       this.mlse        = mlse;
       open(profile, point(profile) + snr_offset, ppm);
@@ -472,13 +489,26 @@ package tb_loops_pkg;
         scale = tb_chan_design_scale();
       end
       preset_cursor = CURSOR;
-      shadow        = preset;
       shadow_cursor = CURSOR;
-      alpha         = 0;
+
+      // MLSE-mode set
+      if (!adapt_owner && mlse) begin
+        target_alpha = point_alpha(profile);
+        design_target(CURSOR, target_alpha, shadow, target_scale);
+        alpha = int'($floor(256.0 * target_alpha + 0.5));
+        if (alpha > 255) alpha = 255;
+      end else begin
+        shadow       = preset;
+        target_scale = scale;
+        alpha        = 0;
+      end
+
       program_host();
       owner = adapt_owner ? "adaptation" : "host";
       tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, scale %0d, %s ownership",
                              tb_chan_name(profile), snr_db, ppm, start_phase, scale, owner));
+      tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
+                             target_scale));
     endtask
 
     task acquire(string what, output bit locked);

@@ -507,8 +507,9 @@ package tb_loops_pkg;
       owner = adapt_owner ? "adaptation" : "host";
       tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, scale %0d, %s ownership",
                              tb_chan_name(profile), snr_db, ppm, start_phase, scale, owner));
-      tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
-                             target_scale));
+      if (!adapt_owner && mlse)
+        tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
+                               target_scale));
     endtask
 
     task acquire(string what, output bit locked);

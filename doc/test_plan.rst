@@ -138,7 +138,10 @@ Test                      Content
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
                           adaptation ownership, every adaptation and level field
                           at reset, the lane's learned level table, ``alpha``
-                          adapting, and the preset scale held at 64 at most
+                          adapting, and the preset scale held at 64 at most. The
+                          training segment and the window start 120,000 cycles
+                          after lock, when ``alpha`` has left its transient.
+                          The lock is checked at that point and after the window.
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
                           with the lane's own loops, residuals of the datasheet

@@ -10,7 +10,7 @@
 #include "dm_lane_regs.h"
 #include "dm_chan.h"
 
-#define LANES          224
+#define LANES_MAX      224
 #define CURSOR         8
 #define RESET_CYCLES   4
 #define HISTORY        4096
@@ -36,10 +36,18 @@ typedef struct {
   int         perturb_tap;
   int         perturb_delta;
   long long   stop_bits;
+  long        skip;
+  int         lanes;
+  int         scale_limit;
+  long        trace_alpha;
   const char *points;
   int         overrides;
   uint32_t    override_addr[OVERRIDES_MAX];
   uint32_t    override_value[OVERRIDES_MAX];
+  int         timed;
+  long        timed_cycle[OVERRIDES_MAX];
+  uint32_t    timed_addr[OVERRIDES_MAX];
+  uint32_t    timed_value[OVERRIDES_MAX];
 } settings_t;
 
 typedef struct {
@@ -74,6 +82,11 @@ static void usage(void) {
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
           "  --margin X         SLICER_CFG.MARGIN as a fraction of the design scale (0.375)\n"
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
+          "  --skip N           count bits from N cycles after lock (0)\n"
+          "  --lanes N          lane width (224)\n"
+          "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
+          "  --at C:NAME=VALUE  register written C cycles after the lane enable\n"
+          "  --alpha-every N    print alpha, scale and the running BER every N cycles\n"
           "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
           "  --reg NAME=VALUE   register written after the defaults, NAME or hex address\n"
           "  --trace            state changes and lock-test windows\n");
@@ -99,6 +112,7 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->adapt_owner = 1;
   s->mlse = 1;
   s->margin = 0.375;
+  s->lanes = LANES_MAX;
   s->points = "dv/tests/cases/snr_points.txt";
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
@@ -119,6 +133,27 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--mlse")) s->mlse = !strcmp(value, "on");
     else if (!strcmp(key, "--margin")) s->margin = atof(value);
     else if (!strcmp(key, "--bits")) s->stop_bits = atoll(value);
+    else if (!strcmp(key, "--skip")) s->skip = atol(value);
+    else if (!strcmp(key, "--scale-limit")) s->scale_limit = atoi(value);
+    else if (!strcmp(key, "--alpha-every")) s->trace_alpha = atol(value);
+    else if (!strcmp(key, "--lanes")) {
+      s->lanes = atoi(value);
+      if (s->lanes < 8 || s->lanes > LANES_MAX) usage();
+    }
+    else if (!strcmp(key, "--at")) {
+      char name[64];
+      long at;
+      int used = 0;
+      if (sscanf(value, "%ld:%n", &at, &used) != 1 || !used || s->timed == OVERRIDES_MAX) usage();
+      const char *equals = strchr(value + used, '=');
+      if (!equals || equals - value - used >= (long)sizeof(name)) usage();
+      memcpy(name, value + used, (size_t)(equals - value - used));
+      name[equals - value - used] = 0;
+      s->timed_cycle[s->timed] = at;
+      s->timed_addr[s->timed] = reg_address(name);
+      s->timed_value[s->timed] = (uint32_t)strtoul(equals + 1, NULL, 0);
+      s->timed++;
+    }
     else if (!strcmp(key, "--perturb")) {
       if (sscanf(value, "%d,%d", &s->perturb_tap, &s->perturb_delta) != 2) usage();
       s->perturb_tap &= DM_BT_TAPS - 1;
@@ -211,8 +246,8 @@ int main(int argc, char **argv) {
   parse(&s, argc, argv);
   if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
 
-  dm_chan_t *chan = dm_chan_create(s.profile, s.seed, LANES);
-  dm_bt_t *model = dm_bt_create(LANES);
+  dm_chan_t *chan = dm_chan_create(s.profile, s.seed, s.lanes);
+  dm_bt_t *model = dm_bt_create(s.lanes);
   if (!chan || !model) {
     fprintf(stderr, "run_loops: cannot open the channel or the model\n");
     return 1;
@@ -226,13 +261,21 @@ int main(int argc, char **argv) {
     fprintf(stderr, "run_loops: FFE design failed\n");
     return 1;
   }
+  if (s.scale_limit > 0 && scale > s.scale_limit) {
+    if (dm_chan_design_ffe_scaled(chan, CURSOR, s.scale_limit, coef) < 0) {
+      fprintf(stderr, "run_loops: FFE design at the scale limit failed\n");
+      return 1;
+    }
+    scale = s.scale_limit;
+  }
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
   program(&s, coef, scale);
 
   static int64_t chan_vector[HISTORY];
   static int64_t symbol_offset[HISTORY];
-  int8_t samples[LANES];
+  int8_t samples[LANES_MAX];
+  int lanes = s.lanes;
   uint32_t tdata[DM_BT_TDATA_WORDS];
   int64_t enable_cycle = -1, lock_cycle = -1, end_cycle = -1;
   int64_t bits = 0, errors = 0, unaligned = 0;
@@ -257,6 +300,15 @@ int main(int argc, char **argv) {
         enable_cycle = cycle;
         end_cycle = cycle + s.cycles;
       }
+    }
+
+    // timed writes once the programming is done
+    for (int i = 0; i < s.timed; i++) {
+      if (enable_cycle < 0 || cycle != enable_cycle + s.timed_cycle[i]) continue;
+      uint32_t prdata, mask;
+      int err, known;
+      dm_bt_apb(model, 1, s.timed_addr[i], s.timed_value[i], 0xF, &prdata, &mask, &err, &known);
+      if (err) fprintf(stderr, "run_loops: write to 0x%03x refused\n", s.timed_addr[i]);
     }
 
     // channel at the lane's phase code
@@ -307,31 +359,36 @@ int main(int argc, char **argv) {
     int status;
     if (dm_bt_port(model, &vector, &status, tdata, NULL) && (status & DM_BT_BEAT_LOCK) &&
         cycle - vector < HISTORY) {
-      int64_t first = chan_vector[vector & HISTORY_MASK] * LANES + symbol_offset[vector & HISTORY_MASK];
+      int64_t first = chan_vector[vector & HISTORY_MASK] * lanes + symbol_offset[vector & HISTORY_MASK];
       if (!aligned) {
         int best = 1 << 30;
         for (int d = -DELTA_RANGE; d <= DELTA_RANGE; d++) {
           int count = 0;
-          for (int p = 0; p < LANES && count < best; p++) {
+          for (int p = 0; p < lanes && count < best; p++) {
             int sent = dm_chan_tx_bits(chan, first + d + p);
             int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
             count += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
           }
           if (count < best) best = count, delta = d;
         }
-        aligned = best <= 2 * LANES / 16;
+        aligned = best <= 2 * lanes / 16;
         if (!aligned) unaligned++;
       }
-      if (aligned) {
-        for (int p = 0; p < LANES; p++) {
+      if (aligned && cycle >= lock_cycle + s.skip) {
+        for (int p = 0; p < lanes; p++) {
           int sent = dm_chan_tx_bits(chan, first + delta + p);
           int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
           errors += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
         }
-        bits += 2 * LANES;
+        bits += 2 * lanes;
         if (s.stop_bits && bits >= s.stop_bits && end_cycle > cycle + 1) end_cycle = cycle + 1;
       }
     }
+    if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0)
+      printf("cycle %7lld  %-8s alpha %3d  L %3d  BER %.3e over %lld bits\n",
+             (long long)(cycle - enable_cycle), state_names[state & 7], dm_bt_target_alpha(model),
+             dm_bt_target_scale(model), bits ? (double)errors / (double)bits : 0.0,
+             (long long)bits);
     dm_bt_end(model, 1);
   }
 
@@ -351,7 +408,7 @@ int main(int argc, char **argv) {
     printf("windows in locked: largest count %lld, largest |D| %.2f codes\n",
            (long long)worst_count, worst_drift / 4096.0);
     printf("pi_code moved %.3f codes per cycle after lock, the clock offset needs %.3f\n",
-           (double)drift / (double)(end_cycle - lock_cycle), -s.ppm * 1e-6 * LANES * DM_CHAN_PI_STEPS);
+           (double)drift / (double)(end_cycle - lock_cycle), -s.ppm * 1e-6 * lanes * DM_CHAN_PI_STEPS);
   } else {
     printf("lock cycle none\n");
   }

@@ -1362,8 +1362,14 @@ package tb_loops_pkg;
   // The preset scale is held at 64 at most. The branch metric clips |y - T|
   // at 127, and with a larger scale the MLSE loses more to the clip than a
   // first post-cursor gains.
+  //
+  // Alpha moves by at most 1/64 code a cycle and takes about 100,000 cycles
+  // from 0 to its rest point on the long profile. The run waits SETTLE_CYCLES
+  // after lock before the training segment and the window, so the figure is
+  // the settled lane and not the transient.
   class tb_loops_ber extends tb_ber_test;
-    localparam int SCALE_LIMIT = 64;
+    localparam int SCALE_LIMIT   = 64;
+    localparam int SETTLE_CYCLES = 120000;
 
     tb_loops loops;
 
@@ -1379,6 +1385,11 @@ package tb_loops_pkg;
       loops.bring_up(profile, 0.0, 1, 1, 0, 0.0, SCALE_LIMIT);
       loops.acquire($sformatf("ber_loops profile %0d", profile), locked);
       scale = loops.scale;
+
+      env.run(SETTLE_CYCLES);
+      loops.check_still_locked("after the settling time");
+      tb_log::figure($sformatf("ber_loops profile %0d: alpha %0d/256 after %0d settling cycles",
+                               profile, tb_bt_target_alpha(), SETTLE_CYCLES));
       env.sb.restart_data();
       env.sb.data_centred = 1;
       env.run(LANE_LATENCY + 4);

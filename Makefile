@@ -67,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint formal test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mlse-scale acq-model mutants clean FORCE
+.PHONY: octal ci lint formal test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mlse-scale acq-model alpha-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -536,6 +536,24 @@ acq-model: $(BUILD)/model/run_loops
 	@for profile in 0 1 2; do for ppm in -150 0 150; do \
 	  echo "profile $$profile ppm $$ppm: $$($< --profile $$profile --ppm $$ppm --phase 0.37 | tail -n 1)"; \
 	done; done
+
+# Where the BER of the adapted 1+alphaD target goes, bit-true model at width 32
+# with the preset scale at 64 on the long and jittery profiles. Each line holds
+# one part of the loops still and counts bits well after lock. Outside CI.
+ALPHA_RUN = $(BUILD)/model/run_loops --lanes 32 --scale-limit 64
+alpha-model: $(BUILD)/model/run_loops
+	@for profile in 1 2; do \
+	  echo "profile $$profile window 12,600 cycles after lock: $$($(ALPHA_RUN) --profile $$profile --skip 12600 --bits 4000000 --cycles 400000 | tail -n 1)"; \
+	  echo "profile $$profile settled, from 150,000:           $$($(ALPHA_RUN) --profile $$profile --skip 150000 --cycles 500000 | tail -n 1)"; \
+	  echo "profile $$profile level table frozen at 150,000:   $$($(ALPHA_RUN) --profile $$profile --at 150000:LEVEL_CTRL=0x51 --at 150001:UPDATE=1 --skip 160000 --cycles 500000 | tail -n 1)"; \
+	  echo "profile $$profile tap step MU 14 from 150,000:     $$($(ALPHA_RUN) --profile $$profile --at 150000:ADAPT_CTRL=0x86E2 --at 150001:UPDATE=1 --skip 160000 --cycles 650000 | tail -n 1)"; \
+	  echo "profile $$profile MU 12, same window:              $$($(ALPHA_RUN) --profile $$profile --skip 160000 --cycles 650000 | tail -n 1)"; \
+	  echo "profile $$profile taps and alpha frozen at 300,000: $$($(ALPHA_RUN) --profile $$profile --at 300000:ADAPT_CTRL=0x86C1 --at 300001:LEVEL_CTRL=0x50 --at 300002:UPDATE=1 --skip 310000 --cycles 650000 | tail -n 1)"; \
+	done
+	@for hold in 40000 55000 70000 90000; do \
+	  out=$$($(ALPHA_RUN) --profile 1 --at $$hold:ADAPT_CTRL=0x86C0 --at $$((hold + 1)):LEVEL_CTRL=0x50 --at $$((hold + 2)):UPDATE=1 --skip $$((hold + 60000)) --cycles $$((hold + 310000))); \
+	  echo "profile 1 alpha held from $$hold, $$(echo "$$out" | grep -o 'alpha [0-9]*' | tail -n 1): $$(echo "$$out" | tail -n 1)"; \
+	done
 
 # ---- Mutants -----------------------------------------------------------------
 

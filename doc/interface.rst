@@ -614,6 +614,21 @@ The sequencer loads the level table at MLSE enable with the same
 moves. ``LEVEL_CTRL.STEP`` at 5 lets every entry keep up with the fastest
 ``alpha`` of ``MU_TARGET`` 6.
 
+From ``ADAPT_INIT.ALPHA`` 0 at ``MU_TARGET`` 6, ``alpha`` reaches its rest
+point about 100,000 cycles after lock on the long profile and about 80,000
+on the jittery profile. A BER measured earlier includes the transient and
+can be almost twice the settled figure on the long profile. The rest point
+is set by small biases of the error-sign statistics and not by the BER. On
+the long profile it lies near 0.8, above the 0.625 of the double-precision
+design, and the bit-true model at width 32 shows about 1.35 times the BER
+of ``alpha`` held near 0.64 with the taps and level table still adapting
+(``make alpha-model``).
+
+The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
+cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles
+after lock lowers the jittery-profile BER from 1.58e-4 to 1.27e-4 and raises
+the long-profile BER from 1.30e-4 to 1.38e-4, so the reset value is kept.
+
 A commit counter ``m`` counts cycles modulo ``2**COMMIT_LOG2`` from 0 in the
 first cycle after ``rst_n``. A write sequence starts in a cycle with ``m = 0``
 in which the engine is running and no reload pulse came in the last 64

@@ -65,7 +65,7 @@ static const name_t names[] = {
   {"SEQ_LOCK", DM_SEQ_LOCK},         {"SEQ_FREQ", DM_SEQ_FREQ},
   {"SEQ_TIME", DM_SEQ_TIME},         {"SEQ_LIMIT", DM_SEQ_LIMIT},
   {"MLSE_CFG", DM_MLSE_CFG},         {"LEVEL_CTRL", DM_LEVEL_CTRL},
-  {"LEVEL_INIT", DM_LEVEL_INIT},
+  {"LEVEL_INIT", DM_LEVEL_INIT},     {"UPDATE", DM_UPDATE},
 };
 
 static void usage(void) {

@@ -614,9 +614,9 @@ The sequencer loads the level table at MLSE enable with the same
 moves. ``LEVEL_CTRL.STEP`` at 5 lets every entry keep up with the fastest
 ``alpha`` of ``MU_TARGET`` 6.
 
-From ``ADAPT_INIT.ALPHA`` 0 at ``MU_TARGET`` 6, ``alpha`` reaches its rest
-point about 100,000 cycles after lock on the long profile and about 80,000
-on the jittery profile. A BER measured earlier includes the transient and
+From ``ADAPT_INIT.ALPHA`` 0 at ``MU_TARGET`` 6, ``alpha`` comes within
+about 10/256 of its rest point some 100,000 cycles after lock on the long
+and jittery profiles. A BER measured earlier includes the transient and
 can be almost twice the settled figure on the long profile. The rest point
 is set by small biases of the error-sign statistics and not by the BER. On
 the long profile it lies near 0.8, above the 0.625 of the double-precision

@@ -608,20 +608,46 @@ The sequencer states follow.
 6    Locked             ``STATUS.LOCKED`` set, loss-of-lock watch
 ===  =================  ==============================================================
 
-The lock test counts, in every cycle ``c``, the positions 0 to 31 that carried
-a valid vector with the reliability flag at 0 in cycle ``c - 1`` on the tap
-that clock recovery selected in that cycle. It also sums the ``P`` of the
-updates made at the edges ending the cycles of a window into ``D``. A timer counts the cycles of the current
+The lock test counts, in every cycle ``c``, the unreliable positions among
+positions 0 to 31 of a valid vector in cycle ``c - 1`` on the tap that clock
+recovery selected in that cycle. A position ``p`` is unreliable when its
+reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
+``t + B``::
+
+    t = round(L (256 a[p] + alpha a[p-1]) / 256)
+    B = L - ((3 L) >> 3)
+
+Here ``a`` are the symbol values of the tap, and ``a[-1]`` is the last
+symbol of the previous valid vector on the selected tap (symbol 0 after
+``rst_n``). The bounds are registered, so they use ``L`` and ``alpha`` of
+cycle ``c - 2``, and ``rst_n`` sets both bounds to 0. With ``alpha`` at 0
+and the thresholds derived from ``L``, an inner symbol is unreliable when
+``y`` lies closer than ``(3 L) >> 3`` to a threshold.
+
+The test also sums the ``P`` of the updates made at the edges ending the
+cycles of a window into ``D``. A timer counts the cycles of the current
 state from 0, and restarts at every bin of the frequency search and at the
 path move in MLSE enable. A window ends in every cycle in which the low
 ``SEQ_LOCK.WIN_LOG2`` bits of the timer are all 1, and its count covers the
 cycles since the timer restarted or the last window ended, including this
 one. A window is good when its count is at most ``SEQ_LOCK.THRESH`` and
-``|D|`` is at most ``4096 * SEQ_LOCK.DRIFT``. A slipping phase can leave the
-eye open most of the time, so ``D`` rather than the count detects a false
-lock. Counts of 0 in the fields of ``SEQ_TIME`` and ``SEQ_LIMIT``, and a
-``BINS`` of 0, act as 1. The reset values of the lock test and the search
-suit a slicer margin (``SLICER_CFG.MARGIN``) of about 3/8 of ``L``.
+``|D|`` is at most ``4096 * SEQ_LOCK.DRIFT``. Counts of 0 in the fields of
+``SEQ_TIME`` and ``SEQ_LIMIT``, and a ``BINS`` of 0, act as 1.
+
+A loop that slips with the wrong frequency in its integrator moves ``P``
+very little, and with a small reliability margin few flags are 0. The
+bounds depend on ``L`` and ``alpha`` only, not on ``SLICER_CFG.MARGIN`` or
+``MLSE_CFG.MARGIN``, and ``y`` leaves them for part of every slip, so the
+count detects it.
+
+For a channel the host programs the FFE preset through the staging bank,
+``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
+``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. Under host ownership it
+also loads the shadow bank, which the sequencer commits at MLSE enable. The
+other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
+smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
+30 ppm per bin, and every shift of ``CDR_GAIN`` is lowered by
+``log2(224 / LANE_WIDTH)`` rounded, which keeps the loop bandwidth.
 
 The transitions are taken at the edge ending the cycle named.
 

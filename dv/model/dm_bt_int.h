@@ -245,6 +245,9 @@ typedef struct {
   uint32_t acq_cycles;
   uint32_t lock_time;
   int      relock_irq;
+  int      lock_target[16];         // lock-test targets by (a, a'), from L and alpha
+  int      lock_limit;              // largest |y - t| of a reliable position
+  int      lock_sym;                // last symbol of the selected tap, a' of position 0
 
   // clock recovery
   int32_t  phase;                   // PH, 7.12 bits

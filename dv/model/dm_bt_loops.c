@@ -228,12 +228,37 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
   return bt_cdr_hold(l) ? 0 : det;
 }
 
-static int lock_count(const dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
-  const bt_vec_t *e = m->loop.late ? late : early;
-  if (!e) return 0;
-  const uint8_t *rel = m->loop.late ? e->rel : e->slicer_rel;
+// A position counts when its reliability flag is 0 or its FFE output lies
+// more than 5/8 of L from the target of its decisions. The targets and the
+// limit are registered from L and alpha, so they lag them by one cycle.
+static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
+  bt_loops_t *l = &m->loop;
+  if (!m->rst_n) {
+    memset(l->lock_target, 0, sizeof(l->lock_target));
+    l->lock_limit = 0;
+    l->lock_sym = 0;
+    return 0;
+  }
+
+  // positions 0 to 31 of the selected tap
+  const bt_vec_t *e = l->late ? late : early;
   int count = 0;
-  for (int p = 0; p < 32; p++) count += rel[p] == 0;
+  if (e) {
+    const uint8_t *rel = l->late ? e->rel : e->slicer_rel;
+    const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
+    int previous = l->lock_sym;
+    for (int p = 0; p < 32; p++) {
+      int error = e->y[p] - l->lock_target[(sym[p] & 3) << 2 | (previous & 3)];
+      count += rel[p] == 0 || error > l->lock_limit || error < -l->lock_limit;
+      previous = sym[p] & 3;
+    }
+    l->lock_sym = sym[m->lanes - 1] & 3;
+  }
+
+  // targets for the next cycle
+  int scale = l->scale_acc >> 8, alpha = l->alpha_acc >> 8;
+  for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
+  l->lock_limit = scale - ((3 * scale) >> 3);
   return count;
 }
 
@@ -565,7 +590,7 @@ void bt_loops_edge(dm_bt_t *m) {
 
   int64_t det = detector(m, early, late, alpha);
   l->count = l->count_next;
-  l->count_next = m->rst_n ? lock_count(m, early, late) : 0;
+  l->count_next = lock_count(m, early, late);
 
   // sequencer requests of this cycle
   if (!l->external) {

@@ -37,7 +37,6 @@ module dm_seq
       loop_csr.adapt_cfg.mu_target,
       loop_csr.adapt_cfg.commit_log2,
       loop_csr.adapt_cfg.init_scale,
-      target.alpha,
       coef.commit_done,
       coef.commit_src
   };
@@ -99,6 +98,8 @@ module dm_seq
       .prop_valid(phase.prop_valid),
       .prop      (phase.prop),
       .drift     (cfg.drift),
+      .scale     (target.scale),
+      .alpha     (target.alpha),
       .good      (window_good)
   );
 

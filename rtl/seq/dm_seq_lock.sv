@@ -18,6 +18,8 @@ module dm_seq_lock
     input  logic                                 prop_valid,
     input  logic              [  CDR_PROP_W-1:0] prop,
     input  logic              [ SEQ_DRIFT_W-1:0] drift,
+    input  logic              [     SCALE_W-1:0] scale,
+    input  logic              [     ALPHA_W-1:0] alpha,
     output logic                                 good
 );
 
@@ -30,33 +32,104 @@ module dm_seq_lock
   localparam int DRIFT_SUM_W = CDR_PROP_W + SEQ_TIMER_W;
   localparam int DRIFT_FRAC = PHASE_FRAC;
 
-  // Only positions 0 to 31 and the valid bits take part in the test
+  // Targets t(a, a') span 3L + 3 alpha L / 256, at most 3,060 for 9-bit L
+  localparam int LEVEL_PAIRS = 16;
+  localparam int PRODUCT_W = SCALE_W + ALPHA_W;
+  localparam int PAIR_SUM_W = PRODUCT_W + 5;
+  localparam int BOUND_W = Y_W + 3;
+
+  // Positions 0 to 31 take part in the test, and the last symbol of a
+  // vector is carried to position 0 of the next
   logic unused_taps;
-  assign unused_taps = ^{early_tap.mlse, early_tap.y, early_tap.sym, late_tap.mlse, late_tap.y, late_tap.sym};
+  assign unused_taps = ^{early_tap.mlse, late_tap.mlse};
 
   if (LANES > SEQ_LOCK_POSITIONS) begin : g_upper
     logic unused_upper;
     assign unused_upper = ^{
-        early_tap.rel[LANES-1:SEQ_LOCK_POSITIONS], late_tap.rel[LANES-1:SEQ_LOCK_POSITIONS]
+        early_tap.rel[LANES-1:SEQ_LOCK_POSITIONS],
+        late_tap.rel[LANES-1:SEQ_LOCK_POSITIONS],
+        early_tap.y[LANES-1:SEQ_LOCK_POSITIONS],
+        late_tap.y[LANES-1:SEQ_LOCK_POSITIONS],
+        early_tap.sym[LANES-1:SEQ_LOCK_POSITIONS],
+        late_tap.sym[LANES-1:SEQ_LOCK_POSITIONS]
     };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error bounds per symbol pair
+  // ---------------------------------------------------------------------------
+  // A position is unreliable for the test when y lies more than L - 3L/8
+  // from the target t = round(L (256 a + alpha a') / 256) of its decisions.
+  // The bounds t +- that limit are registered, so they follow L and alpha
+  // one cycle late.
+  logic        [  PRODUCT_W-1:0] product;
+  logic        [    SCALE_W-1:0] limit;
+  logic signed [    BOUND_W-1:0] lower_q [LEVEL_PAIRS];
+  logic signed [    BOUND_W-1:0] upper_q [LEVEL_PAIRS];
+
+  assign product = PRODUCT_W'(scale) * PRODUCT_W'(alpha);
+  assign limit   = scale - SCALE_W'((SCALE_W + 2)'(scale) * 3 >> 3);
+
+  for (genvar i = 0; i < LEVEL_PAIRS; i++) begin : g_pair
+    localparam int LEVEL = 2 * (i / 4) - 3;
+    localparam int PREVIOUS = 2 * (i % 4) - 3;
+
+    logic signed [PAIR_SUM_W-1:0] pair_sum;
+    logic signed [   BOUND_W-1:0] target_level;
+
+    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(PAIR_SUM_W'(scale)) * PAIR_SUM_W'(256) +
+                      PAIR_SUM_W'(PREVIOUS) * $signed(PAIR_SUM_W'(product)) + PAIR_SUM_W'(128);
+    assign target_level = BOUND_W'(pair_sum >>> 8);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lower_q[i] <= '0;
+        upper_q[i] <= '0;
+      end else begin
+        lower_q[i] <= target_level - $signed(BOUND_W'(limit));
+        upper_q[i] <= target_level + $signed(BOUND_W'(limit));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Unreliable positions of the selected tap
   // ---------------------------------------------------------------------------
-  logic                          tap_valid;
-  logic [SEQ_LOCK_POSITIONS-1:0] tap_rel;
-  logic [      UNRELIABLE_W-1:0] unreliable;
-  logic [      UNRELIABLE_W-1:0] count_q;
+  logic                                    tap_valid;
+  logic [SEQ_LOCK_POSITIONS-1:0]             tap_rel;
+  logic [SEQ_LOCK_POSITIONS-1:0][  Y_W-1:0]  tap_y;
+  logic [SEQ_LOCK_POSITIONS-1:0][SYM_W-1:0]  tap_sym;
+  logic [               SYM_W-1:0]           tap_last;
+  logic [               SYM_W-1:0]           carry_q;
+  logic [SEQ_LOCK_POSITIONS-1:0]             far;
+  logic [      UNRELIABLE_W-1:0]             unreliable;
+  logic [      UNRELIABLE_W-1:0]             count_q;
 
   assign tap_valid = tap_late ? late_tap.valid : early_tap.valid;
   assign tap_rel   = tap_late ? late_tap.rel[SEQ_LOCK_POSITIONS-1:0] :
                                 early_tap.rel[SEQ_LOCK_POSITIONS-1:0];
+  assign tap_y     = tap_late ? late_tap.y[SEQ_LOCK_POSITIONS-1:0] :
+                                early_tap.y[SEQ_LOCK_POSITIONS-1:0];
+  assign tap_sym   = tap_late ? late_tap.sym[SEQ_LOCK_POSITIONS-1:0] :
+                                early_tap.sym[SEQ_LOCK_POSITIONS-1:0];
+  assign tap_last  = tap_late ? late_tap.sym[LANES-1] : early_tap.sym[LANES-1];
+
+  always_comb begin
+    for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
+      logic        [SYM_W-1:0]   previous;
+      logic        [2*SYM_W-1:0] pair;
+      logic signed [BOUND_W-1:0] y_wide;
+      previous = (p == 0) ? carry_q : tap_sym[(p == 0) ? 0 : p-1];
+      pair     = {tap_sym[p], previous};
+      y_wide   = BOUND_W'($signed(tap_y[p]));
+      far[p]   = (y_wide < lower_q[pair]) || (y_wide > upper_q[pair]);
+    end
+  end
 
   always_comb begin
     unreliable = '0;
     for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
-      unreliable += UNRELIABLE_W'(!tap_rel[p]);
+      unreliable += UNRELIABLE_W'(!tap_rel[p] || far[p]);
     end
     if (!tap_valid) begin
       unreliable = '0;
@@ -66,8 +139,12 @@ module dm_seq_lock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
+      carry_q <= '0;
     end else begin
       count_q <= unreliable;
+      if (tap_valid) begin
+        carry_q <= tap_last;
+      end
     end
   end
 

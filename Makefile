@@ -473,10 +473,32 @@ snr-points: $(BUILD)/model/gen_snr_points
 $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
+# Acquisition sweep of the bit-true model in closed loop at full width, one
+# process per profile. Every run starts at a uniform phase and offset, and the
+# ends of the offset range get their own runs. The registers keep their reset
+# values apart from the channel settings, SLICER_CFG.MARGIN included.
+ACQ_RUNS ?= 200
+ACQ_ENDS ?= 10
+ACQ_SEED ?= 1001
+ACQ_DIR  := $(BUILD)/acq
+
 acq-model: $(BUILD)/model/run_loops
-	@for profile in 0 1 2; do for ppm in -150 0 150; do \
-	  echo "profile $$profile ppm $$ppm: $$($< --profile $$profile --ppm $$ppm --phase 0.37 | tail -n 1)"; \
-	done; done
+	@mkdir -p $(ACQ_DIR)
+	@pids=""; for profile in 0 1 2; do \
+	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --seed $(ACQ_SEED) \
+	    --margin reset > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
+	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
+	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
+	printf '%-8s %5s %6s %8s %8s %8s %8s  %-22s %s\n' profile runs missed p50 p90 p99 worst \
+	  "worst at seed phase ppm" "worst BER"; \
+	for profile in 0 1 2; do \
+	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
+	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \
+	done; \
+	echo "Runs per lock-time bin of 5000 cycles, the last bin above 60000 or no lock"; \
+	for profile in 0 1 2; do sed -n 's/^hist  //p' $(ACQ_DIR)/profile_$$profile.log; done; \
+	grep -h 'MISS' $(ACQ_DIR)/profile_*.log || true; \
+	[ $$rc -eq 0 ]
 
 # ---- Mutants -----------------------------------------------------------------
 

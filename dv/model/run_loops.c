@@ -10,13 +10,20 @@
 #include "dm_lane_regs.h"
 #include "dm_chan.h"
 
-#define LANES          224
+#define LANES_MAX      224
+#define FREQ_STEP_MAX  3500
 #define CURSOR         8
 #define RESET_CYCLES   4
 #define HISTORY        4096
 #define HISTORY_MASK   (HISTORY - 1)
 #define DELTA_RANGE    8
 #define OVERRIDES_MAX  32
+#define MARGIN_RESET   (-1.0)
+#define LOCK_LIMIT     60000
+#define BER_LIMIT      1e-3
+#define SWEEP_BITS     2000000
+#define SWEEP_RUNS_MAX 4096
+#define HIST_BIN       5000
 
 // -----------------------------------------------------------------------------
 // Settings
@@ -40,7 +47,24 @@ typedef struct {
   int         overrides;
   uint32_t    override_addr[OVERRIDES_MAX];
   uint32_t    override_value[OVERRIDES_MAX];
+  int         sweep;
+  int         ends;
+  int         lanes;
+  long        event_after;
+  double      event_ppm;
+  double      event_jump;
+  int         event_ppm_given;
 } settings_t;
+
+typedef struct {
+  int64_t  lock;                    // cycles from the lane enable, -1 for none
+  uint32_t relocks_before;
+  uint32_t relocks_after;
+  int64_t  relock;                  // first relock after the event, cycles after it
+  int64_t  relock_lock;             // lock again, cycles after the event
+  double   ber;
+  int64_t  bits;
+} result_t;
 
 typedef struct {
   const char *name;
@@ -72,11 +96,18 @@ static void usage(void) {
           "  --cycles N         cycles after the lane enable (80000)\n"
           "  --owner host|adapt shadow bank owner (adapt)\n"
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
-          "  --margin X         SLICER_CFG.MARGIN as a fraction of the design scale (0.375)\n"
+          "  --margin X|reset   SLICER_CFG.MARGIN as a fraction of the design scale (0.375),\n"
+          "                     or its reset value\n"
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
           "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
           "  --reg NAME=VALUE   register written after the defaults, NAME or hex address\n"
-          "  --trace            state changes and lock-test windows\n");
+          "  --trace            state changes and lock-test windows\n"
+          "  --sweep N          N runs at a uniform phase and offset, then the ends\n"
+          "  --ends N           runs at -150 and at +150 ppm each in a sweep (10)\n"
+          "  --lanes N          lane width, 224 or a reduced width as the lane tests use (224)\n"
+          "  --event N          cycles after lock of a channel event (0, none)\n"
+          "  --event-ppm X      clock offset from the event on\n"
+          "  --event-jump UI    phase jump of the channel at the event\n");
   exit(2);
 }
 
@@ -100,6 +131,8 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->mlse = 1;
   s->margin = 0.375;
   s->points = "dv/tests/cases/snr_points.txt";
+  s->ends = 10;
+  s->lanes = LANES_MAX;
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
     if (!strcmp(key, "--trace")) {
@@ -117,7 +150,13 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--cycles")) s->cycles = atol(value);
     else if (!strcmp(key, "--owner")) s->adapt_owner = !strcmp(value, "adapt");
     else if (!strcmp(key, "--mlse")) s->mlse = !strcmp(value, "on");
-    else if (!strcmp(key, "--margin")) s->margin = atof(value);
+    else if (!strcmp(key, "--margin")) s->margin = strcmp(value, "reset") ? atof(value) : MARGIN_RESET;
+    else if (!strcmp(key, "--sweep")) s->sweep = atoi(value);
+    else if (!strcmp(key, "--ends")) s->ends = atoi(value);
+    else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
+    else if (!strcmp(key, "--event")) s->event_after = atol(value);
+    else if (!strcmp(key, "--event-ppm")) s->event_ppm = atof(value), s->event_ppm_given = 1;
+    else if (!strcmp(key, "--event-jump")) s->event_jump = atof(value);
     else if (!strcmp(key, "--bits")) s->stop_bits = atoll(value);
     else if (!strcmp(key, "--perturb")) {
       if (sscanf(value, "%d,%d", &s->perturb_tap, &s->perturb_delta) != 2) usage();
@@ -134,6 +173,7 @@ static void parse(settings_t *s, int argc, char **argv) {
       s->overrides++;
     } else usage();
   }
+  if (s->lanes < 32 || s->lanes > LANES_MAX || s->lanes % 32) usage();
 }
 
 static double read_point(const char *path, int profile) {
@@ -175,9 +215,12 @@ static void queue(uint32_t addr, uint32_t value) {
 }
 
 static void program(const settings_t *s, const int *coef, int scale) {
+  write_count = 0;
   double mean = 2.0 * dm_chan_profile_lsb_per_level(s->profile);
   int los_low = (int)(mean / 4.0), los_high = (int)(mean / 2.0);
-  uint32_t margin = (uint32_t)(s->margin * scale + 0.5);
+  uint32_t margin = s->margin == MARGIN_RESET
+                        ? (DM_SLICER_CFG_RESET & DM_SLICER_CFG_MARGIN_MASK) >> DM_SLICER_CFG_MARGIN_LSB
+                        : (uint32_t)(s->margin * scale + 0.5);
   uint32_t ctrl = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | (s->adapt_owner ? DM_CTRL_COEF_OWNER : 0);
 
   // the sequencer commits the shadow bank at MLSE enable under host ownership
@@ -195,6 +238,17 @@ static void program(const settings_t *s, const int *coef, int scale) {
   queue(DM_LOS_THRESH, (uint32_t)los_low | (uint32_t)los_high << DM_LOS_THRESH_HIGH_LSB);
   queue(DM_CTRL, ctrl);
   queue(DM_SEQ_CTRL, 1u | (s->mlse ? 2u : 0u));
+
+  // At a reduced width the lane tests keep the search grid at 30 ppm per bin
+  // and lower every gain shift by log2 of the width ratio
+  if (s->lanes != LANES_MAX) {
+    int shift = (int)floor(log2((double)LANES_MAX / s->lanes) + 0.5);
+    uint32_t step = (uint32_t)((FREQ_STEP_MAX * s->lanes + LANES_MAX / 2) / LANES_MAX);
+    queue(DM_SEQ_FREQ, step | (DM_SEQ_FREQ_RESET & ~0xFFFFu));
+    uint32_t gain = (uint32_t)(2 - shift < 0 ? 0 : 2 - shift) | (uint32_t)(9 - shift) << 8 |
+                    (uint32_t)(5 - shift) << 16 | (uint32_t)(13 - shift) << 24;
+    queue(DM_CDR_GAIN, gain);
+  }
   for (int i = 0; i < s->overrides; i++) queue(s->override_addr[i], s->override_value[i]);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
@@ -206,16 +260,14 @@ static void program(const settings_t *s, const int *coef, int scale) {
 static const char *state_names[] = {"disabled", "wait", "search", "phase", "train", "mlse",
                                     "locked"};
 
-int main(int argc, char **argv) {
-  settings_t s;
-  parse(&s, argc, argv);
-  if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
-
-  dm_chan_t *chan = dm_chan_create(s.profile, s.seed, LANES);
-  dm_bt_t *model = dm_bt_create(LANES);
+// One run from the lane enable. In a sweep a run ends once the lock limit has
+// passed without a lock, or once the bits after lock are counted.
+static int run_once(settings_t s, result_t *result, int quiet) {
+  dm_chan_t *chan = dm_chan_create(s.profile, s.seed, s.lanes);
+  dm_bt_t *model = dm_bt_create(s.lanes);
   if (!chan || !model) {
     fprintf(stderr, "run_loops: cannot open the channel or the model\n");
-    return 1;
+    return -1;
   }
   dm_chan_set_snr_db(chan, s.snr_db);
   dm_chan_set_ppm(chan, s.ppm);
@@ -224,7 +276,7 @@ int main(int argc, char **argv) {
   int coef[DM_CHAN_TAPS], scale = 0;
   if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) {
     fprintf(stderr, "run_loops: FFE design failed\n");
-    return 1;
+    return -1;
   }
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
@@ -232,7 +284,7 @@ int main(int argc, char **argv) {
 
   static int64_t chan_vector[HISTORY];
   static int64_t symbol_offset[HISTORY];
-  int8_t samples[LANES];
+  int8_t samples[LANES_MAX];
   uint32_t tdata[DM_BT_TDATA_WORDS];
   int64_t enable_cycle = -1, lock_cycle = -1, end_cycle = -1;
   int64_t bits = 0, errors = 0, unaligned = 0;
@@ -241,6 +293,9 @@ int main(int argc, char **argv) {
   uint32_t relocks_at_lock = 0;
   int64_t worst_count = 0, worst_drift = 0;
   long window_count = 0;
+  int64_t event_cycle = -1;
+  result->relock = -1;
+  result->relock_lock = -1;
 
   for (int64_t cycle = 0; end_cycle < 0 || cycle < end_cycle; cycle++) {
     int reset = cycle < RESET_CYCLES;
@@ -274,6 +329,24 @@ int main(int argc, char **argv) {
       lock_cycle = cycle;
       relocks_at_lock = dm_bt_seq_relocks(model);
     }
+    if (s.sweep && lock_cycle < 0 && enable_cycle >= 0 && cycle - enable_cycle >= LOCK_LIMIT)
+      end_cycle = cycle + 1;
+
+    // channel event after lock, then the first relock and the lock after it
+    if (s.event_after && lock_cycle >= 0 && event_cycle < 0 && cycle == lock_cycle + s.event_after) {
+      event_cycle = cycle;
+      if (s.event_ppm_given) dm_chan_set_ppm(chan, s.event_ppm);
+      dm_chan_set_phase_offset(chan, s.phase_ui + s.event_jump);
+      aligned = 0;
+      bits = errors = 0;
+      if (!quiet) printf("cycle %7lld  event: ppm %+.1f, phase jump %.3f UI\n",
+                         (long long)(cycle - enable_cycle), s.event_ppm_given ? s.event_ppm : s.ppm,
+                         s.event_jump);
+    }
+    if (event_cycle >= 0 && result->relock < 0 && dm_bt_seq_relocks(model) != relocks_at_lock)
+      result->relock = cycle - event_cycle;
+    if (result->relock >= 0 && result->relock_lock < 0 && state == 6)
+      result->relock_lock = cycle - event_cycle;
     if (s.trace && state != last_state)
       printf("cycle %7lld  %-8s bin %d cause %d  F %6d  PH %6d  L %3d alpha %3d  updates %u\n",
              (long long)(cycle - (enable_cycle < 0 ? 0 : enable_cycle)), state_names[state & 7],
@@ -307,28 +380,28 @@ int main(int argc, char **argv) {
     int status;
     if (dm_bt_port(model, &vector, &status, tdata, NULL) && (status & DM_BT_BEAT_LOCK) &&
         cycle - vector < HISTORY) {
-      int64_t first = chan_vector[vector & HISTORY_MASK] * LANES + symbol_offset[vector & HISTORY_MASK];
+      int64_t first = chan_vector[vector & HISTORY_MASK] * s.lanes + symbol_offset[vector & HISTORY_MASK];
       if (!aligned) {
         int best = 1 << 30;
         for (int d = -DELTA_RANGE; d <= DELTA_RANGE; d++) {
           int count = 0;
-          for (int p = 0; p < LANES && count < best; p++) {
+          for (int p = 0; p < s.lanes && count < best; p++) {
             int sent = dm_chan_tx_bits(chan, first + d + p);
             int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
             count += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
           }
           if (count < best) best = count, delta = d;
         }
-        aligned = best <= 2 * LANES / 16;
+        aligned = best <= 2 * s.lanes / 16;
         if (!aligned) unaligned++;
       }
       if (aligned) {
-        for (int p = 0; p < LANES; p++) {
+        for (int p = 0; p < s.lanes; p++) {
           int sent = dm_chan_tx_bits(chan, first + delta + p);
           int seen = (int)(tdata[(2 * p) >> 5] >> ((2 * p) & 31) & 3);
           errors += sent < 0 ? 2 : __builtin_popcount((unsigned)(sent ^ seen));
         }
-        bits += 2 * LANES;
+        bits += 2 * s.lanes;
         if (s.stop_bits && bits >= s.stop_bits && end_cycle > cycle + 1) end_cycle = cycle + 1;
       }
     }
@@ -336,6 +409,17 @@ int main(int argc, char **argv) {
   }
 
   double ber = bits ? (double)errors / (double)bits : 1.0;
+  result->lock = lock_cycle >= 0 ? lock_cycle - enable_cycle : -1;
+  result->relocks_before = lock_cycle >= 0 ? relocks_at_lock : dm_bt_seq_relocks(model);
+  result->relocks_after = lock_cycle >= 0 ? dm_bt_seq_relocks(model) - relocks_at_lock : 0;
+  result->ber = ber;
+  result->bits = bits;
+  if (quiet) {
+    dm_bt_free(model);
+    dm_chan_free(chan);
+    return 0;
+  }
+
   printf("profile %d %s  SNR %.2f dB  ppm %+.1f  phase %.3f UI  seed %u  owner %s  mlse %s  "
          "margin %.3f\n",
          s.profile, dm_chan_profile_name(s.profile), s.snr_db, s.ppm, s.phase_ui, s.seed,
@@ -348,10 +432,13 @@ int main(int argc, char **argv) {
   if (lock_cycle >= 0) {
     printf("lock cycle %lld  relocks after lock %u\n", (long long)(lock_cycle - enable_cycle),
            dm_bt_seq_relocks(model) - relocks_at_lock);
+    if (event_cycle >= 0)
+      printf("after the event: first relock %lld cycles, locked again %lld cycles\n",
+             (long long)result->relock, (long long)result->relock_lock);
     printf("windows in locked: largest count %lld, largest |D| %.2f codes\n",
            (long long)worst_count, worst_drift / 4096.0);
     printf("pi_code moved %.3f codes per cycle after lock, the clock offset needs %.3f\n",
-           (double)drift / (double)(end_cycle - lock_cycle), -s.ppm * 1e-6 * LANES * DM_CHAN_PI_STEPS);
+           (double)drift / (double)(end_cycle - lock_cycle), -s.ppm * 1e-6 * s.lanes * DM_CHAN_PI_STEPS);
   } else {
     printf("lock cycle none\n");
   }
@@ -361,4 +448,89 @@ int main(int argc, char **argv) {
   dm_bt_free(model);
   dm_chan_free(chan);
   return 0;
+}
+
+// -----------------------------------------------------------------------------
+// Sweep
+// -----------------------------------------------------------------------------
+static uint64_t draw_state;
+
+static double draw_uniform(void) {
+  draw_state ^= draw_state << 13;
+  draw_state ^= draw_state >> 7;
+  draw_state ^= draw_state << 17;
+  return (double)(draw_state >> 11) / 9007199254740992.0;
+}
+
+static int compare_int64(const void *a, const void *b) {
+  int64_t x = *(const int64_t *)a, y = *(const int64_t *)b;
+  return x < y ? -1 : (x > y ? 1 : 0);
+}
+
+// A run misses when it does not lock within the limit, relocks after the
+// lock or ends with a BER after lock at or above the limit. A run without a
+// lock counts as a lock time above every bin.
+static int sweep(settings_t base) {
+  int total = base.sweep + 2 * base.ends;
+  if (total > SWEEP_RUNS_MAX) total = SWEEP_RUNS_MAX;
+  static int64_t lock_sorted[SWEEP_RUNS_MAX];
+  int hist[LOCK_LIMIT / HIST_BIN + 1] = {0};
+  int missed = 0, worst_run = -1, worst_ber_run = -1;
+  double worst_ber = 0.0;
+  int64_t worst_lock = -1;
+  settings_t worst_settings = base, worst_ber_settings = base;
+
+  draw_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)base.seed << 20) ^ (uint64_t)base.profile;
+  base.cycles = LOCK_LIMIT + 40000;
+  base.stop_bits = SWEEP_BITS;
+
+  for (int run = 0; run < total; run++) {
+    settings_t s = base;
+    s.seed = base.seed + (unsigned)run;
+    s.phase_ui = draw_uniform();
+    if (run < base.sweep) s.ppm = -150.0 + 300.0 * draw_uniform();
+    else s.ppm = run - base.sweep < base.ends ? -150.0 : 150.0;
+    s.ppm = floor(s.ppm * 10.0 + 0.5) / 10.0;
+    s.phase_ui = floor(s.phase_ui * 1000.0 + 0.5) / 1000.0;
+
+    result_t r;
+    if (run_once(s, &r, 1)) return 2;
+    int miss = r.lock < 0 || r.lock > LOCK_LIMIT || r.relocks_after || r.ber >= BER_LIMIT;
+    missed += miss;
+    int64_t lock = r.lock < 0 ? LOCK_LIMIT + 1 : r.lock;
+    lock_sorted[run] = lock;
+    hist[lock > LOCK_LIMIT ? LOCK_LIMIT / HIST_BIN : lock / HIST_BIN]++;
+    if (lock > worst_lock) worst_lock = lock, worst_run = run, worst_settings = s;
+    if (r.ber > worst_ber) worst_ber = r.ber, worst_ber_run = run, worst_ber_settings = s;
+    printf("run %3d  seed %4u  phase %.3f  ppm %+6.1f  lock %6lld  relocks %u/%u  BER %.2e  %s\n",
+           run, s.seed, s.phase_ui, s.ppm, (long long)r.lock, r.relocks_before, r.relocks_after,
+           r.ber, miss ? "MISS" : "ok");
+    fflush(stdout);
+  }
+
+  qsort(lock_sorted, (size_t)total, sizeof(lock_sorted[0]), compare_int64);
+  int64_t p50 = lock_sorted[total / 2];
+  int64_t p90 = lock_sorted[(total * 9) / 10];
+  int64_t p99 = lock_sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1];
+
+  // rows for the make target
+  printf("table %-8s %5d %6d %8lld %8lld %8lld %8lld  %4u %.3f %+6.1f  %.2e\n",
+         dm_chan_profile_name(base.profile), total, missed, (long long)p50, (long long)p90,
+         (long long)p99, (long long)worst_lock, worst_settings.seed, worst_settings.phase_ui,
+         worst_settings.ppm, worst_ber);
+  printf("hist  %-8s", dm_chan_profile_name(base.profile));
+  for (int b = 0; b <= LOCK_LIMIT / HIST_BIN; b++) printf(" %5d", hist[b]);
+  printf("\n");
+  printf("worst lock run %d, worst BER run %d (seed %u, phase %.3f, ppm %+.1f)\n", worst_run,
+         worst_ber_run, worst_ber_settings.seed, worst_ber_settings.phase_ui, worst_ber_settings.ppm);
+  return missed ? 1 : 0;
+}
+
+int main(int argc, char **argv) {
+  settings_t s;
+  parse(&s, argc, argv);
+  if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
+  if (s.sweep) return sweep(s);
+  result_t r;
+  return run_once(s, &r, 0) ? 1 : 0;
 }

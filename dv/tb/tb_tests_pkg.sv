@@ -10,6 +10,7 @@ package tb_tests_pkg;
   import tb_lane_pkg::*;
   import tb_ber_pkg::*;
   import tb_loops_pkg::*;
+  import tb_slip_pkg::*;
   import tb_cal_pkg::*;
   import tb_mon_pkg::*;
 
@@ -105,6 +106,7 @@ package tb_tests_pkg;
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
         "host_relock", "seq_timeouts", "seq_resets", "throughput_relock": t_loops();
+        "false_lock", "acq_at", "slip_freq", "slip_jump": t_slip();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();
           else if (test.substr(0, 3) == "mon_") t_mon();
@@ -1299,6 +1301,11 @@ package tb_tests_pkg;
     task t_loops();
       tb_loops loops = new(env);
       loops.run(test);
+    endtask
+
+    task t_slip();
+      tb_slip slip = new(env);
+      slip.run_slip(test);
     endtask
 
     task t_cal();

@@ -1739,7 +1739,7 @@ static void test_seq_acquisition(void) {
   rig_open(&r, 32);
   loop_setup(&r, 3);
   loop_cycle(&r, DM_ADAPT_INIT, 64u | 32u << 16);
-  loop_cycle(&r, DM_STAGING_COEF(0), 200);
+  loop_cycle(&r, DM_STAGING_COEF(0), 240);
   loop_cycle(&r, DM_SHADOW_COEF(0), 256);
   loop_cycle(&r, DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
 
@@ -1750,7 +1750,7 @@ static void test_seq_acquisition(void) {
   CHECK(dm_bt_seq_state(r.m) == 1, "wait for signal");
   loop_cycle(&r, 0, 0);
   dm_bt_bank(r.m, 0, coef);
-  CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET && coef[0] == 200, "preset load");
+  CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET && coef[0] == 240, "preset load");
 
   // states last their window counts
   if (dm_bt_seq_state(r.m) == 1) loop_until_change(&r, 3000);

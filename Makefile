@@ -480,7 +480,7 @@ $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 ACQ_RUNS ?= 200
 ACQ_ENDS ?= 10
 ACQ_SEED ?= 1001
-ACQ_DIR  := $(BUILD)/acq
+ACQ_DIR  ?= $(BUILD)/acq
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
@@ -489,13 +489,14 @@ acq-model: $(BUILD)/model/run_loops
 	    --margin reset > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
 	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
-	printf '%-8s %5s %6s %8s %8s %8s %8s  %-22s %s\n' profile runs missed p50 p90 p99 worst \
-	  "worst at seed phase ppm" "worst BER"; \
+	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %s\n' profile runs missed p50 p90 p99 worst \
+	  seed phase ppm "worst BER"; \
 	for profile in 0 1 2; do \
 	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
 	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \
 	done; \
-	echo "Runs per lock-time bin of 5000 cycles, the last bin above 60000 or no lock"; \
+	echo "Runs per lock-time bin in thousands of cycles, the last bin above 60 or no lock"; \
+	printf '%-8s' profile; for bin in 0 5 10 15 20 25 30 35 40 45 50 55 60+; do printf ' %5s' $$bin; done; echo; \
 	for profile in 0 1 2; do sed -n 's/^hist  //p' $(ACQ_DIR)/profile_$$profile.log; done; \
 	grep -h 'MISS' $(ACQ_DIR)/profile_*.log || true; \
 	[ $$rc -eq 0 ]

@@ -614,15 +614,20 @@ recovery selected in that cycle. A position ``p`` is unreliable when its
 reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
 ``t + B``::
 
-    t = round(L (256 a[p] + alpha a[p-1]) / 256)
-    B = L - ((3 L) >> 3)
+    t = round(S (256 a[p] + A a[p-1]) / 256)
+    B = S - ((3 S) >> 3)
 
 Here ``a`` are the symbol values of the tap, and ``a[-1]`` is the last
 symbol of the previous valid vector on the selected tap (symbol 0 after
-``rst_n``). The bounds are registered, so they use ``L`` and ``alpha`` of
-cycle ``c - 2``, and ``rst_n`` sets both bounds to 0. With ``alpha`` at 0
-and the thresholds derived from ``L``, an inner symbol is unreliable when
-``y`` lies closer than ``(3 L) >> 3`` to a threshold.
+``rst_n``). On the late tap ``S`` is ``L`` and ``A`` is ``alpha``. On the
+early tap ``S`` is the active ``SLICER_CFG.SCALE``, which follows an apply
+in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
+decisions are judged on the slicer's own scale. This matters
+under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
+bank and differ from the levels of the preset. The bounds are registered
+from the values of cycle ``c - 2``, and ``rst_n`` sets both bounds to 0.
+With derived thresholds, an inner symbol of the early tap is unreliable when
+``y`` lies closer than ``(3 S) >> 3`` to a threshold.
 
 The test also sums the ``P`` of the updates made at the edges ending the
 cycles of a window into ``D``. A timer counts the cycles of the current
@@ -631,19 +636,23 @@ path move in MLSE enable. A window ends in every cycle in which the low
 ``SEQ_LOCK.WIN_LOG2`` bits of the timer are all 1, and its count covers the
 cycles since the timer restarted or the last window ended, including this
 one. A window is good when its count is at most ``SEQ_LOCK.THRESH`` and
-``|D|`` is at most ``4096 * SEQ_LOCK.DRIFT``. Counts of 0 in the fields of
-``SEQ_TIME`` and ``SEQ_LIMIT``, and a ``BINS`` of 0, act as 1.
+``|D|`` is at most ``4096 * SEQ_LOCK.DRIFT``, with ``DRIFT`` taken in the
+cycle before (0 in the first cycle after ``rst_n``). Counts of 0 in the
+fields of ``SEQ_TIME`` and ``SEQ_LIMIT``, and a ``BINS`` of 0, act as 1.
 
 A loop that slips with the wrong frequency in its integrator moves ``P``
 very little, and with a small reliability margin few flags are 0. The
-bounds depend on ``L`` and ``alpha`` only, not on ``SLICER_CFG.MARGIN`` or
-``MLSE_CFG.MARGIN``, and ``y`` leaves them for part of every slip, so the
-count detects it.
+bounds do not depend on ``SLICER_CFG.MARGIN`` or ``MLSE_CFG.MARGIN``, and
+``y`` leaves them for part of every slip, so the count detects it. The
+bounds need a preset whose levels lie near ``SLICER_CFG.SCALE``, and a
+shadow set whose levels lie near ``ADAPT_INIT.SCALE`` when the sequencer
+commits it.
 
 For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
-``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. Under host ownership it
-also loads the shadow bank, which the sequencer commits at MLSE enable. The
+``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
+level scale of the preset's output. Under host ownership the host also
+loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
 30 ppm per bin, and every shift of ``CDR_GAIN`` is lowered by

@@ -23,6 +23,7 @@ module dm_seq_wrap
     input  logic                                      csr_los,
     input  logic                                      csr_prbs_locked,
     input  logic                                      csr_mlse_en,
+    input  slicer_cfg_t                               csr_slicer_cfg,
     input  seq_cfg_t                                  loop_csr_seq_cfg,
     input  adapt_cfg_t                                loop_csr_adapt_cfg,
     input  logic                                      loop_csr_relock_cmd,
@@ -86,6 +87,7 @@ module dm_seq_wrap
   assign csr.los             = csr_los;
   assign csr.prbs_locked     = csr_prbs_locked;
   assign csr.mlse_en         = csr_mlse_en;
+  assign csr.slicer_cfg      = csr_slicer_cfg;
 
   assign loop_csr.seq_cfg    = loop_csr_seq_cfg;
   assign loop_csr.adapt_cfg  = loop_csr_adapt_cfg;

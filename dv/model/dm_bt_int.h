@@ -248,6 +248,8 @@ typedef struct {
   int      lock_target[16];         // lock-test targets by (a, a'), from L and alpha
   int      lock_limit;              // largest |y - t| of a reliable position
   int      lock_sym;                // last symbol of the selected tap, a' of position 0
+  int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
+  int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
 
   // clock recovery
   int32_t  phase;                   // PH, 7.12 bits

@@ -229,10 +229,15 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 }
 
 // A position counts when its reliability flag is 0 or its FFE output lies
-// more than 5/8 of L from the target of its decisions. The targets and the
-// limit are registered from L and alpha, so they lag them by one cycle.
+// more than L - 3L/8 from the target of its decisions. The bounds are
+// registered, so they use the scale and alpha of the cycle before: the
+// slicer's scale on the early tap, L and alpha on the late tap. The active
+// SLICER_CFG reaches the sequencer one cycle after the apply that the model
+// has already made here.
 static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   bt_loops_t *l = &m->loop;
+  int slicer_scale = l->lock_slicer_scale;
+  l->lock_slicer_scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
   if (!m->rst_n) {
     memset(l->lock_target, 0, sizeof(l->lock_target));
     l->lock_limit = 0;
@@ -256,7 +261,8 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   }
 
   // targets for the next cycle
-  int scale = l->scale_acc >> 8, alpha = l->alpha_acc >> 8;
+  int scale = l->late ? l->scale_acc >> 8 : slicer_scale;
+  int alpha = l->late ? l->alpha_acc >> 8 : 0;
   for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
   l->lock_limit = scale - ((3 * scale) >> 3);
   return count;
@@ -390,7 +396,7 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
   int win_mask = (1 << win_log2) - 1;
   int64_t total = l->window_sum + l->count;
   int64_t drift = l->drift_sum + l->step_p;
-  int64_t drift_limit = 4096 * (int64_t)BT_FIELD(r->seq_lock, BT_SEQ_DRIFT);
+  int64_t drift_limit = 4096 * (int64_t)l->lock_drift;
   int window_end = (l->timer & win_mask) == win_mask;
   int good = total <= BT_FIELD(r->seq_lock, BT_SEQ_THRESH) && drift <= drift_limit &&
              drift >= -drift_limit;
@@ -403,6 +409,9 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
   int lol_count = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_LOL_COUNT));
 
   if (l->acq_cycles != 0xFFFFFFFFu) l->acq_cycles++;
+
+  // DRIFT is registered in the lock test
+  l->lock_drift = m->rst_n ? BT_FIELD(r->seq_lock, BT_SEQ_DRIFT) : 0;
 
   l->first = 0;
   l->bin_first = 0;

@@ -67,7 +67,7 @@ interface dm_csr_if;
 
   modport slicer(input slicer_cfg, input path_mlse);
 
-  modport seq(input lane_en, input los, input prbs_locked, input mlse_en);
+  modport seq(input lane_en, input los, input prbs_locked, input mlse_en, input slicer_cfg);
 
   modport mlse(
       input mlse_cfg,

@@ -31,6 +31,11 @@ module dm_seq
   // Inputs the sequencer does not use
   logic unused_adapt_cfg;
   assign unused_adapt_cfg = ^{
+      csr.slicer_cfg.derived,
+      csr.slicer_cfg.thr_lo,
+      csr.slicer_cfg.thr_mid,
+      csr.slicer_cfg.thr_hi,
+      csr.slicer_cfg.margin,
       loop_csr.adapt_cfg.freeze,
       loop_csr.adapt_cfg.alpha_en,
       loop_csr.adapt_cfg.mu,
@@ -81,8 +86,16 @@ module dm_seq
   logic                              restart;
   logic                              window_end;
   logic                              window_good;
+  logic              [  SCALE_W-1:0] lock_scale;
+  logic              [  ALPHA_W-1:0] lock_alpha;
 
   assign window_end = (timer_q & win_mask) == win_mask;
+
+  // The slicer's decisions are judged against its own scale and the MLSE's
+  // against the target, because under host ownership L may be set for the
+  // shadow bank and differ from the preset's levels.
+  assign lock_scale = tap_late ? target.scale : csr.slicer_cfg.scale;
+  assign lock_alpha = tap_late ? target.alpha : '0;
 
   dm_seq_lock #(
       .LANES(LANES)
@@ -98,8 +111,8 @@ module dm_seq
       .prop_valid(phase.prop_valid),
       .prop      (phase.prop),
       .drift     (cfg.drift),
-      .scale     (target.scale),
-      .alpha     (target.alpha),
+      .scale     (lock_scale),
+      .alpha     (lock_alpha),
       .good      (window_good)
   );
 

@@ -176,15 +176,35 @@ module dm_seq_lock
   // Drift sum
   // ---------------------------------------------------------------------------
   // The P of an update made at the edge ending this cycle belongs to the
-  // window of this cycle, so it joins the sum before the compare.
-  logic signed [DRIFT_SUM_W-1:0] drift_sum_q;
-  logic signed [DRIFT_SUM_W-1:0] drift_total;
-  logic signed [DRIFT_SUM_W-1:0] drift_limit;
-  logic                          drift_good;
+  // window of this cycle, so it joins the sum before the compare. P comes
+  // late from clock recovery, so it is compared with the limits less the
+  // registered sum, and DRIFT is registered to keep the subtraction off the
+  // path. A DRIFT write therefore takes effect one cycle later.
+  localparam int DRIFT_BOUND_W = DRIFT_SUM_W + 1;
+
+  logic        [  SEQ_DRIFT_W-1:0] drift_q;
+  logic signed [  DRIFT_SUM_W-1:0] drift_sum_q;
+  logic signed [  DRIFT_SUM_W-1:0] drift_total;
+  logic signed [  DRIFT_SUM_W-1:0] drift_limit;
+  logic signed [DRIFT_BOUND_W-1:0] drift_high;
+  logic signed [DRIFT_BOUND_W-1:0] drift_low;
+  logic signed [DRIFT_BOUND_W-1:0] prop_wide;
+  logic                            drift_good;
 
   assign drift_total = drift_sum_q + (prop_valid ? DRIFT_SUM_W'(signed'(prop)) : '0);
-  assign drift_limit = signed'(DRIFT_SUM_W'(drift) << DRIFT_FRAC);
-  assign drift_good  = (drift_total <= drift_limit) && (drift_total >= -drift_limit);
+  assign drift_limit = signed'(DRIFT_SUM_W'(drift_q) << DRIFT_FRAC);
+  assign drift_high  = DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
+  assign drift_low   = -DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
+  assign prop_wide   = prop_valid ? DRIFT_BOUND_W'(signed'(prop)) : '0;
+  assign drift_good  = (prop_wide <= drift_high) && (prop_wide >= drift_low);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drift_q <= '0;
+    end else begin
+      drift_q <= drift;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

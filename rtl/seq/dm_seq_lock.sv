@@ -177,10 +177,13 @@ module dm_seq_lock
   // ---------------------------------------------------------------------------
   // The P of an update made at the edge ending this cycle belongs to the
   // window of this cycle, so it joins the sum before the compare. P comes
-  // late from clock recovery, so it is compared with the limits less the
-  // registered sum, and DRIFT is registered to keep the subtraction off the
-  // path. A DRIFT write therefore takes effect one cycle later.
+  // late from clock recovery, so it meets only a compare at its own width
+  // against the limits less the registered sum. DRIFT is registered to keep
+  // the subtraction off the path, so a DRIFT write takes effect one cycle
+  // later.
   localparam int DRIFT_BOUND_W = DRIFT_SUM_W + 1;
+  localparam logic signed [DRIFT_BOUND_W-1:0] PROP_MAX = DRIFT_BOUND_W'((1 << (CDR_PROP_W - 1)) - 1);
+  localparam logic signed [DRIFT_BOUND_W-1:0] PROP_MIN = -DRIFT_BOUND_W'(1 << (CDR_PROP_W - 1));
 
   logic        [  SEQ_DRIFT_W-1:0] drift_q;
   logic signed [  DRIFT_SUM_W-1:0] drift_sum_q;
@@ -188,15 +191,30 @@ module dm_seq_lock
   logic signed [  DRIFT_SUM_W-1:0] drift_limit;
   logic signed [DRIFT_BOUND_W-1:0] drift_high;
   logic signed [DRIFT_BOUND_W-1:0] drift_low;
-  logic signed [DRIFT_BOUND_W-1:0] prop_wide;
+  logic signed [   CDR_PROP_W-1:0] prop_taken;
+  logic                            high_all;
+  logic                            high_none;
+  logic                            low_all;
+  logic                            low_none;
+  logic                            below_high;
+  logic                            above_low;
   logic                            drift_good;
 
   assign drift_total = drift_sum_q + (prop_valid ? DRIFT_SUM_W'(signed'(prop)) : '0);
   assign drift_limit = signed'(DRIFT_SUM_W'(drift_q) << DRIFT_FRAC);
   assign drift_high  = DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
   assign drift_low   = -DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
-  assign prop_wide   = prop_valid ? DRIFT_BOUND_W'(signed'(prop)) : '0;
-  assign drift_good  = (prop_wide <= drift_high) && (prop_wide >= drift_low);
+
+  // Limits outside the range of P decide the compare on their own
+  assign high_all    = drift_high >= PROP_MAX;
+  assign high_none   = drift_high < PROP_MIN;
+  assign low_all     = drift_low <= PROP_MIN;
+  assign low_none    = drift_low > PROP_MAX;
+
+  assign prop_taken  = prop_valid ? signed'(prop) : '0;
+  assign below_high  = high_all || (!high_none && prop_taken <= signed'(drift_high[CDR_PROP_W-1:0]));
+  assign above_low   = low_all || (!low_none && prop_taken >= signed'(drift_low[CDR_PROP_W-1:0]));
+  assign drift_good  = below_high && above_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

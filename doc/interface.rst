@@ -624,8 +624,9 @@ early tap ``S`` is the active ``SLICER_CFG.SCALE``, which follows an apply
 in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
 decisions are judged on the slicer's own scale. This matters
 under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
-bank and differ from the levels of the preset. The bounds are registered
-from the values of cycle ``c - 2``, and ``rst_n`` sets both bounds to 0.
+bank and differ from the levels of the preset. The tap selection, ``S``
+and ``A`` are those of cycle ``c - 3``, because they and then the bounds are
+registered, and ``rst_n`` sets both bounds to 0.
 With derived thresholds, an inner symbol of the early tap is unreliable when
 ``y`` lies closer than ``(3 S) >> 3`` to a threshold.
 

@@ -249,6 +249,8 @@ typedef struct {
   int      lock_limit;              // largest |y - t| of a reliable position
   int      lock_sym;                // last symbol of the selected tap, a' of position 0
   int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
+  int      lock_scale;              // scale and alpha registered for the bounds
+  int      lock_alpha;
   int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
 
   // clock recovery

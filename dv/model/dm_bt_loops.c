@@ -229,11 +229,12 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 }
 
 // A position counts when its reliability flag is 0 or its FFE output lies
-// more than L - 3L/8 from the target of its decisions. The bounds are
-// registered, so they use the scale and alpha of the cycle before: the
-// slicer's scale on the early tap, L and alpha on the late tap. The active
-// SLICER_CFG reaches the sequencer one cycle after the apply that the model
-// has already made here.
+// more than S - 3S/8 from the target of its decisions, with S and alpha the
+// slicer's scale and 0 on the early tap and L and alpha on the late tap.
+// The scale and alpha are registered and then the bounds, so the bounds use
+// the tap selection and values of two cycles before. The active SLICER_CFG
+// reaches the sequencer in the cycle after the apply, which the model has
+// already made here.
 static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   bt_loops_t *l = &m->loop;
   int slicer_scale = l->lock_slicer_scale;
@@ -242,6 +243,8 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
     memset(l->lock_target, 0, sizeof(l->lock_target));
     l->lock_limit = 0;
     l->lock_sym = 0;
+    l->lock_scale = 0;
+    l->lock_alpha = 0;
     return 0;
   }
 
@@ -260,11 +263,12 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
     l->lock_sym = sym[m->lanes - 1] & 3;
   }
 
-  // targets for the next cycle
-  int scale = l->late ? l->scale_acc >> 8 : slicer_scale;
-  int alpha = l->late ? l->alpha_acc >> 8 : 0;
+  // bounds for the next cycle, then the scale and alpha of this one
+  int scale = l->lock_scale, alpha = l->lock_alpha;
   for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
   l->lock_limit = scale - ((3 * scale) >> 3);
+  l->lock_scale = l->late ? l->scale_acc >> 8 : slicer_scale;
+  l->lock_alpha = l->late ? l->alpha_acc >> 8 : 0;
   return count;
 }
 

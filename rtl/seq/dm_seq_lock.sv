@@ -58,17 +58,30 @@ module dm_seq_lock
   // ---------------------------------------------------------------------------
   // Error bounds per symbol pair
   // ---------------------------------------------------------------------------
-  // A position is unreliable for the test when y lies more than L - 3L/8
-  // from the target t = round(L (256 a + alpha a') / 256) of its decisions.
-  // The bounds t +- that limit are registered, so they follow L and alpha
-  // one cycle late.
+  // A position is unreliable for the test when y lies more than S - 3S/8
+  // from the target t = round(S (256 a + alpha a') / 256) of its decisions.
+  // The scale and alpha are registered, and so are the bounds t +- that
+  // limit, which keeps the multiply between flops. The bounds follow the
+  // inputs two cycles late.
+  logic        [    SCALE_W-1:0] scale_q;
+  logic        [    ALPHA_W-1:0] alpha_q;
   logic        [  PRODUCT_W-1:0] product;
   logic        [    SCALE_W-1:0] limit;
   logic signed [    BOUND_W-1:0] lower_q [LEVEL_PAIRS];
   logic signed [    BOUND_W-1:0] upper_q [LEVEL_PAIRS];
 
-  assign product = PRODUCT_W'(scale) * PRODUCT_W'(alpha);
-  assign limit   = scale - SCALE_W'((SCALE_W + 2)'(scale) * 3 >> 3);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+      alpha_q <= '0;
+    end else begin
+      scale_q <= scale;
+      alpha_q <= alpha;
+    end
+  end
+
+  assign product = PRODUCT_W'(scale_q) * PRODUCT_W'(alpha_q);
+  assign limit   = scale_q - SCALE_W'((SCALE_W + 2)'(scale_q) * 3 >> 3);
 
   for (genvar i = 0; i < LEVEL_PAIRS; i++) begin : g_pair
     localparam int LEVEL = 2 * (i / 4) - 3;
@@ -77,7 +90,7 @@ module dm_seq_lock
     logic signed [PAIR_SUM_W-1:0] pair_sum;
     logic signed [   BOUND_W-1:0] target_level;
 
-    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(PAIR_SUM_W'(scale)) * PAIR_SUM_W'(256) +
+    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(PAIR_SUM_W'(scale_q)) * PAIR_SUM_W'(256) +
                       PAIR_SUM_W'(PREVIOUS) * $signed(PAIR_SUM_W'(product)) + PAIR_SUM_W'(128);
     assign target_level = BOUND_W'(pair_sum >>> 8);
 

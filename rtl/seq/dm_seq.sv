@@ -152,110 +152,139 @@ module dm_seq
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    seq_state_e    state;
+    logic          relock;
+    relock_cause_e cause;
+    logic          next_bin;
+    logic          move;
+    logic          restart;
+  } outcome_t;
+
   logic          run;
   logic          relock;
   relock_cause_e relock_cause;
   logic          next_bin;
   logic          move;
+  outcome_t      on_good;
+  outcome_t      on_bad;
+  outcome_t      taken;
 
   assign run = rst_n && cfg.auto_en && csr.lane_en;
 
-  always_comb begin
-    state_d      = state_q;
-    relock       = 1'b0;
-    relock_cause = CAUSE_NONE;
-    next_bin     = 1'b0;
-    move         = 1'b0;
+  // A relock re-enters wait for signal and restarts the timer even from
+  // wait for signal itself
+  function automatic outcome_t outcome(input logic bad);
+    outcome_t next;
+    next.state    = state_q;
+    next.relock   = 1'b0;
+    next.cause    = CAUSE_NONE;
+    next.next_bin = 1'b0;
+    next.move     = 1'b0;
 
     if (!run) begin
-      state_d = SEQ_DISABLED;
+      next.state = SEQ_DISABLED;
     end else if (state_q == SEQ_DISABLED) begin
-      state_d = SEQ_WAIT_SIGNAL;
+      next.state = SEQ_WAIT_SIGNAL;
     end else if (csr.los && state_q != SEQ_WAIT_SIGNAL) begin
-      relock       = 1'b1;
-      relock_cause = CAUSE_LOS;
+      next.relock = 1'b1;
+      next.cause  = CAUSE_LOS;
     end else if (loop_csr.relock_cmd) begin
-      relock       = 1'b1;
-      relock_cause = CAUSE_HOST;
+      next.relock = 1'b1;
+      next.cause  = CAUSE_HOST;
     end else begin
       case (state_q)
         SEQ_WAIT_SIGNAL: begin
           if (!csr.los) begin
-            state_d = SEQ_FREQ_SEARCH;
+            next.state = SEQ_FREQ_SEARCH;
           end
         end
 
         SEQ_FREQ_SEARCH: begin
           if (window_end && dwell_done) begin
-            if (!window_bad) begin
-              state_d = SEQ_PHASE_LOCK;
+            if (!bad) begin
+              next.state = SEQ_PHASE_LOCK;
             end else if (last_bin) begin
-              relock       = 1'b1;
-              relock_cause = CAUSE_SEARCH;
+              next.relock = 1'b1;
+              next.cause  = CAUSE_SEARCH;
             end else begin
-              next_bin = 1'b1;
+              next.next_bin = 1'b1;
             end
           end
         end
 
         SEQ_PHASE_LOCK: begin
           if (window_end) begin
-            if (!window_bad && lock_good_done) begin
-              state_d = SEQ_TRAIN;
+            if (!bad && lock_good_done) begin
+              next.state = SEQ_TRAIN;
             end else if (phase_timeout_done) begin
-              relock       = 1'b1;
-              relock_cause = CAUSE_TIMEOUT;
+              next.relock = 1'b1;
+              next.cause  = CAUSE_TIMEOUT;
             end
           end
         end
 
         SEQ_TRAIN: begin
           if (window_end && train_done) begin
-            if (window_bad) begin
-              relock       = 1'b1;
-              relock_cause = CAUSE_TIMEOUT;
+            if (bad) begin
+              next.relock = 1'b1;
+              next.cause  = CAUSE_TIMEOUT;
             end else if (cfg.mlse) begin
-              state_d = SEQ_MLSE_ENABLE;
+              next.state = SEQ_MLSE_ENABLE;
             end else begin
-              state_d = SEQ_LOCKED;
+              next.state = SEQ_LOCKED;
             end
           end
         end
 
         SEQ_MLSE_ENABLE: begin
           if (!moved_q) begin
-            move = timer_q == FILL_LAST;
+            next.move = timer_q == FILL_LAST;
           end else if (window_end && mlse_done) begin
-            if (window_bad) begin
-              relock       = 1'b1;
-              relock_cause = CAUSE_TIMEOUT;
+            if (bad) begin
+              next.relock = 1'b1;
+              next.cause  = CAUSE_TIMEOUT;
             end else begin
-              state_d = SEQ_LOCKED;
+              next.state = SEQ_LOCKED;
             end
           end
         end
 
         SEQ_LOCKED: begin
-          if (window_end && window_bad && lol_done) begin
-            relock       = 1'b1;
-            relock_cause = CAUSE_LOL;
+          if (window_end && bad && lol_done) begin
+            next.relock = 1'b1;
+            next.cause  = CAUSE_LOL;
           end
         end
 
         default: begin
-          state_d = SEQ_DISABLED;
+          next.state = SEQ_DISABLED;
         end
       endcase
     end
 
-    if (relock) begin
-      state_d = SEQ_WAIT_SIGNAL;
+
+    if (next.relock) begin
+      next.state = SEQ_WAIT_SIGNAL;
     end
+    next.restart = next.relock || (next.state != state_q) || next.next_bin || next.move;
+    return next;
+  endfunction
+
+  // The window result comes late from the drift compare, so both outcomes
+  // are formed first and the result only selects one of them
+  always_comb begin
+    on_good = outcome(1'b0);
+    on_bad  = outcome(1'b1);
+    taken   = window_bad ? on_bad : on_good;
   end
 
-  // A relock re-enters wait for signal and restarts the timer even from
-  // wait for signal itself
-  assign restart = relock || (state_d != state_q) || next_bin || move;
+  assign state_d      = taken.state;
+  assign relock       = taken.relock;
+  assign relock_cause = taken.cause;
+  assign next_bin     = taken.next_bin;
+  assign move         = taken.move;
+  assign restart      = taken.restart;
 
   // ---------------------------------------------------------------------------
   // State, timer and tallies

@@ -609,7 +609,7 @@ The sequencer states follow.
 ===  =================  ==============================================================
 
 The lock test counts, in every cycle ``c``, the unreliable positions among
-positions 0 to 31 of a valid vector in cycle ``c - 1`` on the tap that clock
+positions 0 to 31 of a valid vector in cycle ``c - 2`` on the tap that clock
 recovery selected in that cycle. A position ``p`` is unreliable when its
 reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
 ``t + B``::
@@ -625,7 +625,7 @@ in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
 decisions are judged on the slicer's own scale. This matters
 under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
 bank and differ from the levels of the preset. The tap selection, ``S``
-and ``A`` are those of cycle ``c - 3``, because they and then the bounds are
+and ``A`` are those of cycle ``c - 4``, because they and then the bounds are
 registered, and ``rst_n`` sets both bounds to 0.
 With derived thresholds, an inner symbol of the early tap is unreliable when
 ``y`` lies closer than ``(3 S) >> 3`` to a threshold.

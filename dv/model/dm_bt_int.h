@@ -222,7 +222,8 @@ typedef struct {
   int      rst_prev;
   int      owner_prev;
   int      count;                   // lock-test count of this cycle
-  int      count_next;              // flags of this cycle, counted in the next
+  int      count_next;              // flags of the cycle before, counted in the next
+  int      count_flags;             // flags of this cycle
   int64_t  step_p;                  // limited P of the update at this edge
 
   // link sequencer

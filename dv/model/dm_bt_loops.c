@@ -603,7 +603,8 @@ void bt_loops_edge(dm_bt_t *m) {
 
   int64_t det = detector(m, early, late, alpha);
   l->count = l->count_next;
-  l->count_next = lock_count(m, early, late);
+  l->count_next = m->rst_n ? l->count_flags : 0;
+  l->count_flags = lock_count(m, early, late);
 
   // sequencer requests of this cycle
   if (!l->external) {

@@ -115,6 +115,7 @@ module dm_seq_lock
   logic [               SYM_W-1:0]           tap_last;
   logic [               SYM_W-1:0]           carry_q;
   logic [SEQ_LOCK_POSITIONS-1:0]             far;
+  logic [SEQ_LOCK_POSITIONS-1:0]             flags_q;
   logic [      UNRELIABLE_W-1:0]             unreliable;
   logic [      UNRELIABLE_W-1:0]             count_q;
 
@@ -139,25 +140,34 @@ module dm_seq_lock
     end
   end
 
+  // The flags of a position are registered ahead of the popcount, so the
+  // count reaches the window sum one cycle later than the vector.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flags_q <= '0;
+      carry_q <= '0;
+    end else begin
+      for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
+        flags_q[p] <= tap_valid && (!tap_rel[p] || far[p]);
+      end
+      if (tap_valid) begin
+        carry_q <= tap_last;
+      end
+    end
+  end
+
   always_comb begin
     unreliable = '0;
     for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
-      unreliable += UNRELIABLE_W'(!tap_rel[p] || far[p]);
-    end
-    if (!tap_valid) begin
-      unreliable = '0;
+      unreliable += UNRELIABLE_W'(flags_q[p]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
-      carry_q <= '0;
     end else begin
       count_q <= unreliable;
-      if (tap_valid) begin
-        carry_q <= tap_last;
-      end
     end
   end
 

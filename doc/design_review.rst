@@ -82,3 +82,26 @@ S4    A saturated slice drives the skew trims of its neighbours   Medium    Neig
 S5    Re-enabling the output before the FIFO drains drops a beat  Medium    Writing starts only with the FIFO empty, and the first      ``stream`` unit test, ``reenable``
       within the contract and hides a gap                                   beat written after every start carries the gap bit
 ====  ==========================================================  ========  ==========================================================  ============================================================
+
+
+
+
+Code review of the complete lane
+================================
+
+A code review of the complete lane found the cases below. Each was checked
+in simulation, and the last column names the tests and runs that cover it.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+C2    With ``SLICER_CFG.MARGIN`` at its reset value of 16 on the  High      The lock test also counts a position whose ``y`` lies more  ``false_lock_p0..p2`` (reset margin, +-150 ppm),
+      short profile (scale 125), a lane locked while it slipped             than 5/8 of the level scale from the target of its          ``slip_freq`` (offset step after lock), ``slip_jump``
+      several codes per cycle. The slip sits in the frequency               decisions, with the slicer scale on the early tap and       (one-UI and half-UI jumps), ``acq_at_*``, ``host_relock``,
+      integrator, so the drift sum of ``P`` stays small, and few            ``L`` and ``alpha`` on the late tap, so it no longer rests  and ``make acq-model`` at the reset margin
+      flags are 0 at that margin                                            on the host's margins
+C3    Every lane of the eight-lane test locked in the first bin   Medium    The search is kept. The model sweep of ``make acq-model``   ``make acq-model`` (220 runs per profile, uniform phase and
+      at 8,624 cycles, and a failed search costs 22,528 cycles,             at full width and at the reset values locks every run       offset, both ends), ``acq_at_short_m27``,
+      so the lock time of the later bins and of a second search             within 31,264 cycles (median 16,927), and the one run that  ``acq_at_long_p148``, ``acq_at_jittery_p150``
+      was never shown against the limit                                     relocked during its acquisition still locked in that time
+====  ==========================================================  ========  ==========================================================  ============================================================

@@ -89,7 +89,7 @@ Code review of the complete lane
 
 A code review of the complete lane compared the RTL, the models and the
 testbenches with the requirements. Its findings are listed in the following
-table.
+table, with the tests and runs that cover each one.
 
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
@@ -101,6 +101,15 @@ C1    The four-state MLSE never uses its trellis memory. Every    High      Refe
       the BER target is met against a nearly memoryless
       reference. On the long profile a partial-response target
       takes away much of the FFE's noise enhancement.
+C2    With ``SLICER_CFG.MARGIN`` at its reset value of 16 on the  High      The lock test also counts a position whose ``y`` lies more  ``false_lock_p0..p2`` (reset margin, +-150 ppm),
+      short profile (scale 125), a lane locked while it slipped             than 5/8 of the level scale from the target of its          ``slip_freq`` (offset step after lock), ``slip_jump``
+      several codes per cycle. The slip sits in the frequency               decisions, with the slicer scale on the early tap and       (one-UI and half-UI jumps), ``acq_at_*``, ``host_relock``,
+      integrator, so the drift sum of ``P`` stays small, and few            ``L`` and ``alpha`` on the late tap, so it no longer rests  and ``make acq-model`` at the reset margin
+      flags are 0 at that margin                                            on the host's margins
+C3    Every lane of the eight-lane test locked in the first bin   Medium    The search is kept. The model sweep of ``make acq-model``   ``make acq-model`` (220 runs per profile, uniform phase and
+      at 8,624 cycles, and a failed search costs 22,528 cycles,             at full width and at the reset values locks every run       offset, both ends), ``acq_at_short_m27``,
+      so the lock time of the later bins and of a second search             within 31,264 cycles (median 16,927), and the one run that  ``acq_at_long_p148``, ``acq_at_jittery_p150``
+      was never shown against the limit                                     relocked during its acquisition still locked in that time
 C4    Clock recovery met 2.08 ns with only +6 ps on its           High      Update spread over two edges. The update edge registers     ``make synth-unit-cdr`` (+523 ps, was +6), ``make
       phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (55
       every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions with their depth, run by ``make elab`` and ``make

@@ -223,7 +223,8 @@ typedef struct {
   int      rst_prev;
   int      owner_prev;
   int      count;                   // lock-test count of this cycle
-  int      count_next;              // flags of this cycle, counted in the next
+  int      count_next;              // flags of the cycle before, counted in the next
+  int      count_flags;             // flags of this cycle
   int64_t  step_p;                  // limited P of the update at this edge
 
   // link sequencer
@@ -246,6 +247,13 @@ typedef struct {
   uint32_t acq_cycles;
   uint32_t lock_time;
   int      relock_irq;
+  int      lock_target[16];         // lock-test targets by (a, a'), from L and alpha
+  int      lock_limit;              // largest |y - t| of a reliable position
+  int      lock_sym;                // last symbol of the selected tap, a' of position 0
+  int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
+  int      lock_scale;              // scale and alpha registered for the bounds
+  int      lock_alpha;
+  int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
 
   // clock recovery
   int32_t  phase;                   // PH, 7.12 bits

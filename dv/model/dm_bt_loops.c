@@ -228,12 +228,47 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
   return bt_cdr_hold(l) ? 0 : det;
 }
 
-static int lock_count(const dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
-  const bt_vec_t *e = m->loop.late ? late : early;
-  if (!e) return 0;
-  const uint8_t *rel = m->loop.late ? e->rel : e->slicer_rel;
+// A position counts when its reliability flag is 0 or its FFE output lies
+// more than S - 3S/8 from the target of its decisions, with S and alpha the
+// slicer's scale and 0 on the early tap and L and alpha on the late tap.
+// The scale and alpha are registered and then the bounds, so the bounds use
+// the tap selection and values of two cycles before. The active SLICER_CFG
+// reaches the sequencer in the cycle after the apply, which the model has
+// already made here.
+static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
+  bt_loops_t *l = &m->loop;
+  int slicer_scale = l->lock_slicer_scale;
+  l->lock_slicer_scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
+  if (!m->rst_n) {
+    memset(l->lock_target, 0, sizeof(l->lock_target));
+    l->lock_limit = 0;
+    l->lock_sym = 0;
+    l->lock_scale = 0;
+    l->lock_alpha = 0;
+    return 0;
+  }
+
+  // positions 0 to 31 of the selected tap
+  const bt_vec_t *e = l->late ? late : early;
   int count = 0;
-  for (int p = 0; p < 32; p++) count += rel[p] == 0;
+  if (e) {
+    const uint8_t *rel = l->late ? e->rel : e->slicer_rel;
+    const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
+    int previous = l->lock_sym;
+    for (int p = 0; p < 32; p++) {
+      int error = e->y[p] - l->lock_target[(sym[p] & 3) << 2 | (previous & 3)];
+      count += rel[p] == 0 || error > l->lock_limit || error < -l->lock_limit;
+      previous = sym[p] & 3;
+    }
+    l->lock_sym = sym[m->lanes - 1] & 3;
+  }
+
+  // bounds for the next cycle, then the scale and alpha of this one
+  int scale = l->lock_scale, alpha = l->lock_alpha;
+  for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
+  l->lock_limit = scale - ((3 * scale) >> 3);
+  l->lock_scale = l->late ? l->scale_acc >> 8 : slicer_scale;
+  l->lock_alpha = l->late ? l->alpha_acc >> 8 : 0;
   return count;
 }
 
@@ -392,7 +427,7 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
   int win_mask = (1 << win_log2) - 1;
   int64_t total = l->window_sum + l->count;
   int64_t drift = l->drift_sum + l->step_p;
-  int64_t drift_limit = 4096 * (int64_t)BT_FIELD(r->seq_lock, BT_SEQ_DRIFT);
+  int64_t drift_limit = 4096 * (int64_t)l->lock_drift;
   int window_end = (l->timer & win_mask) == win_mask;
   int good = total <= BT_FIELD(r->seq_lock, BT_SEQ_THRESH) && drift <= drift_limit &&
              drift >= -drift_limit;
@@ -405,6 +440,9 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
   int lol_count = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_LOL_COUNT));
 
   if (l->acq_cycles != 0xFFFFFFFFu) l->acq_cycles++;
+
+  // DRIFT is registered in the lock test
+  l->lock_drift = m->rst_n ? BT_FIELD(r->seq_lock, BT_SEQ_DRIFT) : 0;
 
   l->first = 0;
   l->bin_first = 0;
@@ -612,7 +650,8 @@ void bt_loops_edge(dm_bt_t *m) {
 
   int64_t det = detector(m, early, late, alpha);
   l->count = l->count_next;
-  l->count_next = m->rst_n ? lock_count(m, early, late) : 0;
+  l->count_next = m->rst_n ? l->count_flags : 0;
+  l->count_flags = lock_count(m, early, late);
 
   // sequencer requests of this cycle
   if (!l->external) {

@@ -46,14 +46,29 @@ W32_TESTS := $(addprefix w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W3
 
 # ---- Tools -------------------------------------------------------------------
 
-# The unrolled MLSE chains make about 600 MB of C++ at full width. -O1 builds
-# it in about 40% less time than -O2 and runs the tests less than twice as
-# slowly, which is the better trade for CI.
+# Verilator only writes the C++, and the testbench's own makefile compiles
+# it afterwards. Verilator's memory (about 4 GB at full width) is then free
+# before the compilers start, and their make joins the job slots of the
+# calling make -j, or takes BUILD_JOBS when it runs alone. -O1 builds the
+# full-width lane in about 40% less time than -O2 and runs the tests less than
+# twice as slowly, which is the better trade for CI.
 VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
-VL_SIM_FLAGS   := --binary --assert --timing -Wno-fatal -fno-dfg \
-                  --x-assign unique --x-initial unique \
-                  -CFLAGS -O1 -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lm \
-                  --build-jobs $(BUILD_JOBS)
+SIM_VLT        := dv/sim/sim.vlt
+VL_GROUPS      ?= 8
+VL_SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -fno-dfg \
+                  --x-assign unique --x-initial unique $(SIM_VLT) --output-groups $(VL_GROUPS) \
+                  -CFLAGS -O1 -CFLAGS -I$(CURDIR)/sw -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lm
+vl_jobs         = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(BUILD_JOBS))
+
+# Arguments: top module, binary, options and sources, name in messages
+define vl_build
+@mkdir -p $(dir $(2))
+@rm -f $(2)
+@echo "build $(4)"
++@{ verilator $(VL_SIM_FLAGS) --top-module $(1) -Mdir $(dir $(2))obj -o $(abspath $(2)) $(3) \
+    && $(MAKE) --no-print-directory -C $(dir $(2))obj -f V$(1).mk $(vl_jobs); } > $(dir $(2))build.log 2>&1 \
+  || { tail -n 40 $(dir $(2))build.log; echo "build $(4): FAILED, log $(dir $(2))build.log"; exit 1; }
+endef
 RUN_FLAGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # LANES builds the lane testbench and the width-parameterized unit
@@ -67,7 +82,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint sims test test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -122,34 +137,21 @@ $(BUILD)/model/%.o: dv/model/%.c
 unit_model = $(if $(filter %.c,$(call f_all,$(1))),,$(if $(shell grep -l DPI-C $(call f_srcs,$(1))),$(MODEL_OBJS)))
 
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard $$(call f_all,dv/unit/$$*/files.f)) \
-                     $$(call unit_model,dv/unit/$$*/files.f)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build unit/$*"
-	+@verilator $(VL_SIM_FLAGS) $(call unit_width_opt,$*) --top-module tb_$* -Mdir $(@D)/obj -o $(abspath $@) \
-	  $(call f_opt,$<) $(abspath $(filter %.o,$^)) > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build unit/$*: FAILED, log $(@D)/build.log"; exit 1; }
+                     $$(call unit_model,dv/unit/$$*/files.f) $(SIM_VLT)
+	$(call vl_build,tb_$*,$@,$(call unit_width_opt,$*) $(call f_opt,$<) $(abspath $(filter %.o,$^)),unit/$*)
 
-$(BUILD)/lane/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
+# ---- Lane testbenches --------------------------------------------------------
+
+$(BUILD)/lane/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
                    $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build tb_lane"
-	+@verilator $(VL_SIM_FLAGS) $(LANE_WIDTH_OPT) --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
-	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
-	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane: FAILED, log $(@D)/build.log"; exit 1; }
+	$(call vl_build,tb_lane,$@,$(LANE_WIDTH_OPT) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane)
 
 # The long calibration runs use a second lane testbench at width 32.
-$(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
+$(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
                      $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build tb_lane at width 32"
-	+@verilator $(VL_SIM_FLAGS) +define+TB_LANES=32 --top-module tb_lane -Mdir $(@D)/obj -o $(abspath $@) \
-	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
-	  $(abspath $(MODEL_OBJS)) > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane at width 32: FAILED, log $(@D)/build.log"; exit 1; }
+	$(call vl_build,tb_lane,$@,+define+TB_LANES=32 $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane at width 32)
 
 # ---- Eight lanes -------------------------------------------------------------
 
@@ -157,30 +159,16 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) \
 # with the same seeds, side by side: once with the disturbances left out and
 # once with them. A third call compares the port digests of every lane of the
 # two runs up to that lane's own disturbance.
-# The lane is one module shared by the eight instances, and its C++ is about
-# 1 GB. Verilator exits before the C++ compiler starts, and the code is
-# compiled in eight groups with OCTAL_JOBS compilers. In make test the build
-# starts after the width-32 lane testbench, so that it runs beside the
-# full-width lane build only.
 OCTAL_F       := dv/octal/tb_octal.f
 OCTAL_SIM     := $(BUILD)/octal/sim
 OCTAL_FLAGS   := +SEED=7
 OCTAL_TIMEOUT ?= 3600
-OCTAL_JOBS    ?= 4
 OCTAL_DIR     := $(BUILD)/test/octal
 
-$(OCTAL_SIM): $(RTL_F) $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o \
-              $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)) dv/octal/*.svh) \
-              | $(OCTAL_AFTER)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build tb_octal"
-	+@{ verilator $(filter-out --binary,$(VL_SIM_FLAGS)) --cc --exe --main \
-	    --output-groups 8 --top-module tb_octal -Mdir $(@D)/obj -o $(abspath $@) \
-	    $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
-	    $(abspath $(BUILD)/model/dm_chan.o) \
-	  && $(MAKE) -C $(@D)/obj -f Vtb_octal.mk -j $(OCTAL_JOBS); } > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build tb_octal: FAILED, log $(@D)/build.log"; exit 1; }
+$(OCTAL_SIM): $(RTL_F) $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o $(SIM_VLT) \
+              $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)) dv/octal/*.svh)
+	$(call vl_build,tb_octal,$@,$(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
+	  $(abspath $(BUILD)/model/dm_chan.o),tb_octal)
 
 octal: $(OCTAL_SIM)
 	@rm -rf $(OCTAL_DIR)
@@ -188,10 +176,10 @@ octal: $(OCTAL_SIM)
 	@result=$$(cat $(OCTAL_DIR)/eight_lanes.res); echo "$$result  octal/eight_lanes"; \
 	[ "$$result" = PASS ]
 
-$(OCTAL_DIR)/quiet.res: FORCE
+$(OCTAL_DIR)/quiet.res: FORCE $(OCTAL_SIM)
 	@$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=0 +DIGEST=$(@:.res=.digest),$(OCTAL_TIMEOUT))
 
-$(OCTAL_DIR)/disturbed.res: FORCE
+$(OCTAL_DIR)/disturbed.res: FORCE $(OCTAL_SIM)
 	@$(call run_sim,$(OCTAL_SIM),$(OCTAL_FLAGS) +DISTURB=1 +DIGEST=$(@:.res=.digest),$(OCTAL_TIMEOUT))
 
 $(OCTAL_DIR)/eight_lanes.res: $(OCTAL_DIR)/quiet.res $(OCTAL_DIR)/disturbed.res
@@ -217,7 +205,17 @@ elif ! grep -q -E '^[[:space:]]*TEST PASSED[[:space:]]*$$' $$log; then echo "FAI
 else echo "PASS" > $@; fi
 endef
 
-$(BUILD)/test/unit/%.res: FORCE
+# Every run depends on its testbench, so make -j starts it as soon as that
+# build is done. A failed build leaves its runs without a result line, which
+# the summary reports as a failure. The unit and model runs take static
+# pattern rules, because make does not look for a missing binary through
+# a second pattern rule.
+MODEL_SIMS    := $(foreach m,$(MODEL_TESTS),$(BUILD)/model/test_$(m))
+MODEL_RESULTS := $(foreach m,$(MODEL_TESTS),$(BUILD)/test/model/$(m).res)
+UNIT_SIMS     := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
+UNIT_RESULTS  := $(foreach u,$(UNITS),$(BUILD)/test/unit/$(u).res)
+
+$(UNIT_RESULTS): $(BUILD)/test/unit/%.res: FORCE $(BUILD)/unit/%/sim
 	@$(call run_sim,$(BUILD)/unit/$*/sim,,$(UNIT_TIMEOUT))
 
 # C self-tests of the reference model
@@ -225,31 +223,44 @@ $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
 	@rm -f $@
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
-$(BUILD)/test/model/%.res: FORCE
+$(MODEL_RESULTS): $(BUILD)/test/model/%.res: FORCE $(BUILD)/model/test_%
 	@$(call run_sim,$(BUILD)/model/test_$*,,$(UNIT_TIMEOUT))
 
-$(BUILD)/test/%.res: FORCE
-	@$(call run_sim,$(BUILD)/lane/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(TESTS_LIST)),$(TEST_TIMEOUT))
+# A lane test is looked up in both lists, so a test of the width-32 list can
+# also be run alone on the lane testbench, as the mutant runs do.
+test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(TESTS_LIST) $(W32_LIST))
 
-$(BUILD)/test/w32/%.res: FORCE
-	@$(call run_sim,$(BUILD)/lane32/sim,$(shell awk '$$1 == "$*" { $$1 = ""; print }' $(W32_LIST)),$(W32_TIMEOUT))
+$(BUILD)/test/%.res: FORCE $(BUILD)/lane/sim
+	@$(call run_sim,$(BUILD)/lane/sim,$(call test_args,$*),$(TEST_TIMEOUT))
 
-MODEL_SIMS    := $(foreach m,$(MODEL_TESTS),$(BUILD)/model/test_$(m))
-MODEL_RESULTS := $(foreach m,$(MODEL_TESTS),$(BUILD)/test/model/$(m).res)
-UNIT_SIMS    := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/sim)
-UNIT_RESULTS := $(foreach u,$(UNITS),$(BUILD)/test/unit/$(u).res)
-TEST_RESULTS := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
+$(BUILD)/test/w32/%.res: FORCE $(BUILD)/lane32/sim
+	@$(call run_sim,$(BUILD)/lane32/sim,$(call test_args,$*),$(W32_TIMEOUT))
 
-# Every testbench is built first, the lane testbench once for all its tests.
+# An unknown test name must stop the lane testbench with an error that names
+# the test, and never crash it.
+$(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
+	@mkdir -p $(@D); log=$(@:.res=.log); \
+	rc=0; timeout -k 10 120 $(BUILD)/lane32/sim $(RUN_FLAGS) +TEST=no_such_test > $$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] || [ $$rc -ge 124 ]; then echo "FAIL exit status $$rc" > $@; \
+	elif ! grep -q "unknown test 'no_such_test'" $$log; then echo "FAIL no message naming the test" > $@; \
+	elif ! grep -q -x 'TEST FAILED' $$log; then echo "FAIL no TEST FAILED line" > $@; \
+	else echo "PASS" > $@; fi
+
+# Every testbench of make test
+sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(UNIT_SIMS) $(MODEL_SIMS)
+
+TEST_RESULTS  := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
+W32_RESULTS   := $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
+CHECK_NAMES   := $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
+                 tb/unknown_test octal/eight_lanes
+
 # Build failures are kept going (-k) and show up as failed tests.
 test: FORCE
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k test-builds OCTAL_AFTER=$(if $(W32_TESTS),$(BUILD)/lane32/sim) || true
-	@$(MAKE) --no-print-directory test-runs
+	@$(MAKE) --no-print-directory -k test-runs || true
 	@known=$$(sed -e 's/[[:space:]]*#.*//' $(KNOWN_LIST) 2>/dev/null | awk 'NF { print $$1 }'); \
 	pass=0; fail=0; kfail=0; kpass=0; bad=0; \
-	for name in $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
-	            octal/eight_lanes; do \
+	for name in $(CHECK_NAMES); do \
 	  result=$$(cat $(BUILD)/test/$$name.res 2>/dev/null || echo "FAIL no result"); \
 	  listed=0; grep -q -x -F "$$name" <<< "$$known" && listed=1; \
 	  if [ "$$result" = PASS ]; then \
@@ -269,11 +280,14 @@ test: FORCE
 	echo "$$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-test-builds: $(OCTAL_SIM) $(if $(TESTS),$(BUILD)/lane/sim) $(if $(W32_TESTS),$(BUILD)/lane32/sim) $(MODEL_SIMS) $(UNIT_SIMS)
-
-# The longest runs are started first
-test-runs: $(OCTAL_DIR)/eight_lanes.res $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res) \
-           $(MODEL_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS)
+# Make starts the prerequisites in this order as job slots come free, and a
+# build before the first run that needs it. The eight-lane chain is the
+# longest, then the full-width lane with its runs, then the width-32 lane
+# with the long calibration runs first.
+test-runs: $(OCTAL_DIR)/eight_lanes.res \
+           $(TEST_RESULTS) \
+           $(BUILD)/test/w32/cal_conv_p1.res $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
+           $(UNIT_RESULTS) $(MODEL_RESULTS)
 
 # ---- Elaboration -------------------------------------------------------------
 

@@ -151,6 +151,12 @@ package tb_tests_pkg;
     endfunction
 
     task finish();
+      // A name that matched no test has opened no channel, and a lane cycle
+      // would call the channel model without one, so the run stops here.
+      if (env.cycle == 0) begin
+        $display("TEST FAILED");
+        $fatal(1, "test '%s' ran no cycle", test);
+      end
       env.run(4);
       $display("SUMMARY vectors at ffe_out %0d, early tap %0d, mlse_out %0d, late tap %0d",
                env.sb.vectors_ffe, env.sb.vectors_early, env.sb.vectors_mlse, env.sb.vectors_late);

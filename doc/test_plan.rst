@@ -13,13 +13,58 @@ lane tests start the lane from random initial state with the bound checkers
 on, driven by the channel model at the phase the lane commands. ``make test``
 runs all of them on fixed seeds.
 
-The lane tests use the full-width lane, with two exceptions at a width of 32.
-The calibration convergence tests (``cal_conv_p0..p2``) take up to 1.3
-million cycles, so they run on a second lane testbench built at width 32
-(``dv/tests/tests_w32.list``). The calibration sees one sample per slice and
-vector at any width. The eight-lane test runs eight lanes at width 32,
-because eight full-width lanes do not fit the memory and time of the build
-machine.
+A lane test runs on the full-width lane only where it measures a target of
+the requirements. Every other lane test runs on a second lane testbench built
+at width 32 from the same RTL (section 2). The eight-lane test runs eight
+lanes at width 32, because eight full-width lanes do not fit the memory and
+time of the build machine.
+
+Lane widths
+===========
+
+The figures of the requirements are defined for the 224-way lane, so the
+tests that measure them run at full width (``dv/tests/tests.list``). The
+other lane tests check function, which does not depend on the width, and run
+on the lane built at width 32 (``dv/tests/tests_w32.list``), whose cycles
+are far cheaper. The loop tests program the search grid and gains for the
+width they run at, because the reset values suit width 224. The split is
+listed below.
+
+=====  ===========================================  ==========================================
+Width  Tests                                        Reason
+=====  ===========================================  ==========================================
+224    ``throughput``, ``throughput_relock``,       Throughput target: 224 symbols per cycle
+       ``path_switch``                              with no bubble through swaps, writes and
+                                                    relock
+224    ``latency``, ``latency_mlse``                Latency target
+224    ``bitexact_p0..p2``,                         Every FFE output, decision and beat of
+       ``bitexact_mlse_p0..p2``                     every position against the model at the
+                                                    product width
+224    ``ber_p0..p2``, ``ber_loops_p0..p2``         BER target
+224    ``acq_<profile>_m150``, ``_0``, ``_p150``    Acquisition target at both ends and the
+                                                    middle of the offset range, every profile
+32     ``acq_<profile>_<ppm>`` at -147, -100, -63,  Frequency search at offsets between the
+       -21, +21, +63, +100 and +147 ppm             ends, a function of the sequencer
+32     ``cal_conv_p0..p2``                          Up to 1.3 million cycles, calibration sees
+                                                    one sample per slice and vector at any
+                                                    width
+32     Every other lane test, and                   Function of the register file, stream,
+       ``tb/unknown_test``                          loops, sequencer, calibration and monitor
+32     ``octal/eight_lanes``, eight lanes           Independence of the lanes
+=====  ===========================================  ==========================================
+
+The acquisition target asks for lock within 60,000 cycles from any offset
+within +/-150 ppm. At full width it is measured on every profile at -150, 0
+and +150 ppm, which are the largest phase drifts each way and none. The eight
+runs at offsets in between check that the stepped search settles in the
+right bin between its ends. That is a property of the sequencer and of the
+grid the test programs, so they run at width 32, and their lock times are
+not target figures.
+
+A width-32 lane has one MLSE block and 32 FFE positions per vector, so it
+cannot show an effect that needs several blocks or positions in one vector.
+The full-width bit-exactness and BER tests compare every position with the
+model and cover those.
 
 Unit tests
 ==========
@@ -156,6 +201,9 @@ Test                      Content
                           the cycle of a relock or LOS event
 ``mon_saturation``        Counters deposited near their limit in the design and
                           the model, saturation, clear, ``rst_n``
+``tb/unknown_test``       An unknown ``+TEST`` name (``no_such_test``) stops the lane
+                          testbench with an error that names the test and a failed
+                          result, never with a crash
 ``octal/eight_lanes``     Eight ``dm_lane`` instances on one clock, each with its
                           own channel, APB port and sink, in an undisturbed and a
                           disturbed run of the same seeds side by side. Every lane

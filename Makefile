@@ -140,11 +140,41 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard $$(call f_all,dv/unit/$$*/fil
                      $$(call unit_model,dv/unit/$$*/files.f) $(SIM_VLT)
 	$(call vl_build,tb_$*,$@,$(call unit_width_opt,$*) $(call f_opt,$<) $(abspath $(filter %.o,$^)),unit/$*)
 
+# ---- MLSE block library ------------------------------------------------------
+
+# Verilator writes the code of an MLSE block once per instance, and the seven
+# blocks of the full-width lane came to 605 of its 638 MB of C++. The
+# full-width lane and the eight-lane testbench therefore link the block as a
+# library, built once from the RTL list behind the wrapper module that
+# Verilator writes for it. Their source list is the RTL list with the block's
+# own file swapped for that wrapper. The library is rebuilt when the package
+# or an MLSE file changes.
+MLSE_LIB_SRCS := rtl/pkg/dm_pkg.sv $(wildcard rtl/mlse/*.sv)
+MLSE_LIB_DIR  := $(BUILD)/mlse_lib
+MLSE_LIB      := $(MLSE_LIB_DIR)/libdm_mlse_block.a
+MLSE_LIB_F    := $(MLSE_LIB_DIR)/dm_lane.f
+MLSE_LIB_OPTS  = -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
+VL_LIB_FLAGS  := --cc --assert -Wno-fatal -fno-dfg --x-assign unique --x-initial unique $(SIM_VLT) \
+                 --output-groups $(VL_GROUPS) -CFLAGS -O1
+
+$(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build MLSE block library"
+	+@{ verilator $(VL_LIB_FLAGS) --lib-create dm_mlse_block --top-module dm_mlse_block -Mdir $(@D) \
+	    $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk $(vl_jobs); } \
+	  > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build MLSE block library: FAILED, log $(@D)/build.log"; exit 1; }
+
+$(MLSE_LIB_F): $(RTL_F)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block.sv > $@
+
 # ---- Lane testbenches --------------------------------------------------------
 
-$(BUILD)/lane/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+$(BUILD)/lane/sim: $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $(MLSE_LIB_F) $(MLSE_LIB) \
                    $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
-	$(call vl_build,tb_lane,$@,$(LANE_WIDTH_OPT) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+	$(call vl_build,tb_lane,$@,$(LANE_WIDTH_OPT) $(MLSE_LIB_OPTS) $(call f_opt,$(SVA_F)) \
 	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane)
 
 # The long calibration runs use a second lane testbench at width 32.
@@ -165,9 +195,9 @@ OCTAL_FLAGS   := +SEED=7
 OCTAL_TIMEOUT ?= 3600
 OCTAL_DIR     := $(BUILD)/test/octal
 
-$(OCTAL_SIM): $(RTL_F) $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o $(SIM_VLT) \
+$(OCTAL_SIM): $(SVA_F) $(OCTAL_F) $(BUILD)/model/dm_chan.o $(SIM_VLT) $(MLSE_LIB_F) $(MLSE_LIB) \
               $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(call f_all,$(OCTAL_F)) dv/octal/*.svh)
-	$(call vl_build,tb_octal,$@,$(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
+	$(call vl_build,tb_octal,$@,$(MLSE_LIB_OPTS) $(call f_opt,$(SVA_F)) $(call f_opt,$(OCTAL_F)) \
 	  $(abspath $(BUILD)/model/dm_chan.o),tb_octal)
 
 octal: $(OCTAL_SIM)

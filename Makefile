@@ -310,13 +310,18 @@ test: FORCE
 	echo "$$pass passed, $$fail failed"; \
 	[ $$bad -eq 0 ]
 
-# Make starts the prerequisites in this order as job slots come free, and a
+# Make starts the prerequisites in this order as job slots come free, each
 # build before the first run that needs it. The eight-lane chain is the
-# longest, then the full-width lane with its runs, then the width-32 lane
-# with the long calibration runs first.
-test-runs: $(OCTAL_DIR)/eight_lanes.res \
-           $(TEST_RESULTS) \
-           $(BUILD)/test/w32/cal_conv_p1.res $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
+# longest, then the runs measured to take longest, so that no long run is
+# left to start at the end.
+LONG_RUNS := $(OCTAL_DIR)/eight_lanes.res \
+             $(filter $(W32_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS), \
+               $(BUILD)/test/w32/cal_conv_p1.res $(BUILD)/test/unit/tical.res \
+               $(BUILD)/test/ber_loops_p0.res $(BUILD)/test/acq_long_p150.res \
+               $(BUILD)/test/acq_jittery_p150.res $(BUILD)/test/w32/cal_conv_p0.res \
+               $(BUILD)/test/w32/cal_conv_p2.res)
+
+test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
            $(UNIT_RESULTS) $(MODEL_RESULTS)
 
 # ---- Elaboration -------------------------------------------------------------

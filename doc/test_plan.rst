@@ -41,10 +41,7 @@ Width  Tests                                        Reason
        ``bitexact_mlse_p0..p2``                     every position against the model at the
                                                     product width
 224    ``ber_p0..p2``, ``ber_loops_p0..p2``         BER target
-224    ``acq_<profile>_m150``, ``_0``, ``_p150``    Acquisition target at both ends and the
-                                                    middle of the offset range, every profile
-32     ``acq_<profile>_<ppm>`` at -147, -100, -63,  Frequency search at offsets between the
-       -21, +21, +63, +100 and +147 ppm             ends, a function of the sequencer
+224    ``acq_<profile>_<ppm>``, all 17 runs         Acquisition target
 32     ``cal_conv_p0..p2``                          Up to 1.3 million cycles, calibration sees
                                                     one sample per slice and vector at any
                                                     width
@@ -53,13 +50,12 @@ Width  Tests                                        Reason
 32     ``octal/eight_lanes``, eight lanes           Independence of the lanes
 =====  ===========================================  ==========================================
 
-The acquisition target asks for lock within 60,000 cycles from any offset
-within +/-150 ppm. At full width it is measured on every profile at -150, 0
-and +150 ppm, which are the largest phase drifts each way and none. The eight
-runs at offsets in between check that the stepped search settles in the
-right bin between its ends. That is a property of the sequencer and of the
-grid the test programs, so they run at width 32, and their lock times are
-not target figures.
+The acquisition runs all stay at full width. The eight runs between the
+offset ends were tried at width 32, and all passed, but there the phase
+drift per cycle is seven times smaller, and seven of them locked in the
+first search bin (8,630 cycles). They would no longer exercise the stepped
+search at the drift of the product, and at full width the eight runs cost
+only a few CPU minutes in all.
 
 A width-32 lane has one MLSE block and 32 FFE positions per vector, so it
 cannot show an effect that needs several blocks or positions in one vector.

@@ -2,14 +2,20 @@
 # =============================================================================
 # draw.sh : draw one-line RTL mutants into the mutant table
 # =============================================================================
-# Usage: dv/mutants/draw.sh [count] [unit...]
+# Usage: dv/mutants/draw.sh [-s seed] [count] [unit...]
 # Naming units draws only from their folders under rtl/, which is how a new
-# unit's share joins the table. Rows are only ever appended. A line already in the table is not drawn again,
-# and each draw seeds its shuffle from the number of rows already present.
+# unit's share joins the table. Rows are only ever appended, and a line
+# already in the table is not drawn again. Without -s the shuffle is seeded
+# from the number of rows already present, as the first draws were.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
+seed=""
+if [[ ${1:-} == -s ]]; then
+  seed=$2
+  shift 2
+fi
 count=${1:-30}
 units=("${@:2}")
 table=dv/mutants/mutants.tsv
@@ -24,12 +30,12 @@ if [[ ! -f $table ]]; then
 # The test column names the test that must catch it (unit/<name> for a unit
 # testbench). Rows are added by draw.sh only; a row leaves the table only when
 # it no longer builds or its line is gone.
-id	unit	file	line	old	new	test
+id	unit	file	line	old	new	test	origin
 EOF
 fi
 
 rows=$(grep -c -v -P '^(#|id\t)' "$table" || true)
-seed="dm_lane mutants $rows"
+[[ -n $seed ]] || seed="dm_lane mutants $rows"
 random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
 }
@@ -39,6 +45,8 @@ random_source() {
 # One candidate per line: file, line number, class (control or data), text.
 # Declarations, comments, loop headers, generate conditions and lines no
 # operator can change are left out, because their mutants fail to elaborate.
+# A line whose text occurs twice in its file is left out too, because run.sh
+# finds a moved line by its text.
 candidates=$(
   for dir in rtl/*/; do
     unit=$(basename "$dir")
@@ -47,29 +55,34 @@ candidates=$(
     for file in "$dir"*.sv; do
       [[ -f $file ]] || continue
       awk -v file="$file" '
-        { text = $0; sub(/\/\/.*/, "", text) }
+        {
+          text = $0; sub(/\/\/.*/, "", text)
+          bare = text; sub(/^[ \t]+/, "", bare); sub(/[ \t]+$/, "", bare)
+          seen[bare]++
+        }
         text ~ /^[ \t]*$/ { next }
         text ~ /begin : g_/ { next }
         text ~ /^[ \t]*(module|endmodule|import|input|output|inout|logic|wire|localparam|parameter|typedef|genvar|function|endfunction|end|begin|else begin|for)([^a-zA-Z0-9_]|$)/ { next }
         text !~ /(if \(| == | != | < | > | >= | \+ | - |1\047b[01]|[^a-zA-Z0-9_.]\047[01]|&&|\|\|)/ { next }
         {
           class = (text ~ /(if \(|case|\?|state|valid|ready|enable|_en[^a-zA-Z0-9_]|commit|lock|pending|count|strobe|rst_n|clear|start|done|full|empty)/) ? "control" : "data"
-          sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
-          printf "%s\t%d\t%s\t%s\n", file, NR, class, text
-        }' "$file"
+          found[++n] = sprintf("%s\t%d\t%s\t%s", file, NR, class, bare)
+          key[n] = bare
+        }
+        END { for (i = 1; i <= n; i++) if (seen[key[i]] == 1) print found[i] }' "$file"
     done
   done | awk -F'\t' -v table="$table" '
     BEGIN { while ((getline row < table) > 0) { split(row, f, "\t"); used[f[3] ":" f[4]] = 1 } }
     !used[$1 ":" $2]'
 )
 
-# ---- Draw --------------------------------------------------------------------
+# ---- Shuffle -----------------------------------------------------------------
 
+# Each class is shuffled whole and walked in order until enough of its lines
+# take a fault, so a line no operator changes does not shorten the draw.
 half=$(( (count + 1) / 2 ))
-drawn=$(
-  grep -P '\tcontrol\t' <<< "$candidates" | shuf -n "$half" --random-source=<(random_source) || true
-  grep -P '\tdata\t' <<< "$candidates" | shuf -n "$(( count - half ))" --random-source=<(random_source) || true
-)
+control=$(grep -P '\tcontrol\t' <<< "$candidates" | shuf --random-source=<(random_source) || true)
+data=$(grep -P '\tdata\t' <<< "$candidates" | shuf --random-source=<(random_source) || true)
 
 # ---- Operators ---------------------------------------------------------------
 
@@ -112,16 +125,23 @@ default_test() {
 
 next=$(( rows + 1 ))
 added=0
-while IFS=$'\t' read -r file line class text; do
-  [[ -n $file ]] || continue
-  pick=$(printf '%s:%s' "$file" "$line" | cksum | cut -d' ' -f1)
-  new=$(mutate "$text" "$pick") || continue
-  unit=$(cut -d/ -f2 <<< "$file")
-  printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
-    "$(default_test "$unit")" >> "$table"
-  echo "m$(printf '%03d' "$next") $class $file:$line"
-  next=$(( next + 1 ))
-  added=$(( added + 1 ))
-done <<< "$drawn"
+take() {
+  local wanted=$1 taken=0 file line class text pick new unit
+  while IFS=$'\t' read -r file line class text; do
+    (( taken < wanted )) || break
+    [[ -n $file ]] || continue
+    pick=$(printf '%s:%s' "$file" "$line" | cksum | cut -d' ' -f1)
+    new=$(mutate "$text" "$pick") || continue
+    unit=$(cut -d/ -f2 <<< "$file")
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tdraw %s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
+      "$(default_test "$unit")" "$seed" >> "$table"
+    echo "m$(printf '%03d' "$next") $class $file:$line"
+    next=$(( next + 1 ))
+    taken=$(( taken + 1 ))
+    added=$(( added + 1 ))
+  done
+}
+take "$half" <<< "$control"
+take "$(( count - half ))" <<< "$data"
 
-echo "$added rows added to $table; check the test column before the first run"
+echo "$added rows added to $table with seed '$seed'; check the test column before the first run"

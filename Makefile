@@ -67,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants clean FORCE
+.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points acq-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -114,6 +114,8 @@ $(BUILD)/model/%.o: dv/model/%.c
 	gcc $(MODEL_CFLAGS) -MMD -c -o $@ $<
 
 -include $(MODEL_OBJS:.o=.d)
+
+model: $(MODEL_OBJS)
 
 # Missing sources are left to the compiler, which names them in the build log.
 # A unit testbench that imports DPI functions and names no C file in its list

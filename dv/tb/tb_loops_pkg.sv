@@ -210,6 +210,7 @@ package tb_loops_pkg;
         "seq_timeouts":      t_seq_timeouts();
         "seq_resets":        t_seq_resets();
         "throughput_relock": t_throughput_relock();
+        "alpha_adapt":       t_alpha_adapt();
         default:             tb_log::error($sformatf("unknown loop test '%s'", test));
       endcase
       env.watch_pi = 0;
@@ -942,6 +943,37 @@ package tb_loops_pkg;
         tb_log::error("adaptation updated in fewer than half the cycles");
       measure_data(1000000, "drift, last window", 1.0e-3);
       check_still_locked("after the drift run");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // alpha_adapt
+    // -------------------------------------------------------------------------
+    // ALPHA_EN is set only after the lock and with a target step of a quarter
+    // code, so that scale and alpha often step in the same update. The
+    // scoreboard and the adaptation checker judge every cycle. The test itself
+    // checks only that alpha moved.
+    task t_alpha_adapt();
+      int unsigned word;
+      int          previous;
+      int          moves = 0;
+      bit          locked;
+
+      bring_up(0, 0.0, 1, 1);
+      acquire("alpha_adapt acquisition", locked);
+      if (!locked) return;
+
+      env.write(ADDR_ADAPT_CTRL, adapt_ctrl(0, 1, 12, 2, 8));
+      env.read(ADDR_ADAPT_TARGET, word);
+      previous = take(word, 16, 8);
+      for (int i = 0; i < 200; i++) begin
+        env.run(100);
+        env.read(ADDR_ADAPT_TARGET, word);
+        if (take(word, 16, 8) != previous) moves++;
+        previous = take(word, 16, 8);
+      end
+      tb_log::figure($sformatf("alpha_adapt: ADAPT_TARGET.ALPHA changed in %0d of 200 readings, last %0d",
+                               moves, previous));
+      if (moves == 0) tb_log::error("ADAPT_TARGET.ALPHA never moved with ALPHA_EN set");
     endtask
 
     // -------------------------------------------------------------------------

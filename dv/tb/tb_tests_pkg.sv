@@ -104,7 +104,8 @@ package tb_tests_pkg;
         "ber_loops_p1":    t_ber_loops(1);
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
-        "host_relock", "seq_timeouts", "seq_resets", "throughput_relock": t_loops();
+        "host_relock", "seq_timeouts", "seq_resets", "throughput_relock",
+        "alpha_adapt": t_loops();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();
           else if (test.substr(0, 3) == "mon_") t_mon();

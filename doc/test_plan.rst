@@ -53,7 +53,8 @@ Test            Content
 ``tical``       TI-ADC calibration with the ingress and the channel model in a
                 closed loop, against a cycle model: convergence from random
                 mismatches on the three profiles, trim and gain means over a
-                long run, a saturated slice, LOS, override and freeze
+                long run, a saturated slice, LOS, override with gaps in the
+                sample valid, and freeze
 ``monitor``     Histogram, SNR estimate, disagreement and event counters
                 against a cycle model, saturation, snapshot under traffic,
                 clear against an event in the same cycle
@@ -135,6 +136,9 @@ Test                      Content
                           an access in the first cycle after each
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
+``alpha_adapt``           MLSE target adaptation with ``ADAPT_CTRL.ALPHA_EN`` set
+                          after the lock and a quarter-code target step, scale and
+                          alpha stepping in the same update, alpha seen to move
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
                           with the lane's own loops, residuals of the datasheet
                           table within its cycles, BER at most twice that of the

@@ -32,6 +32,9 @@
 #define SAT_COUNT_NEVER 0xFFFF
 #define SAT_COUNT_RESET 256
 
+// One raw vector in this many is driven invalid in the manual stage
+#define GAP_PERIOD      29
+
 typedef struct {
   int    profile;
   int    decided;
@@ -676,7 +679,11 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
   for (int s = 0; s < SLICES; s++) trims[s] = get_signed(trim_port, 6 * s, 6);
   dm_chan_step(chan, 0, trims, raw);
   for (int p = 0; p < lanes; p++) put_bits(sample, 8 * p, 8, (uint8_t)raw[p]);
-  *valid = 1;
+  // Gaps in valid are kept to the manual stage. Dropped vectors cost the
+  // converged checks some margin, and the reset a few stages later reloads
+  // the state, so the clamp coverage of the later stages is kept. A fixed
+  // beat leaves the random draws as they were.
+  *valid = stage != STAGE_MANUAL || cycle % GAP_PERIOD != 0;
   *rst_n = applied.rst_n;
 
   // Settings

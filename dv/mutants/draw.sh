@@ -25,11 +25,19 @@ excluded="pkg if common top checkers lint"
 
 if [[ ! -f $table ]]; then
   cat > "$table" << 'EOF'
-# Mutant table. Every row is a deliberate bug, applied by dv/mutants/run.sh to
-# a copy of the tree under build/mutants/<id> and never to the tree itself.
-# The test column names the test that must catch it (unit/<name> for a unit
-# testbench). Rows are added by draw.sh only; a row leaves the table only when
-# it no longer builds or its line is gone.
+# Mutant table. Every row is a deliberate test bug: one fault planted on one
+# line of the RTL to show that a test catches it. dv/mutants/run.sh applies it
+# to a copy of the tree under build/mutants/<id>, never to the tree itself,
+# and runs the test of the row (unit/<name> for a unit testbench, otherwise a
+# lane test on the lane testbench at width 32).
+# The origin column tells how the line was chosen. A "draw" row comes from
+# draw.sh with the seed that follows the word. A "hand" row was picked by hand
+# among the candidate lines of draw.sh, with the fault draw.sh plants there.
+# run.sh does not read the column.
+# When the line of a row no longer holds the old text, run.sh takes the one
+# line of the same file that does and reports the move. With no such line, or
+# more than one, the row is "line gone". A row leaves the table only when it
+# no longer builds or its line is gone, and later draws only add rows.
 id	unit	file	line	old	new	test	origin
 EOF
 fi

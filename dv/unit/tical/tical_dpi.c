@@ -35,6 +35,9 @@
 #define SAT_LEVEL_NONE  255     // no corrected sample reaches it, so only rail codes hit
 #define INGRESS_CYCLES  4       // raw vector driven in call k is at the unit input in call k + 4
 
+// One raw vector in this many is driven invalid in the manual stage
+#define GAP_PERIOD      29
+
 typedef struct {
   int    profile;
   int    decided;
@@ -699,7 +702,12 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
   rail_ring[cycle % INGRESS_CYCLES] = 0;
   for (int s = 0; s < SLICES; s++)
     if (raw[s] == 127 || raw[s] == -128) rail_ring[cycle % INGRESS_CYCLES] |= 1u << s;
-  *valid = 1;
+
+  // Gaps in valid are kept to the manual stage. Dropped vectors cost the
+  // converged checks some margin, and the reset a few stages later reloads
+  // the state, so the clamp coverage of the later stages is kept. A fixed
+  // beat leaves the random draws as they were.
+  *valid = stage != STAGE_MANUAL || cycle % GAP_PERIOD != 0;
   *rst_n = applied.rst_n;
 
   // Settings

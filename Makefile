@@ -166,7 +166,7 @@ MLSE_LIB_SRCS := rtl/pkg/dm_pkg.sv $(wildcard rtl/mlse/*.sv)
 MLSE_LIB_DIR  := $(BUILD)/mlse_lib
 MLSE_LIB      := $(MLSE_LIB_DIR)/libdm_mlse_block.a
 MLSE_LIB_F    := $(MLSE_LIB_DIR)/dm_lane.f
-MLSE_LIB_OPTS  = -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
+MLSE_LIB_OPTS  = +define+DM_MLSE_LIB -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
 VL_LIB_FLAGS  := --cc --assert -Wno-fatal -fno-dfg --x-assign unique --x-initial unique $(SIM_VLT) \
                  --output-groups $(VL_GROUPS) -CFLAGS -O1
 

@@ -23,5 +23,10 @@ bind dm_mlse dm_mlse_checker #(
     .merges    (csr.mlse_merges),
     .vectors   (csr.mlse_vectors),
     .out_merges(merges),
+`ifndef DM_MLSE_LIB
     .stage_pm  (g_block[0].u_block.stage_pm)
+`else
+    // A block linked from the library has no reachable internals
+    .stage_pm  ('{default: '0})
+`endif
 );

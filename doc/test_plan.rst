@@ -13,13 +13,14 @@ lane tests start the lane from random initial state with the bound checkers
 on, driven by the channel model at the phase the lane commands. ``make test``
 runs all of them on fixed seeds.
 
-The lane tests use the full-width lane, with two exceptions at a width of 32.
+The lane tests use the full-width lane, with three exceptions at a width of 32.
 The calibration convergence tests (``cal_conv_p0..p2``) take up to 1.3
 million cycles, so they run on a second lane testbench built at width 32
 (``dv/tests/tests_w32.list``). The calibration sees one sample per slice and
-vector at any width. The eight-lane test runs eight lanes at width 32,
-because eight full-width lanes do not fit the memory and time of the build
-machine.
+vector at any width. The clock recovery limit test (``cdr_limits``) runs on
+the same testbench, because only the width-32 lane runs leave coverage
+counts. The eight-lane test runs eight lanes at width 32, because eight
+full-width lanes do not fit the memory and time of the build machine.
 
 Unit tests
 ==========
@@ -139,6 +140,11 @@ Test                      Content
                           or above their reach, lock with the MLSE off, and a
                           search far beyond the frequency range at the largest
                           loop gains, against the model in every cycle
+``cdr_limits``            Detector offset at 32767 and at -32768 with the largest
+                          loop gains, ``F`` on each rail and straight from one to
+                          the other, every ``pi_code`` move exactly ``MAX_STEP``,
+                          rail and phase held under ``FREEZE``, relock off the
+                          rails at the usual gains, at width 32
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
                           adaptation ownership, every adaptation and level field
                           at reset, the lane's learned level table, ``alpha``

@@ -210,6 +210,7 @@ package tb_loops_pkg;
         "seq_timeouts":      t_seq_timeouts();
         "seq_resets":        t_seq_resets();
         "seq_limits":        t_seq_limits();
+        "cdr_limits":        t_cdr_limits();
         "throughput_relock": t_throughput_relock();
         default:             tb_log::error($sformatf("unknown loop test '%s'", test));
       endcase
@@ -1215,6 +1216,139 @@ package tb_loops_pkg;
       set_thresh('hffff);
       env.write(ADDR_SEQ_CMD, 1);
       env.run(4000);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // cdr_limits
+    // -------------------------------------------------------------------------
+    localparam int FREQ_RAIL_HIGH = 32767;
+    localparam int FREQ_RAIL_LOW  = -32768;
+    localparam int OFFSET_HIGH    = 32767;
+    localparam int OFFSET_LOW     = -32768;
+
+    function automatic int signed16(int unsigned word);
+      return int'(signed'(word[15:0]));
+    endfunction
+
+    // While the step is clamped, every move of pi_code is MAX_STEP codes in
+    // the direction of the offset
+    task check_clamped_steps(int direction, int cycles, string what);
+      int last;
+      int moves = 0;
+      env.wait_apb();
+      last = int'(vif.pi_code);
+      repeat (cycles) begin
+        int code;
+        env.step();
+        code = int'(vif.pi_code);
+        if (code != last) begin
+          int expected = (last + direction * max_step) & ((1 << PI_W) - 1);
+          moves++;
+          if (code != expected)
+            tb_log::error($sformatf("%s: pi_code moved from %0d to %0d, clamped step gives %0d",
+                                    what, last, code, expected));
+        end
+        last = code;
+      end
+      tb_log::info($sformatf("%s: %0d clamped moves in %0d cycles", what, moves, cycles));
+      if (moves < cycles / 32)
+        tb_log::error($sformatf("%s: only %0d moves of pi_code in %0d cycles", what, moves,
+                                cycles));
+    endtask
+
+    task check_freq_rail(int rail, string what);
+      int unsigned word;
+      env.read(ADDR_CDR_FREQ, word);
+      if (signed16(word) != rail)
+        tb_log::error($sformatf("%s: CDR_FREQ %0d, rail %0d (model %0d)", what, signed16(word),
+                                rail, tb_bt_cdr_freq()));
+    endtask
+
+    // The fast sequencer on the design channel of profile 0. The ideal
+    // channel gives a detector sum of exactly 0 at every phase, which leaves
+    // S at 16 times the offset, one short of the range of P.
+    task bring_up_fast_design(int dwell, int lock_good, int train, int mlse_windows);
+      adapt_owner = 0;
+      mlse        = 1;
+      open(0, point(0), 0.0);
+      reset_lane(1);
+      design_set(CURSOR, preset, scale);
+      preset_cursor = CURSOR;
+      shadow        = preset;
+      shadow_cursor = CURSOR;
+      alpha         = 0;
+      program_host();
+      env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
+                tb_regs::field("SLICER_CFG.MARGIN", 511));
+      env.write(tb_regs::MLSE_CFG, tb_regs::field("MLSE_CFG.MARGIN", 2047) |
+                tb_regs::field("MLSE_CFG.SHIFT", 3));
+      env.write(tb_regs::UPDATE, APPLY);
+      fast_config(dwell, lock_good, train, mlse_windows, 'hffff);
+    endtask
+
+    // The detector offset at either end of its range, with every gain shift
+    // 0 and 16 cycles per update, drives S past the range of P and F to a
+    // rail at the first update, and P + N F' far beyond 4096 MAX_STEP.
+    // Going straight from one sign to the other takes F from rail to rail.
+    task t_cdr_limits();
+      int          offsets[2] = '{OFFSET_HIGH, OFFSET_LOW};
+      int          rails[2] = '{FREQ_RAIL_HIGH, FREQ_RAIL_LOW};
+      int unsigned gains;
+      int unsigned word;
+      int unsigned relocks;
+      int          state;
+      int          cause;
+      int          bin_index;
+      bit          seen;
+
+      // Lock on the design channel
+      max_step = 63;
+      bring_up_fast_design(4, 4, 4, 4);
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 4, max_step));
+      enable_lane();
+      wait_state(SEQ_LOCKED, 5000, "lock before the offsets", seen);
+      if (!seen) return;
+      env.read(ADDR_CDR_GAIN, gains);
+      env.write(ADDR_CDR_GAIN, cdr_gain(0, 0, 0, 0));
+
+      // Both rails
+      foreach (offsets[i]) begin
+        string what = $sformatf("CDR_OFFSET %0d", offsets[i]);
+        env.write(ADDR_CDR_OFFSET, offsets[i] & 'hffff);
+        env.run(64);
+        check_freq_rail(rails[i], what);
+        check_clamped_steps(offsets[i] > 0 ? 1 : -1, 640, what);
+        check_freq_rail(rails[i], {what, ", held"});
+      end
+
+      // Freeze on the low rail holds F and PH
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(1, 4, max_step));
+      env.run(64);
+      env.read(ADDR_CDR_PHASE, word);
+      check_freq_rail(FREQ_RAIL_LOW, "frozen");
+      env.run(256);
+      env.read_check(ADDR_CDR_PHASE, word, "CDR_PHASE frozen at the rail");
+      check_freq_rail(FREQ_RAIL_LOW, "frozen, held");
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 4, max_step));
+      check_clamped_steps(-1, 320, "unfrozen");
+
+      // Release through a relock at the usual gains
+      env.write(ADDR_CDR_OFFSET, 0);
+      env.write(ADDR_CDR_GAIN, gains);
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(0, 2, max_step));
+      env.write(ADDR_SEQ_CMD, 1);
+      wait_state(SEQ_LOCKED, 5000, "lock after the offsets", seen);
+      if (!seen) return;
+      env.run(2000);
+      wait_state(SEQ_LOCKED, 100, "still locked", seen);
+      env.read(ADDR_CDR_FREQ, word);
+      read_status(state, cause, bin_index);
+      read_relocks(relocks);
+      tb_log::info($sformatf("released: CDR_FREQ %0d (model %0d), %0d relocks", signed16(word),
+                             tb_bt_cdr_freq(), relocks));
+      if (signed16(word) == FREQ_RAIL_HIGH || signed16(word) == FREQ_RAIL_LOW)
+        tb_log::error($sformatf("CDR_FREQ %0d still on a rail after the release",
+                                signed16(word)));
     endtask
 
     // -------------------------------------------------------------------------

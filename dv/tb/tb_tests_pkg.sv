@@ -104,7 +104,8 @@ package tb_tests_pkg;
         "ber_loops_p1":    t_ber_loops(1);
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
-        "host_relock", "seq_timeouts", "seq_resets", "seq_limits", "throughput_relock":
+        "host_relock", "seq_timeouts", "seq_resets", "seq_limits", "cdr_limits",
+        "throughput_relock":
         t_loops();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();

@@ -141,10 +141,11 @@ Test                      Content
                           search far beyond the frequency range at the largest
                           loop gains, against the model in every cycle
 ``cdr_limits``            Detector offset at 32767 and at -32768 with the largest
-                          loop gains, ``F`` on each rail and straight from one to
-                          the other, every ``pi_code`` move exactly ``MAX_STEP``,
-                          rail and phase held under ``FREEZE``, relock off the
-                          rails at the usual gains, at width 32
+                          loop gains on the design channel of profile 0, ``F`` on
+                          each rail and straight from one to the other, ``P`` and
+                          the step in their clamps, ``pi_code`` moved by exactly
+                          ``MAX_STEP`` at every update, rail and phase held under
+                          ``FREEZE``, relock off the rails at the usual gains
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
                           adaptation ownership, every adaptation and level field
                           at reset, the lane's learned level table, ``alpha``

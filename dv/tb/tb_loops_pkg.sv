@@ -1230,8 +1230,8 @@ package tb_loops_pkg;
       return int'(signed'(word[15:0]));
     endfunction
 
-    // While the step is clamped, every move of pi_code is MAX_STEP codes in
-    // the direction of the offset
+    // While the step is clamped, every update moves pi_code by exactly
+    // MAX_STEP codes in the direction of the offset
     task check_clamped_steps(int direction, int cycles, string what);
       int last;
       int moves = 0;
@@ -1251,7 +1251,7 @@ package tb_loops_pkg;
         last = code;
       end
       tb_log::info($sformatf("%s: %0d clamped moves in %0d cycles", what, moves, cycles));
-      if (moves < cycles / 32)
+      if (moves < cycles / 16 - 1)
         tb_log::error($sformatf("%s: only %0d moves of pi_code in %0d cycles", what, moves,
                                 cycles));
     endtask
@@ -1264,9 +1264,9 @@ package tb_loops_pkg;
                                 rail, tb_bt_cdr_freq()));
     endtask
 
-    // The fast sequencer on the design channel of profile 0. The ideal
-    // channel gives a detector sum of exactly 0 at every phase, which leaves
-    // S at 16 times the offset, one short of the range of P.
+    // The fast sequencer on the design channel of profile 0. Sixteen times
+    // the offset alone stays within the range of P, so the detector has to
+    // add to it, and on the ideal channel its sum is too small to do so.
     task bring_up_fast_design(int dwell, int lock_good, int train, int mlse_windows);
       adapt_owner = 0;
       mlse        = 1;
@@ -1296,9 +1296,6 @@ package tb_loops_pkg;
       int unsigned gains;
       int unsigned word;
       int unsigned relocks;
-      int          state;
-      int          cause;
-      int          bin_index;
       bit          seen;
 
       // Lock on the design channel
@@ -1342,10 +1339,8 @@ package tb_loops_pkg;
       env.run(2000);
       wait_state(SEQ_LOCKED, 100, "still locked", seen);
       env.read(ADDR_CDR_FREQ, word);
-      read_status(state, cause, bin_index);
       read_relocks(relocks);
-      tb_log::info($sformatf("released: CDR_FREQ %0d (model %0d), %0d relocks", signed16(word),
-                             tb_bt_cdr_freq(), relocks));
+      tb_log::info($sformatf("released: CDR_FREQ %0d, %0d relocks", signed16(word), relocks));
       if (signed16(word) == FREQ_RAIL_HIGH || signed16(word) == FREQ_RAIL_LOW)
         tb_log::error($sformatf("CDR_FREQ %0d still on a rail after the release",
                                 signed16(word)));

@@ -41,7 +41,8 @@ Width  Tests                                        Reason
        ``bitexact_mlse_p0..p2``                     every position against the model at the
                                                     product width
 224    ``ber_p0..p2``, ``ber_loops_p0..p2``         BER target
-224    ``acq_<profile>_<ppm>``, all 17 runs         Acquisition target
+224    ``acq_<profile>_<ppm>``, all 17 runs,        Acquisition target
+       and ``acq_at_*``
 32     ``cal_conv_p0..p2``                          Up to 1.3 million cycles, calibration sees
                                                     one sample per slice and vector at any
                                                     width
@@ -181,6 +182,12 @@ Test                      Content
                           or above their reach, lock with the MLSE off, and a
                           search far beyond the frequency range at the largest
                           loop gains, against the model in every cycle
+``cdr_limits``            Detector offset at 32767 and at -32768 with the largest
+                          loop gains on the design channel of profile 0, ``F`` on
+                          each rail and straight from one to the other, ``P`` and
+                          the step in their clamps, ``pi_code`` moved by exactly
+                          ``MAX_STEP`` at every update, rail and phase held under
+                          ``FREEZE``, relock off the rails at the usual gains
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
                           adaptation ownership, every adaptation and level field
                           at reset, the lane's learned level table, ``alpha``

@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, simulation, elaboration and synthesis of the lane
+# Makefile : lint, simulation, synthesis and layout of the lane
 # =============================================================================
 
 SHELL         := /bin/bash
@@ -67,7 +67,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe snr-points mlse-scale acq-model mutants clean FORCE
+.PHONY: octal ci lint test test-builds test-runs elab synth synth-acs synth-mlse synth-level synth-ffe pnr snr-points mlse-scale acq-model mutants clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -457,6 +457,62 @@ FFE_SLICE_SRCS := $(abspath rtl/pkg/dm_pkg.sv rtl/ffe/dm_ffe_compress42.sv rtl/f
 synth-ffe: FORCE
 	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_ffe_slice_wrap_w1
 	$(call syn_run,dm_ffe_slice_wrap,1,$(FFE_SLICE_SRCS),time)
+
+# ---- Layout ------------------------------------------------------------------
+
+# The stock flow lays out one unit behind its synthesis wrapper from the same
+# config.mk and constraint.sdc, each in its own folder under build/pnr. The
+# full lane is far beyond one run on this machine, so every unit runs at a
+# width that keeps it under about 40,000 cells. Runs go one at a time, and
+# syn/pnr_report.tcl adds the slack of each corner after the flow finishes.
+# Outside CI.
+PNR_THREADS ?= 3
+pnr_flow     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(PNR_THREADS) \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/pnr/$(1)
+pnr_env      = SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) \
+               SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))"
+PNR_UNITS   :=
+
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+define pnr_unit
+PNR_UNITS += $(1)
+.PHONY: pnr-$(1)
+pnr-$(1): FORCE
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(BUILD)/pnr/$(1)
+	@mkdir -p $(BUILD)/pnr/$(1)
+	@printf 'unit     %s\nsize     %s\nnickname %s\ncommand  %s\n' "$(1)" \
+	  "$(2) $(if $(filter dm_lane,$(2)),LANE_WIDTH,LANES)=$(3)$(if $(4), $(4) stubbed)" \
+	  "$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))" "make pnr-$(1)" > $(BUILD)/pnr/$(1)/run.txt
+	@echo "pnr $(1): log $(BUILD)/pnr/$(1)/flow.log"
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) $(SYN_USAGE) -o $(BUILD)/pnr/$(1)/usage.txt \
+	  $(call pnr_flow,$(1)) finish > $(BUILD)/pnr/$(1)/flow.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/pnr/$(1)/flow.log; echo "pnr $(1): FAILED"; exit 1; }
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) \
+	  $(call pnr_flow,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(BUILD)/pnr/$(1)/report.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/pnr/$(1)/report.log; echo "pnr $(1): report FAILED"; exit 1; }
+	@syn/pnr_table.sh $(BUILD)/pnr/$(1)
+endef
+pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
+
+# The MLSE stage of branch metrics and two ACS steps is a generate block of
+# the block, not a module, so one ACS step between registers stands in for it.
+#                   name          wrapper              width  stubs          sources beyond the lane list
+$(call pnr_unit_line, level,        dm_level_est_wrap,   32,    ,              )
+$(call pnr_unit_line, decoder,      dm_decoder_wrap,     32,    ,              )
+$(call pnr_unit_line, stream,       dm_stream_out_wrap,  32,    ,              )
+$(call pnr_unit_line, mlse_acs,     dm_mlse_acs_wrap,    1,     ,              )
+$(call pnr_unit_line, mlse_shared,  dm_mlse_wrap,        32,    dm_mlse_block, )
+$(call pnr_unit_line, ffe_shared,   dm_ffe_wrap,         32,    dm_ffe_slice,  )
+$(call pnr_unit_line, slicer,       dm_slicer_wrap,      32,    ,              )
+$(call pnr_unit_line, ffe_position, dm_ffe_slice_wrap,   1,     ,              )
+
+pnr: FORCE
+	@rc=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || { echo "pnr-$$unit: FAILED"; rc=1; }; \
+	done; \
+	syn/pnr_table.sh $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) | tee $(BUILD)/pnr/units.md || rc=1; \
+	exit $$rc
 
 # ---- Reference points --------------------------------------------------------
 

@@ -63,3 +63,4 @@ export GDS_ALLOW_EMPTY    = fake.*
 
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
+

@@ -500,11 +500,11 @@ pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3))
 #                   name          wrapper              width  stubs          sources beyond the lane list
 $(call pnr_unit_line, level,        dm_level_est_wrap,   32,    ,              )
 $(call pnr_unit_line, decoder,      dm_decoder_wrap,     32,    ,              )
-$(call pnr_unit_line, stream,       dm_stream_out_wrap,  32,    ,              )
 $(call pnr_unit_line, mlse_acs,     dm_mlse_acs_wrap,    1,     ,              )
+$(call pnr_unit_line, stream,       dm_stream_out_wrap,  32,    ,              )
+$(call pnr_unit_line, slicer,       dm_slicer_wrap,      32,    ,              )
 $(call pnr_unit_line, mlse_shared,  dm_mlse_wrap,        32,    dm_mlse_block, )
 $(call pnr_unit_line, ffe_shared,   dm_ffe_wrap,         32,    dm_ffe_slice,  )
-$(call pnr_unit_line, slicer,       dm_slicer_wrap,      32,    ,              )
 $(call pnr_unit_line, ffe_position, dm_ffe_slice_wrap,   1,     ,              )
 
 pnr: FORCE

@@ -713,6 +713,11 @@ bounds need a preset whose levels lie near ``SLICER_CFG.SCALE``, and a
 shadow set whose levels lie near ``ADAPT_INIT.SCALE`` when the sequencer
 commits it.
 
+The reset ``THRESH`` of 1229 is 15 % of the positions of a window at the
+reset ``WIN_LOG2``. At the BER point of the long profile the bit-true model
+counts about 12 % of the early-tap positions of a lane at the right
+frequency, and more than 23 % in a wrong search bin.
+
 For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
 ``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
@@ -1399,7 +1404,7 @@ SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mo
 SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
 SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
 SEQ_LOCK           15:8     DRIFT            RW      16          Largest ``|D|`` of a good window, in codes
-SEQ_LOCK           31:16    THRESH           RW      819         Largest count of a good window
+SEQ_LOCK           31:16    THRESH           RW      1229        Largest count of a good window
 SEQ_FREQ           15:0     STEP             RW      3500        Bin spacing in ``F`` units
 SEQ_FREQ           19:16    BINS             RW      11          Bins of the search
 SEQ_TIME           7:0      DWELL            RW      8           Windows per bin

@@ -477,7 +477,7 @@
 #define DM_ADAPT_TARGET_RESET       0x00000040u
 #define DM_ADAPT_UPDATES_RESET      0x00000000u
 #define DM_SEQ_CTRL_RESET           0x00000002u
-#define DM_SEQ_LOCK_RESET           0x03331008u
+#define DM_SEQ_LOCK_RESET           0x04CD1008u
 #define DM_SEQ_FREQ_RESET           0x000B0DACu
 #define DM_SEQ_TIME_RESET           0x04100208u
 #define DM_SEQ_LIMIT_RESET          0x00000410u

@@ -57,7 +57,6 @@ typedef struct {
   uint32_t    timed_value[OVERRIDES_MAX];
   int         sweep;
   int         ends;
-  int         lanes;
   long        event_after;
   double      event_ppm;
   double      event_jump;

@@ -605,7 +605,7 @@ package dm_regs_pkg;
       prbs_lol: 1'b0,
       win_log2: 4'd8,
       drift: 8'd16,
-      thresh: 16'd819,
+      thresh: 16'd1229,
       freq_step: 16'd3500,
       bin_count: 4'd11,
       dwell: 8'd8,

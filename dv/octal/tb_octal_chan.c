@@ -169,21 +169,40 @@ int tb_octal_addr(const char *name) {
 // -----------------------------------------------------------------------------
 // Channels
 // -----------------------------------------------------------------------------
-// SNR of the profile at which the float MLSE receiver gives a BER of 1e-4
-double tb_octal_snr_point(int profile) {
-  FILE  *file = fopen("dv/tests/cases/snr_points.txt", "r");
-  char   line[256];
-  double found = -1.0;
-  if (!file) return -1.0;
+// Row of a profile in the SNR point file, 0 when it is not listed
+static int read_point(int profile, double *snr_db, double *alpha) {
+  FILE *file = fopen("dv/tests/cases/snr_points.txt", "r");
+  char  line[256];
+  int   found = 0;
+  if (!file) return 0;
   while (fgets(line, sizeof(line), file)) {
     int    number;
     char   name[64];
     double snr;
+    double value;
     if (line[0] == '#') continue;
-    if (sscanf(line, "%d %63s %lf", &number, name, &snr) == 3 && number == profile) found = snr;
+    if (sscanf(line, "%d %63s %lf %lf", &number, name, &snr, &value) == 4 && number == profile) {
+      *snr_db = snr;
+      *alpha  = value;
+      found   = 1;
+    }
   }
   fclose(file);
   return found;
+}
+
+// SNR of the profile at which the float MLSE receiver gives a BER of 1e-4
+double tb_octal_snr_point(int profile) {
+  double snr_db;
+  double alpha;
+  return read_point(profile, &snr_db, &alpha) ? snr_db : -1.0;
+}
+
+// alpha of the 1 + alpha D target at that point
+double tb_octal_point_alpha(int profile) {
+  double snr_db;
+  double alpha;
+  return read_point(profile, &snr_db, &alpha) ? alpha : -1.0;
 }
 
 int tb_octal_open(int lane, int profile, unsigned seed, int width, double snr_db) {
@@ -262,6 +281,18 @@ int tb_octal_design(int lane, int cursor) {
 
 int tb_octal_design_coef(int lane, int tap) { return design_coef[lane][tap & (DM_CHAN_TAPS - 1)]; }
 int tb_octal_design_scale(int lane) { return design_scale[lane]; }
+
+// 1 + alpha D design, kept apart from the full-response preset
+static int target_coef[OCTAL_LANES][DM_CHAN_TAPS];
+static int target_scale[OCTAL_LANES];
+
+int tb_octal_design_target(int lane, int cursor, double alpha) {
+  return dm_chan_design_target(lane_at(lane)->chan, cursor, alpha, target_coef[lane],
+                               &target_scale[lane], NULL);
+}
+
+int tb_octal_target_coef(int lane, int tap) { return target_coef[lane][tap & (DM_CHAN_TAPS - 1)]; }
+int tb_octal_target_scale(int lane) { return target_scale[lane]; }
 
 // -----------------------------------------------------------------------------
 // Decoded bits against the transmitter

@@ -150,6 +150,9 @@
     real                 start_phase;
     int                  preset[TAPS];
     int                  scale;
+    int                  shadow[TAPS];
+    int                  target_scale;
+    int                  alpha;
     int                  los_low;
     int                  los_high;
 
@@ -392,23 +395,39 @@
       presetn = 1;
     endtask
 
-    // Preset published from the channel's FFE design, shadow alike, target
-    // scale, derived thresholds, and the search grid and gains of the
-    // reduced width (30 ppm bins, gain shifts lowered by log2 of 224/32).
+    // Preset published from the channel's full-response design, which also
+    // sets the slicer scale and margin. The shadow holds the 1 + alpha D
+    // design at the alpha of the SNR point, and the sequencer commits it at
+    // MLSE enable with a level table from ADAPT_INIT. A shadow equal to the
+    // preset leaves the long profile near 4e-3 after lock at its point.
+    // The search grid stays at 30 ppm per bin and every gain shift is
+    // lowered by log2 of 224/32 for the reduced width.
     task program_host();
-      int shift = int'($ln(real'(LANE_WIDTH_DEFAULT) / WIDTH) / $ln(2.0) + 0.5);
+      int  shift = int'($ln(real'(LANE_WIDTH_DEFAULT) / WIDTH) / $ln(2.0) + 0.5);
+      real point_alpha;
 
+      // Full-response preset
       if (tb_octal_design(index, CURSOR) != 0) error("channel FFE design failed");
       for (int k = 0; k < TAPS; k++) preset[k] = tb_octal_design_coef(index, k);
       scale = tb_octal_design_scale(index);
 
+      // 1 + alpha D shadow
+      point_alpha = tb_octal_point_alpha(profile);
+      if (point_alpha < 0.0) error($sformatf("no alpha for profile %0d", profile));
+      if (tb_octal_design_target(index, CURSOR, point_alpha) != 0)
+        error("channel 1 + alpha D design failed");
+      for (int k = 0; k < TAPS; k++) shadow[k] = tb_octal_target_coef(index, k);
+      target_scale = tb_octal_target_scale(index);
+      alpha        = int'($floor(256.0 * point_alpha + 0.5));
+      if (alpha > 255) alpha = 255;
+
       for (int k = 0; k < TAPS; k++) write_reg(STAGING_COEF + 4 * k, preset[k] & 'h3ff);
       write_reg(STAGING_CURSOR, CURSOR);
       write_reg(COEF_CMD, PUBLISH);
-      for (int k = 0; k < TAPS; k++) write_reg(SHADOW_COEF + 4 * k, preset[k] & 'h3ff);
+      for (int k = 0; k < TAPS; k++) write_reg(SHADOW_COEF + 4 * k, shadow[k] & 'h3ff);
       write_reg(SHADOW_CURSOR, CURSOR);
 
-      write_reg(ADAPT_INIT, put(0, 9, scale));
+      write_reg(ADAPT_INIT, put(0, 9, target_scale) | put(16, 8, alpha));
       write_reg(SLICER_CFG, put(0, 9, scale) | put(16, 9, 3 * scale / 8));
       write_reg(DP_CTRL, THR_DERIVED);
       write_reg(UPDATE, APPLY);
@@ -674,6 +693,8 @@
                      tb_octal_profile_name(profile), snr_db, ppm, start_phase, seed));
       reset_lane();
       program_host();
+      info($sformatf("scale %0d, MLSE-mode shadow at alpha %0d/256, target scale %0d", scale, alpha,
+                     target_scale));
       write_reg(CTRL, LANE_EN | OUT_EN | PRBS_EN);
       enable_cycle = access_cycle;
       wait_lock(enable_cycle, "acquisition", locked);

@@ -41,6 +41,11 @@ package tb_octal_pkg;
   import "DPI-C" function int tb_octal_design(input int lane, input int cursor);
   import "DPI-C" function int tb_octal_design_coef(input int lane, input int tap);
   import "DPI-C" function int tb_octal_design_scale(input int lane);
+  import "DPI-C" function int tb_octal_design_target(input int lane, input int cursor,
+                                                     input real alpha);
+  import "DPI-C" function int tb_octal_target_coef(input int lane, input int tap);
+  import "DPI-C" function int tb_octal_target_scale(input int lane);
+  import "DPI-C" function real tb_octal_point_alpha(input int profile);
   import "DPI-C" function void tb_octal_check(input int lane, input int on);
   import "DPI-C" function longint tb_octal_bits(input int lane);
   import "DPI-C" function longint tb_octal_errors(input int lane);

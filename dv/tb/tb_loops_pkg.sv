@@ -51,7 +51,7 @@ package tb_loops_pkg;
   localparam int unsigned RESET_ADAPT_CTRL  = 32'h0000_86c2;
   localparam int unsigned RESET_ADAPT_INIT  = 32'h0000_0040;
   localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_0002;
-  localparam int unsigned RESET_SEQ_LOCK    = 32'h0333_1008;
+  localparam int unsigned RESET_SEQ_LOCK    = 32'h04cd_1008;
   localparam int unsigned RESET_SEQ_FREQ    = 32'h000b_0dac;
   localparam int unsigned RESET_SEQ_TIME    = 32'h0410_0208;
   localparam int unsigned RESET_SEQ_LIMIT   = 32'h0000_0410;

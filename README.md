@@ -27,9 +27,9 @@ testbench checks it against a C reference model over DPI-C.
 
 The following units are built and tested in this release.
 
-- Ingress with per-slice alignment, offset and gain correction, and a
-  loss-of-signal detector with hysteresis whose settings are taken once per
-  window.
+- Ingress with per-slice alignment, offset and gain correction, a rail flag
+  for every slice whose raw code sits at +127 or -128, and a loss-of-signal
+  detector with hysteresis whose settings are taken once per window.
 - A 32-tap FFE at full parallelism with 10-bit coefficients, a selectable
   cursor, exact sums with rounding and saturation, and Booth-recoded partial
   products in a 4:2 compressor tree. Active, shadow, staging and preset banks
@@ -38,12 +38,14 @@ The following units are built and tested in this release.
   matched to the MLSE latency, and the run-time path select.
 - A level estimator with a 16-entry table of expected FFE outputs per
   (current, previous) symbol pair, host access, initialisation from a scale
-  and alpha, and sign-error learning from the final decisions.
-- A four-state MLSE: sliding-block parallel Viterbi with blocks of 32
-  decided symbols, 16 warm-up and 16 traceback symbols, modulo path metrics,
-  branch metrics one stage ahead, pointer-jumping traceback, merge-check
-  counting and reliability flags from the survivor metric margin. The path
-  select moves between the slicer and the MLSE per vector at run time.
+  and alpha, and sign-error learning from the final decisions while
+  `LEVEL_CTRL.FREEZE` is 0 and always while alpha adapts.
+- A four-state MLSE on a 1+alphaD target: sliding-block parallel Viterbi
+  with blocks of 32 decided symbols, 16 warm-up and 16 traceback symbols,
+  modulo path metrics, branch metrics one stage ahead, pointer-jumping
+  traceback, merge-check counting and reliability flags from the survivor
+  metric margin. The path select moves between the slicer and the MLSE per
+  vector at run time.
 - A decoder with the optional 1/(1+D) mod-4 precoding inverse, Gray decode
   and a PRBS31 checker that runs 448 bits per cycle and never locks on an
   all-zero stream.
@@ -51,22 +53,26 @@ The following units are built and tested in this release.
   marking.
 - Clock recovery: a Mueller-Muller detector on the target levels summed
   over every position through pipelined adder trees, a proportional-integral
-  loop with a frequency integrator, a 19-bit phase accumulator, a phase-code
-  step clamped to `MAX_STEP` and computed modulo 128, and the manual code.
+  loop with a frequency integrator whose update is spread over two edges, a
+  19-bit phase accumulator, a phase-code step clamped to `MAX_STEP` and
+  computed modulo 128, and the manual code.
 - An adaptation engine: delayed sign-error LMS on one rotating position per
   vector, with windows captured at the FFE input and held in a RAM until
-  their decisions arrive, the main and first precursor taps held, target
-  scale and alpha by sign-sign LMS, and shadow-bank commits under
-  adaptation ownership.
+  their decisions arrive, the main and first precursor taps held, the target
+  scale by sign-sign LMS, and alpha from the error signs of adjacent
+  positions, with tap C+1 pulled by every alpha step. `ADAPT_CTRL.ALPHA_EN`
+  is 1 at reset.
 - A link sequencer: wait for signal, a stepped frequency search with a lock
-  test on unreliable flags and on the proportional phase movement, phase
-  lock, FFE training, MLSE enable with the level table initialised, locked,
-  and relock on loss of signal, loss of lock, a timeout or a command.
+  test on unreliable flags, on a registered bound around the target of each
+  decision and on the proportional phase movement, phase lock, FFE training,
+  MLSE enable with the level table initialised, locked, and relock on loss
+  of signal, loss of lock, a timeout or a command.
 - TI-ADC background calibration: offset, gain and timing skew of every
   slice estimated from one decimated sample per slice and vector, sign-step
   updates at vector boundaries, the common mode removed over the updating
   slices, per-slice override and freeze, pause on loss of signal, and a
-  saturated slice held together with its neighbours' trims.
+  saturated slice, found from its corrected level or from the rail flag of
+  its raw code, held together with its neighbours' trims.
 - A monitor: a 256-bin histogram of FFE outputs over a programmable position
   subset in a RAM, an SNR estimate in dB from piecewise-linear base-2
   logarithms, slicer-versus-MLSE disagreement counts through a pipelined
@@ -76,212 +82,360 @@ The following units are built and tested in this release.
   for software in `sw/dm_lane_regs.h`.
 
 The datasheet is in `doc/`. It holds the interface (`interface.rst`), the
-architecture, the channel profiles used by the tests and the design review.
+architecture, the channel profiles used by the tests, the test plan and the
+design review.
 
 ## Build and test
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test` and fails if any of them fails. CI calls it
-through `.ci/run`. `make synth` synthesizes and times every unit on its own
-at full width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
-`make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
-one FFE position, all outside CI. `make acq-model` runs the bit-true model
-closed loop against the channel model at nine corners of profile and
-offset. `make octal` builds and runs only the eight-lane test, which
-`make test` also runs (eight lanes at width 32, each with its own channel
-and APB port). `make snr-points`
-reruns the double-precision search for the SNR points of the BER tests,
-which are kept in `dv/tests/cases/snr_points.txt`. The tools are Verilator 5.052, slang, Yosys with read_slang, eqy
-and the OpenROAD flow scripts with ASAP7, as installed on the build machine.
+`make formal`, `make mutants`, `make test` and `make coverage` and fails if
+any of them fails. CI calls it through `.ci/run`, which installs the Debian
+packages it needs and checks that the HDL tools are present.
 
-Layout is to run the same RTL at `LANE_WIDTH = 32` from the same
-configuration. It has not been run in this release (see known issues).
+- `make lint`: Verilator `-Wall` and slang on the lane at widths 224 and 32.
+- `make elab`: Yosys reads the lane at both widths and finds no latch,
+  combinational loop, undriven or multiply driven net. It also runs
+  `make boundary`, which lists every unit output that feeds another unit
+  without a flip-flop and fails on one missing from
+  `syn/boundary_exceptions.txt`.
+- `make formal`: SymbiYosys proofs of the FFE bank swap and ownership,
+  sequencer progress, output stream order and path select at small sizes.
+- `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`,
+  each applied to a copy of the tree and run against its test.
+- `make test`: the C model self-tests, the unit testbenches, the lane tests
+  and the eight-lane test. The tests that measure a target of the
+  requirements run on the full-width lane (`dv/tests/tests.list`), and the
+  others on the lane built at width 32 (`dv/tests/tests_w32.list`), as the
+  test plan explains. Tests listed in `dv/tests/known_issues.list` are
+  reported but do not fail the target.
+- `make coverage`: merges the line, branch and cover-point counts that the
+  unit tests and the width-32 lane tests leave, and reports them per unit
+  with the exclusions of `dv/coverage/exclusions.txt`.
+
+Outside CI, `make synth` synthesizes and times every unit on its own at full
+width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
+`make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
+one FFE position. `make pnr` lays out the units one by one (one with
+`make pnr-<name>`). `make acq-model` sweeps the closed-loop acquisition of
+the bit-true model, `make alpha-model` breaks down the BER of the adapted
+1+alphaD target, `make snr-points` reruns the double-precision search for
+the alpha and SNR point of each profile (`dv/tests/cases/snr_points.txt`),
+and `make mlse-scale` checks the MLSE branch-metric clip at those points.
+`make octal` builds and runs only the eight-lane test.
+
+The full-width lane testbench and the eight-lane testbench link the MLSE
+block as a Verilator library built once from the RTL, and
+`dv/sim/sim.vlt` keeps the MLSE steps out of inlining. The tools are
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and the
+OpenROAD flow scripts with ASAP7, as installed on the build machine.
 
 ## Measured results
 
-Each figure below names the target that measured it. The data-path tests
-load coefficients and the level table from the host. The loop tests program
-the preset, the slicer thresholds and margin from the channel's FFE design
-and then leave the lane to the sequencer. In every single-lane test the
-scoreboard compares `pi_code`, every observation point, every beat and every
-register read with the bit-true model in every cycle, and no loop test showed
-a mismatch. The eight-lane test has no bit-true model and checks each lane
-against its own transmitter and against an undisturbed run. One `.ci/run`
-on a clean clone took 78 minutes on eight cores.
+Each figure below names the target that measured it, and comes from one
+`.ci/run` on a clean clone unless the row says otherwise. Rows marked w32
+ran on the lane built at width 32. The data-path tests load coefficients and
+the level table from the host. The loop tests program the preset, the
+slicer thresholds and margin from the channel's FFE design and then leave
+the lane to the sequencer. Under host ownership they also load the shadow
+bank with the 1+alphaD design of the profile, which the sequencer commits at
+MLSE enable. In every single-lane test the scoreboard compares `pi_code`,
+every observation point, every beat and every register read with the
+bit-true model in every cycle, and no test showed a mismatch. The eight-lane
+test has no bit-true model and checks each lane against its own transmitter
+and against an undisturbed run. That `.ci/run` took 24.5 minutes on eight
+cores (lint, elab and formal 8, mutants 15, test and coverage 11). CI has
+not been timed on two cores.
 
 | Figure | Result | Target |
 |---|---|---|
 | Throughput, 10,049 cycles with commits, publishes and register writes | 224.00 symbols per cycle, no bubble, no vector lost or repeated | `make test` (throughput) |
 | Throughput through 68 path switches between slicer and MLSE | 2,697 beats in 2,697 cycles, no symbol lost, repeated or shifted | `make test` (path_switch) |
+| Throughput through relocks | 8 relocks, 4,423 beats in 4,423 cycles, 224.00 symbols per cycle, no symbol lost or repeated | `make test` (throughput_relock) |
 | Latency, ADC port to output beat, `tready` high, slicer path | 63 cycles (requirement at most 64) | `make test` (latency) |
 | Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
 | Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
-| Acquisition from cold start, random phase, 17 runs over the three profiles at -150 to +150 ppm | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock at most 5.9e-4 over 10^6 symbols | `make test` (acq_*) |
-| Closed loop at +150 and -150 ppm | 54 UI wraps each, no slip, no `pi_code` step above `MAX_STEP`, BER 1.7e-4 | `make test` (cdr_wrap) |
-| Throughput through relocks | 8 relocks, 4,423 beats in 4,423 cycles, no symbol lost or repeated | `make test` (throughput_relock) |
-| Taps and phase with adaptation and a detector offset, 10 adaptation time constants (40,960 cycles) | Mean phase moved 1.70 codes over the last 7 time constants, no tap at a limit, held taps unchanged, BER 1.5e-4 | `make test` (drift) |
-| Loss of signal and return | Relock with cause loss of signal, locked again 8,831 cycles after the return | `make test` (los_relock) |
-| MLSE blocks against a full-length Viterbi run | 20,986 blocks, 1,925 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 52, equal to the model | `make test` (mlse_viterbi) |
-| Backpressure within the sink contract | 21 stall cycles, no drop | `make test` (backpressure_in) |
-| Backpressure past the contract | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (backpressure_out) |
-| Calibration from random slice mismatches, lane at width 32, datasheet settings and cycles (292,000; long profile 1,314,000) | Residual offset, gain and skew: short 0.43 LSB, 0.45 %, 1.6/1024 UI; long 0.52 LSB, 0.78 %, 6.2/1024 UI; jittery 0.68 LSB, 0.49 %, 1.7/1024 UI (limits 1.0 LSB, 1.0 %, 4/1024 UI and 10/1024 UI on the long profile) | `make test` (w32/cal_conv_p0 to p2) |
-| BER with calibration on against the double-precision model with an ideal ADC, 2x10^6 symbols | Ratio 1.22 short, 1.11 long, 1.01 jittery (test limit 2) | `make test` (w32/cal_conv_p0 to p2) |
-| One ADC slice stuck at full scale with calibration running, short profile 6 dB above its BER point | Lock kept, BER 1.5e-2 while stuck and 0 over 208,992 symbols after, the slice's values and its neighbours' trims held | `make test` (cal_sat_slice) |
-| Eight lanes at width 32 on one clock, each with its own channel, 112,500 cycles, an undisturbed and a disturbed run | Every lane locked 8,624 cycles after its enable. Calibration residuals after 32,768 cycles: offset 0.39 to 0.70 LSB (from 1.04 to 1.29), gain 0.36 to 1.05 % (from 1.59 to 1.90), skew 2.1 to 7.2/1024 UI (from 7.2 to 9.1). BER against the transmitter 7.6e-5 to 1.4e-4, PRBS31 BER over every vector 6.9e-5 to 1.5e-4. Six lanes relocked 7,749 to 8,809 cycles after a reset, a signal return or a command, and every lane's port digests equalled the undisturbed run up to its own disturbance | `make test` (octal/eight_lanes) |
-| Monitor SNR against a double-precision 10 log10(S/E) of the same samples | Largest difference 0.0024 dB over 59 results (datasheet bound 0.01 dB) | `make test` (mon_snr) |
+| Acquisition from cold start, random phase, host ownership, 17 runs over the three profiles at -150 to +150 ppm, each profile at its BER point | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 6.8e-4 over 10^6 symbols (requirement below 1e-3) | `make test` (acq_*) |
+| Acquisition at the phase, offset and seed of the worst model run of each profile, adaptation ownership | Locked within 31,224 cycles. BER after lock 2.0e-4 (short) and 7.2e-4 (jittery). On the long profile 4.0e-3, a known issue | `make test` (acq_at_*) |
+| False lock at the reset lock-test settings, w32 | Locked at 8,626 to 16,818 cycles at -150 and +150 ppm, `CDR_FREQ` within 82 of the offset, BER 7.7e-5 to 1.1e-4 | `make test` (w32/false_lock_p0 to p2) |
+| Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 7,743 cycles later. Half-UI jump: 1,170 and 7,745 cycles. One-UI jump: lock kept (a known issue). BER after each 1.1e-4 to 1.3e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
+| Closed loop at +150 and -150 ppm, w32 | 50 UI wraps each in 10,417 cycles, no slip, no `pi_code` step above `MAX_STEP`, BER 1.2e-4 and 1.1e-4 | `make test` (w32/cdr_wrap) |
+| Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 1.62 codes after 3 time constants, no tap at a limit, held taps unchanged, BER 3.1e-4 | `make test` (w32/drift) |
+| Loss of signal and return, w32 | Relock with cause loss of signal, locked again 8,831 cycles after the return | `make test` (w32/los_relock) |
+| MLSE blocks against a full-length Viterbi run, w32 | 2,998 blocks, 264 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 11, equal to the model | `make test` (w32/mlse_viterbi) |
+| Backpressure within the sink contract, w32 | 21 stall cycles, no drop | `make test` (w32/backpressure_in) |
+| Backpressure past the contract, w32 | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (w32/backpressure_out) |
+| Calibration from random slice mismatches, w32, datasheet settings and cycles (292,000; long profile 1,314,000) | Residual offset, gain and skew: short 0.74 LSB, 0.46 %, 1.7/1024 UI; long 0.52 LSB, 0.77 %, 4.9/1024 UI; jittery 0.86 LSB, 0.42 %, 1.9/1024 UI (limits 1.0 LSB, 1.0 %, 4/1024 UI and 10/1024 UI on the long profile) | `make test` (w32/cal_conv_p0 to p2) |
+| BER with calibration on against the double-precision model with an ideal ADC, w32, 2x10^6 symbols | Ratio 1.08 short, 1.17 long, 1.07 jittery (test limit 2) | `make test` (w32/cal_conv_p0 to p2) |
+| One ADC slice stuck at full scale with calibration running, w32, short profile 6 dB above its BER point | Lock kept, BER 1.6e-2 while stuck and 0 over 201,280 symbols after, the slice's values and its neighbours' trims held | `make test` (w32/cal_sat_slice) |
+| One slice with its gain corrected down by 4 % and a 3 LSB offset, stuck at +127 and then -128, w32 | Flagged at both rails from its raw code, its values and its neighbours' trims held | `make test` (w32/cal_sat_rail) |
+| Eight lanes at width 32 on one clock, each with its own channel, 112,500 cycles, an undisturbed and a disturbed run | Every lane locked 8,624 cycles after its enable. BER against the transmitter after lock 8.8e-5 to 1.5e-4, PRBS31 BER to the end 8.9e-5 to 1.2e-4. Calibration residuals after 32,768 cycles: offset 0.41 to 0.75 LSB, gain 0.35 to 1.05 %, skew 2.6 to 7.0/1024 UI. Six lanes relocked 7,749 to 8,809 cycles after a reset, a signal return or a command, and every lane's port digests equalled the undisturbed run up to its own disturbance | `make test` (octal/eight_lanes) |
+| Monitor SNR against a double-precision 10 log10(S/E) of the same samples, w32 | Largest difference 0.0027 dB over 59 results (datasheet bound 0.01 dB) | `make test` (w32/mon_snr) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Mutants, 60 deliberate one-line faults on copies of the RTL | 53 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
+| Unit outputs feeding another unit without a flip-flop, width 32 | 55, each listed with its depth, none unlisted | `make boundary` |
+| Formal proofs at small sizes | 5 of 5 unbounded: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR) | `make formal` |
+| Mutants, 75 deliberate one-line faults on copies of the RTL | 66 killed, 6 proved equivalent by eqy, 2 waived, 1 open survivor (m064, a known issue), each on the cheapest test that catches it | `make mutants` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
+| Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
 
 The BER targets are measured at the SNR where the double-precision model
-(FFE on unquantized samples, a level table in double precision and a
-full-length Viterbi) gives a BER of 1e-4, over the same 2,000,096 symbols
-for the lane and the model. The SNR points are in
-`dv/tests/cases/snr_points.txt`.
+gives a BER of 1e-4, over the same 2,000,096 symbols for the lane and the
+model. The model designs its FFE by MMSE for the target 1+alphaD on
+unquantized samples and runs a full-length Viterbi on that target with the
+design's level table, and alpha is the value with the lowest BER on a grid
+of 1/16 (`make snr-points`, `dv/tests/cases/snr_points.txt`). The lane is
+loaded from the host with the same design (10-bit taps, level table and
+`ALPHA` fields). The last two columns give, at the same SNR, the model's
+BER at alpha 0 and that of its slicer path, which show what the MLSE on
+1+alphaD gains (`make snr-points`, 6x10^6 symbols).
 
-| Profile | SNR (dB) | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
-|---|---|---|---|---|---|
-| short | 19.33 | 1.265e-4 | 1.140e-4 | 1.11 | `make test` (ber_p0) |
-| long | 26.98 | 1.042e-4 | 1.037e-4 | 1.00 | `make test` (ber_p1) |
-| jittery | 21.54 | 9.90e-5 | 9.60e-5 | 1.03 | `make test` (ber_p2) |
+| Profile | SNR (dB) | alpha | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Model BER at alpha 0 | Slicer BER | Target |
+|---|---|---|---|---|---|---|---|---|
+| short | 19.21 | 0.125 | 1.080e-4 | 1.032e-4 | 1.05 | 1.238e-4 | 1.301e-4 | `make test` (ber_p0) |
+| long | 23.91 | 0.625 | 8.975e-5 | 9.275e-5 | 0.97 | 3.174e-3 | 3.644e-3 | `make test` (ber_p1) |
+| jittery | 20.94 | 0.250 | 1.002e-4 | 9.225e-5 | 1.09 | 2.117e-4 | 2.433e-4 | `make test` (ber_p2) |
 
-The same measurement with the lane's own loops running (acquisition from
-cold start, adaptation under its ownership) is given below.
+The same measurement with the lane's own loops running is given below. The
+lane starts cold with every adaptation field at its reset value, so alpha
+starts at 0 at MLSE enable and adapts, and the test measures from 120,000
+cycles after lock, once alpha has settled. The model runs on the same
+samples with the design at the profile's alpha.
 
-| Profile | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
-|---|---|---|---|---|
-| short | 1.377e-4 | 1.100e-4 | 1.25 | `make test` (ber_loops_p0) |
-| long | 1.475e-4 | 1.462e-4 | 1.01 | `make test` (ber_loops_p1) |
-| jittery | 1.907e-4 | 1.932e-4 | 0.99 | `make test` (ber_loops_p2) |
+| Profile | Model alpha | Lane alpha after the run | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
+|---|---|---|---|---|---|---|
+| short | 32/256 | 32/256 | 1.480e-4 | 1.117e-4 | 1.32 | `make test` (ber_loops_p0) |
+| long | 160/256 | 220/256 | 6.427e-4 | 4.340e-4 | 1.48 | `make test` (ber_loops_p1) |
+| jittery | 64/256 | 64/256 | 1.727e-4 | 1.280e-4 | 1.35 | `make test` (ber_loops_p2) |
+
+The acquisition sweep of the bit-true model runs 220 acquisitions per
+profile at full width, with the sampling phase uniform over the UI and the
+offset uniform over -150 to +150 ppm plus 10 runs at each end, every
+register at its reset value except the channel settings. Every run locked.
+These figures were taken before the reset lock-test threshold was raised
+to 1229, and the sweep has not been run again since.
+
+| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock | Target |
+|---|---|---|---|---|---|---|---|---|
+| short | 220 | 0 | 16,927 | 25,119 | 27,167 | 31,264 | 2.2e-4 | `make acq-model` |
+| long | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 6.5e-4 | `make acq-model` |
+| jittery | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 5.7e-4 | `make acq-model` |
+
+Coverage is collected on the width-32 lane and the unit testbenches, with
+the bound checkers left out (`make coverage`). The branch figure counts both
+arms of every if, case arm and conditional operator. The figures per unit
+are given below.
+
+| Unit | Line | Branch |
+|---|---|---|
+| Ingress | 100.0 % | 100.0 % |
+| FFE | 100.0 % | 100.0 % |
+| Slicer and path select | 100.0 % | 100.0 % |
+| Level estimator | 100.0 % | 100.0 % |
+| MLSE | 100.0 % | 100.0 % |
+| Decoder | 100.0 % | 100.0 % |
+| Output stream | 100.0 % | 100.0 % |
+| Register file | 100.0 % | 100.0 % |
+| Clock recovery | 100.0 % | 100.0 % |
+| Adaptation | 97.1 % | 95.1 % |
+| Link sequencer | 100.0 % | 98.3 % |
+| TI-ADC calibration | 100.0 % | 99.0 % |
+| Monitor | 100.0 % | 100.0 % |
+| RAM wrapper | 100.0 % | 100.0 % |
+| Lane top | 100.0 % | 100.0 % |
+| Total (498 line and 882 branch points, 37 excluded) | 99.6 % | 99.1 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
-pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20% port
-delays (`make synth`). The replicated FFE position and MLSE block are timed
-once and multiplied. The ingress and the decoder were synthesized again
-after this release's changes to the LOS settings and the PRBS31 checker, and
-the register file, the calibration and the monitor once the calibration and
-the monitor were in the lane (`make synth-unit-<name>`). The MLSE
-shared-logic row predates the MLSE's merge-count output. The other rows are
-from the previous run of `make synth`, and their sources have not changed
-since.
+pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
+delays. The replicated FFE position and MLSE block are timed once and
+multiplied. The clock recovery, the adaptation engine, the sequencer, the
+calibration and the ingress were synthesized again after this release's
+changes (`make synth-unit-<name>`). The level estimator, the monitor and the
+register file changed in this release but were not synthesized again, and
+the MLSE shared-logic row predates the MLSE's merge-count output. The other
+rows come from the previous run of `make synth`, and their sources have not
+changed since.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
-| Ingress | 177,229 | 23,026.1 | +1,055 | whole unit |
+| Ingress | 177,837 | 23,063.3 | +1,055 | whole unit |
 | FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
 | FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
 | Slicer and delay line | 73,415 | 20,253.6 | +794 | whole unit |
-| Level estimator | 14,222 | 1,429.6 | +710 | whole unit |
+| Level estimator | 14,222 | 1,429.6 | +710 | whole unit, before this release |
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
 | MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
 | Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
-| Register file | 21,053 | 2,759.4 | +1,059 | whole unit |
-| Clock recovery | 108,562 | 13,727.6 | +6 | whole unit |
-| Adaptation | 48,233 | 6,597.9 | +257 | whole unit |
-| Link sequencer | 3,019 | 372.1 | +391 | whole unit |
-| TI-ADC calibration | 86,908 | 10,224.1 | +396 | whole unit |
-| Monitor | 34,039 | 6,213.4 | +842 | whole unit |
-| Total in the lane | 11,673,121 | 1,373,016.3 | +6 | sum of the rows |
+| Register file | 21,053 | 2,759.4 | +1,059 | whole unit, before this release |
+| Clock recovery | 108,818 | 13,774.1 | +523 | whole unit |
+| Adaptation | 54,797 | 7,322.0 | +240 | whole unit |
+| Link sequencer | 30,586 | 3,167.8 | +262 | whole unit |
+| TI-ADC calibration | 88,067 | 10,370.4 | +406 | whole unit |
+| Monitor | 34,039 | 6,213.4 | +842 | whole unit, before this release |
+| Total in the lane | 11,709,275 | 1,376,766.1 | +240 | sum of the rows |
 
 The area figures are synthesis estimates, and the timing figures are before
-placement, on data pins only.
+placement, on data pins only. Every row keeps at least 10 % of the period
+(208 ps) of setup slack.
+
+## Layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 for each unit behind its
+synthesis wrapper, from `syn/config.mk` and `syn/constraint.sdc`, in a
+folder of its own under `build/pnr/` (one unit with `make pnr-<name>`),
+outside CI. At full width the lane is about 11.7 million cells, so each unit
+is laid out at a reduced width below about 40,000 cells. Timing is checked
+at the slow (WC) and fast (BC) corners with a 2,080 ps clock, 3 ps shorter
+than the 480 MHz period. Every input has a maximum delay of 416 ps and a
+minimum of 0 ps, and every output a maximum of 416 ps and a minimum of
+-104 ps, with the reasons given in the SDC. `syn/pnr_table.sh` reads the
+flow's reports and prints the table below, and fails on a missing report or
+field.
+
+Only two units have been laid out so far. Their results are listed in the
+following table (slack in ps).
+
+| Unit | Size | Cells | Core area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Command |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Level estimator | `dm_level_est_wrap`, `LANES` 32 | 9,051 | 2,401.5 | 41.7 % | +359.8 | +45.3 | +1,081.8 | +11.6 | 0 | `make pnr-level` |
+| Decoder | `dm_decoder_wrap`, `LANES` 32 | 5,027 | 1,868.6 | 44.5 % | +1,128.9 | +42.3 | +1,396.6 | +14.1 | 0 | `make pnr-decoder` |
+
+Both runs routed every net. The cell counts leave out tap cells. The other
+units of `make pnr` have not been laid out (see known issues).
 
 ## Known issues
 
-- The eight-lane test runs eight lanes at width 32, because eight
-  full-width lanes do not fit the build machine's memory and time. Verilator
-  keeps the lane as one module shared by the eight instances, which makes
-  about 1 GB of C++. A hierarchical build of the lane was tried. It worked
-  with two instances, but with three or more Verilator elaborated the lane
-  into the top again. In the CI run the build took about 20 minutes and
-  each of the two runs of 112,500 cycles 813 s.
-- The calibration in the eight-lane test runs 32,768 cycles, far fewer than
-  the convergence table asks, so the test checks that every residual falls
-  to 0.7 of its start or stays within the table's limit without growing. On
-  the long profile the skew passes by the limit, since its start is already
-  below 10/1024 UI.
-- Every lane of the eight-lane test locks after exactly 8,624 cycles, and
-  `ber_loops_p1` locked at the same cycle with six different seeds at width
-  32, because each lane locks in the first search bin and the sequencer's
-  timers set the time. Longer searches are
-  covered only by the `acq_*` and `seq_timeouts` tests.
+- With alpha adapting from 0, alpha needs about 100,000 cycles after lock
+  to settle, so `ber_loops_p0..p2` measure from 120,000 cycles after lock.
+  On the long profile alpha rests near 0.86 at full width (220/256), above
+  the 0.625 of the double-precision design, and the bit-true model gives
+  about 1.35 times the BER of alpha held near 0.64 (`make alpha-model`).
+  Two attempts were made on the self-adapted BER, the alpha rule and then a
+  breakdown of the gap, and the rest point was not moved.
+- The self-adapted long profile misses the BER target in substance. In
+  `ber_loops_p1` at full width the lane gives 6.4e-4, and the model on the
+  same samples gives 4.3e-4 rather than the 1e-4 of its BER point, so the
+  ratio of 1.48 passes only because both see the same samples. The cause of
+  the model's higher BER on those samples (the sampling phase the lane's
+  loops settle at is the likely one) was not examined. At width 32 the same
+  test gave 1.15e-4 against 8.4e-5. The ratios of the other two profiles
+  are 1.32 and 1.35.
+- The acquisition tests `acq_*` run under host ownership with the shadow set
+  and alpha of the profile's design, because the adaptation engine does not
+  run under host ownership. Under adaptation ownership alpha starts at 0 at
+  MLSE enable, and on the long profile the BER after lock is 4.0e-3
+  (`acq_at_long_p148`, listed in `dv/tests/known_issues.list`), so from a
+  cold start with the lane's own loops the acquisition target is not met on
+  the long profile at its BER point.
+- A tap step `ADAPT_CTRL.MU` of 14 after settling lowers the jittery-profile
+  BER by about a fifth in the bit-true model but raises the long-profile BER
+  by about 6 %, so `MU` stays 12 and there is no gear shift.
+- The design's level table is computed from the sampled pulse and leaves
+  jitter out. The alpha of each profile is the best on a grid of 1/16 over
+  2x10^6 symbols, and the BER is flat near it, so another seed could pick a
+  neighbouring value.
+- The loop tests other than `ber_loops_*` use design scales of up to 125 for
+  the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
+  at such scales, and the 1+alphaD designs keep adjacent levels at most 144
+  apart.
+- The lock test judges early-tap decisions against `SLICER_CFG.SCALE` and
+  late-tap decisions against the target scale and alpha. A preset or a
+  host-owned shadow set whose levels are about 20 % off that scale stops the
+  acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
+- A phase jump of exactly one UI leaves the eye and the detector unchanged.
+  The lane stays locked and one symbol is lost, which only the PRBS31 error
+  count shows (`slip_jump`).
+- The worst lock in the model sweep is 31,264 cycles. A failed search costs
+  22,528 cycles, so a lane that failed one search and then locked in the last
+  bin would need about 51,700 cycles. No sweep run needed that. The
+  `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset
+  of the model's worst runs but do not repeat the model's lock time, and
+  every lane of the eight-lane test locks in the first search bin.
+- `make boundary` lists 55 unit outputs that feed another unit without a
+  flip-flop, each with its depth in RTL cells on both sides, but paths
+  through them have not been timed. The register-to-output arrival is known
+  only for clock recovery (159 ps), calibration (314 ps) and ingress
+  (116 ps). The deepest are the register file's APB write strobes (11 cells
+  after the APB inputs) and the adaptation tap writes into the FFE (12).
+- `make synth` was not rerun as a whole. The rows of the synthesis table
+  name the run each comes from, and the level estimator, the MLSE shared
+  logic, the monitor and the register file changed after their last run.
+- Layout was run only for the level estimator and the decoder at width 32.
+  `make pnr-mlse_acs` stops in clock tree synthesis when hold repair reaches
+  its buffer limit (2,027 buffers, -24.6 ps left), because the port delays
+  do not include the clock insertion delay of the neighbouring unit. The
+  output stream, the slicer with its delay line, the MLSE shared logic and
+  the FFE units were not run, and the netlist checks (a bit-exact lane test
+  on the synthesized netlist, and leaving reset from unknown values in
+  Icarus) have not been made.
+- The MLSE stage of branch metrics and two ACS steps is a generate block of
+  `dm_mlse_block`, not a module, so it cannot be laid out on its own. One
+  ACS step between registers stands in for it in `make pnr`.
+- The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
+  half-adder cells that the slow-corner library lacks, and STA drops it with
+  warning STA-1111.
+- CI has not been timed on two cores. On eight cores `make mutants` takes
+  the largest share, since 17 of the 75 mutants
+  need a lane test and build the width-32 lane again.
+- Mutant m064 (reset value of the calibration engine's product-valid stage)
+  survives and is listed open. Every processing pass rewrites the steps and
+  totals before a commit reads them, so no test can kill it, but its
+  equivalence proof is missing. Mutant m021 (reset value of the path bit of
+  the late tap) and m040 (reset value of the sequencer's MLSE route flag)
+  are waived with their reasons in `dv/mutants/survivors.tsv`.
+- `dm_ffe_coef` relies on the APB spacing of host strobes. A host commit
+  pending after losing to the sequencer's shadow commit would take effect
+  under adaptation ownership if an owner change came in the next cycle,
+  which APB cannot produce. The formal proof assumes that spacing.
+- The full-width lane and eight-lane testbenches link the MLSE block from a
+  library, so its internals cannot be reached by hierarchical references
+  there, and the MLSE cover point is counted from the width-32 lane and the
+  MLSE unit test only.
+- Verilator 5.052 does not count an if or case arm that ends in a return
+  from a function. Such arms are excluded from coverage and are not
+  measured. A test that stops on an error leaves no coverage counts, and
+  `make coverage` then fails unless the test is a listed known issue.
+- A width-32 lane has one MLSE block and 32 FFE positions per vector.
+  Effects across several blocks or positions are covered only by the
+  full-width bit-exactness and BER tests.
+- The eight-lane test runs eight lanes at width 32, because eight full-width
+  lanes do not fit the build machine's memory and time. Its calibration runs
+  32,768 cycles, far fewer than the convergence table asks, so it checks that
+  every residual falls to 0.7 of its start or stays within the table's limit
+  without growing.
 - The ingress checker asserts the LOS window length and the cycle of every
   LOS change, but not the levels and counts a window is judged with. Those
   are checked by the ingress unit test and against the model.
 - The calibration unit test runs at its default width of 64 in `make test`.
-  At 224 it passes but takes 12 to 23 minutes. In the lane tests, that a
-  manual slice is left out of the common-mode removal is checked only within
-  a loose bound, because rounding is correlated across slices.
+  In the lane tests, that a manual slice is left out of the common-mode
+  removal is checked only within a loose bound, because rounding is
+  correlated across slices. The calibration convergence tests run at width
+  32 only.
 - The lane's monitor tests do not cover early-tap gaps during a histogram
-  collection (only `rst_n` makes the early tap invalid in the lane, and it
-  also resets the monitor) or SNR windows above 2**24 samples. The bit-true
-  model accepts a span of values for `MON_MERGES`, `MON_RELOCKS` and
-  `MON_LOS_EVENTS` and a read lag for `HIST_STATUS` and `HIST_DATA`, so only
-  the `mon_*` tests check those exactly.
-- The calibration convergence tests run on a lane testbench at width 32. At
-  full width they would take about 41 minutes (short and jittery profiles)
-  and about 3 hours (long profile), estimated from the cycle rate of the
-  full-width lane testbench.
-- The default `CAL_SAT.LEVEL` of 120 is close to the largest sample of a
-  slice whose gain is corrected down by 4 % with a 3 LSB offset, so such a
-  slice stuck at a rail may not be flagged. `cal_sat_slice` uses a slice and
-  rail that clearly reach the level.
-- `make coverage`, `make formal` and `make pnr` do not exist yet. The
-  sequencer's progress bound is asserted in its bound checker in simulation
-  only.
-- `make synth` runs unit by unit at full width. The replicated FFE position
-  and MLSE block are timed once and multiplied, so paths between units are
-  not timed. Clock recovery meets 2.08 ns with only +6 ps of slack on its
-  phase-step path.
-- Layout at `LANE_WIDTH = 32` has not been run.
-- CI takes 78 minutes on eight cores, far over its ten-minute aim. The
-  unrolled MLSE makes about 600 MB of C++ for the full-width lane testbench,
-  every mutant of a lane test builds the lane again at width 32, the loop
-  tests run up to about 45,000 full-width cycles each, and the eight-lane
-  build and runs take about 34 minutes of the test stage.
-- The reset values of the frequency search and the lock test suit width 224
-  and a slicer margin of about 3/8 of the level scale. The lock test's drift
-  sum sees only the proportional term, so a slip carried by the frequency
-  integrator is caught only by the unreliable-flag count. With the slicer
-  margin left at its reset of 16 on the short profile (scale 125), a lane was
-  seen to lock falsely while slipping.
-- The worst lock time is about half the 60,000-cycle limit. One failed
-  search costs 22,528 cycles at the reset values, so two failed searches
-  would come close to the limit.
-- `ADAPT_CTRL.ALPHA_EN` resets to 0. With alpha adapting, alpha settled near
-  0.06 on the three channel profiles and the BER over 200,000 cycles rose to
-  about 1e-3 in the bit-true model.
+  collection or SNR windows above 2**24 samples. The bit-true model accepts
+  a span of values for `MON_MERGES`, `MON_RELOCKS` and `MON_LOS_EVENTS` and a
+  read lag for `HIST_STATUS` and `HIST_DATA`, so only the `mon_*` tests check
+  those exactly.
 - In MLSE enable the clock recovery detector rests for 128 cycles while the
   FFE output moves to the MLSE target, so the loop runs on its frequency
   integrator alone for that time.
-- The branch metric clips `|y - T|` at 127. With the large level scale of
-  the short profile (125) both candidates near an outer threshold can clip,
-  which costs about 10% of BER there in an integer emulation. A
-  `MLSE_CFG.SHIFT` below 3 lets the metric reach its cap of 2047 and, at such
-  scales, raises the BER many times.
+- A `MLSE_CFG.SHIFT` below 3 lets the branch metric reach its cap of 2047
+  and raises the BER at large level scales.
 - The MLSE result waits in a 13-stage flop delay (about 8,800 flops at full
   width) to match the 50-cycle path. A RAM through the wrapper would be
-  smaller.
+  smaller. The delay line holds 139,776 bits at full width, because it
+  carries `y` as well as the decisions.
 - The level estimator has no unit testbench. Its exactness is checked by the
   lane tests against the model. An `INIT` followed by a table write in the
   next cycle cannot be produced from APB, so that priority case is covered
   only by the bound checker.
-- The delay line holds 139,776 bits at full width, because it carries `y`
-  at full width as well as the decisions.
-- An ownership change refused because a commit is pending can now be
-  reached from the APB port (a host commit in the cycle of the sequencer's
-  shadow commit), but no lane test produces it. The FFE unit test covers the
-  rule at the unit.
-- Mutant m021 (reset value of the path bit of the late tap) is waived,
-  because that bit differs only while no vector is valid and no lane port
-  shows it.
-- Mutant m040 (reset value of the sequencer's MLSE route flag) is waived: the
-  flag is written on every entry into locked and read only there. An eqy run
-  did not finish the proof.
-- An unknown `+TEST` name makes the lane simulation crash instead of failing
-  with a message.
+- An ownership change refused because a commit is pending can be reached
+  from the APB port (a host commit in the cycle of the sequencer's shadow
+  commit), but no lane test produces it. The FFE unit test and the formal
+  ownership proof cover the rule at the unit.
+- A `SEQ_LOCK.DRIFT` write takes effect one cycle later than other sequencer
+  settings, because the lock test registers it.

@@ -143,7 +143,7 @@ every observation point, every beat and every register read with the
 bit-true model in every cycle, and no test showed a mismatch. The eight-lane
 test has no bit-true model and checks each lane against its own transmitter
 and against an undisturbed run. That `.ci/run` took 24.5 minutes on eight
-cores (lint, elab and formal 8, mutants 15, test and coverage 11). CI has
+cores (lint, elab and formal 6, mutants 10, test and coverage 9). CI has
 not been timed on two cores.
 
 | Figure | Result | Target |

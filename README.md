@@ -215,8 +215,10 @@ The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
 offset uniform over -150 to +150 ppm plus 10 runs at each end, every
 register at its reset value except the channel settings. Every run locked.
-These figures were taken before the reset lock-test threshold was raised
-to 1229, and the sweep has not been run again since.
+These figures were taken earlier in this release, at the previous SNR
+points of the full-response design (26.98 dB on the long profile) and with
+the reset lock-test threshold at 819, and the sweep has not been run again
+since (see known issues).
 
 | Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock | Target |
 |---|---|---|---|---|---|---|---|---|
@@ -349,7 +351,12 @@ units of `make pnr` have not been laid out (see known issues).
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).
-- The worst lock in the model sweep is 31,264 cycles. A failed search costs
+- The acquisition sweep of the bit-true model (`make acq-model`) has not
+  been run at the current SNR points and reset values. At the long
+  profile's new BER point with the old threshold of 819 the model did not
+  lock at all, which is why the threshold was raised to 1229. The lane's
+  full-width acquisition tests pass at the new settings.
+- The worst lock in the model sweep was 31,264 cycles. A failed search costs
   22,528 cycles, so a lane that failed one search and then locked in the last
   bin would need about 51,700 cycles. No sweep run needed that. The
   `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset

@@ -213,18 +213,17 @@ samples with the design at the profile's alpha.
 
 The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
-offset uniform over -150 to +150 ppm plus 10 runs at each end, every
-register at its reset value except the channel settings. Every run locked.
-These figures were taken earlier in this release, at the previous SNR
-points of the full-response design (26.98 dB on the long profile) and with
-the reset lock-test threshold at 819, and the sweep has not been run again
-since (see known issues).
+offset uniform over -150 to +150 ppm plus 10 runs at each end, at the BER
+point of each profile and with every register at its reset value except the
+channel settings, under adaptation ownership. Every run locked within the
+60,000-cycle limit. On the long profile every run missed the BER limit
+after lock, because alpha starts at 0 at MLSE enable (a known issue).
 
-| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock | Target |
+| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
 |---|---|---|---|---|---|---|---|---|
-| short | 220 | 0 | 16,927 | 25,119 | 27,167 | 31,264 | 2.2e-4 | `make acq-model` |
-| long | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 6.5e-4 | `make acq-model` |
-| jittery | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 5.7e-4 | `make acq-model` |
+| short | 220 | 0 | 16,927 | 25,119 | 35,360 | 43,552 | 3.1e-4 | `make acq-model` |
+| long | 220 | 220 | 16,927 | 25,119 | 29,215 | 29,215 | 4.4e-3 | `make acq-model` |
+| jittery | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 7.7e-4 | `make acq-model` |
 
 Coverage is collected on the width-32 lane and the unit testbenches, with
 the bound checkers left out (`make coverage`). The branch figure counts both
@@ -330,9 +329,11 @@ units of `make pnr` have not been laid out (see known issues).
   and alpha of the profile's design, because the adaptation engine does not
   run under host ownership. Under adaptation ownership alpha starts at 0 at
   MLSE enable, and on the long profile the BER after lock is 4.0e-3
-  (`acq_at_long_p148`, listed in `dv/tests/known_issues.list`), so from a
-  cold start with the lane's own loops the acquisition target is not met on
-  the long profile at its BER point.
+  (`acq_at_long_p148`, listed in `dv/tests/known_issues.list`), and every
+  one of the 220 long-profile runs of `make acq-model` gives 2.9e-3 to
+  4.4e-3. From a cold start with the lane's own loops the acquisition target
+  is therefore not met on the long profile at its BER point, and
+  `make acq-model` fails.
 - A tap step `ADAPT_CTRL.MU` of 14 after settling lowers the jittery-profile
   BER by about a fifth in the bit-true model but raises the long-profile BER
   by about 6 %, so `MU` stays 12 and there is no gear shift.
@@ -351,12 +352,7 @@ units of `make pnr` have not been laid out (see known issues).
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).
-- The acquisition sweep of the bit-true model (`make acq-model`) has not
-  been run at the current SNR points and reset values. At the long
-  profile's new BER point with the old threshold of 819 the model did not
-  lock at all, which is why the threshold was raised to 1229. The lane's
-  full-width acquisition tests pass at the new settings.
-- The worst lock in the model sweep was 31,264 cycles. A failed search costs
+- The worst lock in the model sweep is 43,552 cycles. A failed search costs
   22,528 cycles, so a lane that failed one search and then locked in the last
   bin would need about 51,700 cycles. No sweep run needed that. The
   `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset

@@ -108,8 +108,9 @@ C2    With ``SLICER_CFG.MARGIN`` at its reset value of 16 on the  High      The 
       flags are 0 at that margin                                            on the host's margins
 C3    Every lane of the eight-lane test locked in the first bin   Medium    The search is kept. The model sweep of ``make acq-model``   ``make acq-model`` (220 runs per profile, uniform phase and
       at 8,624 cycles, and a failed search costs 22,528 cycles,             at full width and at the reset values locks every run       offset, both ends), ``acq_at_short_m27``,
-      so the lock time of the later bins and of a second search             within 31,264 cycles (median 16,927), and the one run that  ``acq_at_long_p148``, ``acq_at_jittery_p150``
-      was never shown against the limit                                     relocked during its acquisition still locked in that time
+      so the lock time of the later bins and of a second search             within 43,552 cycles (median 16,927). The long profile's    ``acq_at_long_p148``, ``acq_at_jittery_p150``
+      was never shown against the limit                                     BER after lock misses under adaptation ownership (known
+                                                                            issue)
 C4    Clock recovery met 2.08 ns with only +6 ps on its           High      Update spread over two edges. The update edge registers     ``make synth-unit-cdr`` (+523 ps, was +6), ``make
       phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (55
       every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions with their depth, run by ``make elab`` and ``make

@@ -142,9 +142,10 @@ MLSE enable. In every single-lane test the scoreboard compares `pi_code`,
 every observation point, every beat and every register read with the
 bit-true model in every cycle, and no test showed a mismatch. The eight-lane
 test has no bit-true model and checks each lane against its own transmitter
-and against an undisturbed run. That `.ci/run` took 24.5 minutes on eight
-cores (lint, elab and formal 6, mutants 10, test and coverage 9). CI has
-not been timed on two cores.
+and against an undisturbed run. That `.ci/run`, on a clean clone of
+6f80aef, passed in 19 minutes on eight cores (lint, elab and formal 5,
+mutants 7, test and coverage 7), and an earlier run of the same tests took
+24.5 minutes. CI has not been timed on two cores.
 
 | Figure | Result | Target |
 |---|---|---|

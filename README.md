@@ -145,7 +145,9 @@ test has no bit-true model and checks each lane against its own transmitter
 and against an undisturbed run. That `.ci/run`, on a clean clone of
 6f80aef, passed in 19 minutes on eight cores (lint, elab and formal 5,
 mutants 7, test and coverage 7), and an earlier run of the same tests took
-24.5 minutes. CI has not been timed on two cores.
+24.5 minutes. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of
+97dd8f8, which has the same tests, with other jobs on the remaining six
+cores) CI passed in 59 minutes.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -382,9 +384,10 @@ units of `make pnr` have not been laid out (see known issues).
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI has not been timed on two cores. On eight cores `make mutants` takes
-  the largest share, since 17 of the 75 mutants
-  need a lane test and build the width-32 lane again.
+- CI misses the half hour on two cores (59 minutes, against 19 on eight).
+  `make mutants` takes the largest share, since 17 of the 75 mutants need a
+  lane test and build the width-32 lane again, and on two cores it runs one
+  mutant at a time.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)
   survives and is listed open. Every processing pass rewrites the steps and
   totals before a commit reads them, so no test can kill it, but its

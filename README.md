@@ -386,8 +386,7 @@ units of `make pnr` have not been laid out (see known issues).
   warning STA-1111.
 - CI misses the half hour on two cores (59 minutes, against 19 on eight).
   `make mutants` takes the largest share, since 17 of the 75 mutants need a
-  lane test and build the width-32 lane again, and on two cores it runs one
-  mutant at a time.
+  lane test and build the width-32 lane again, one mutant after another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)
   survives and is listed open. Every processing pass rewrites the steps and
   totals before a commit reads them, so no test can kill it, but its

@@ -24,9 +24,14 @@ module tb_lane;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // The synthesized netlist is built at its width and takes no parameter
+`ifdef DM_NETLIST
+  dm_lane dut (
+`else
   dm_lane #(
       .LANE_WIDTH(LANE_WIDTH)
   ) dut (
+`endif
       .clk          (clk),
       .rst_n        (lane.rst_n),
       .presetn      (lane.presetn),
@@ -53,6 +58,9 @@ module tb_lane;
   // ---------------------------------------------------------------------------
   // Observation points
   // ---------------------------------------------------------------------------
+  // The netlist keeps none of these names, so there the scoreboard compares
+  // the ports alone and these signals stay undriven.
+`ifndef DM_NETLIST
   assign lane.ffe_valid   = dut.ffe_out.valid;
   assign lane.ffe_y       = dut.ffe_out.y;
   assign lane.early_valid = dut.early_tap.valid;
@@ -67,6 +75,7 @@ module tb_lane;
   assign lane.late_y      = dut.late_tap.y;
   assign lane.late_sym    = dut.late_tap.sym;
   assign lane.late_rel    = dut.late_tap.rel;
+`endif
 
   // ---------------------------------------------------------------------------
   // Stream protocol

@@ -564,7 +564,9 @@ package tb_lane_pkg;
       tb_bt_sample(adc_vector);
       if (!first_cycle) begin
         compare_ports(sink);
+`ifndef DM_NETLIST
         compare_points();
+`endif
         check_beat(sink);
       end
       tb_bt_end(sink.ready);

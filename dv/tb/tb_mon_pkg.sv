@@ -1534,6 +1534,7 @@ package tb_mon_pkg;
 
 endpackage
 
+`ifndef DM_NETLIST
 // =============================================================================
 // Deposit into the live counters of the lane's monitor
 // =============================================================================
@@ -1555,3 +1556,4 @@ module tb_mon_deposit;
 endmodule
 
 bind tb_lane tb_mon_deposit u_mon_deposit ();
+`endif

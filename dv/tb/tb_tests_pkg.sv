@@ -70,6 +70,15 @@ package tb_tests_pkg;
         env.dog.run();
       join_none
 
+`ifdef DM_NETLIST
+      // The other tests read points inside the lane, which the netlist lacks
+      if (!(test inside {"bitexact_p0", "bitexact_p1", "bitexact_p2"})) begin
+        $display("ERROR   test '%s' does not run on the netlist", test);
+        $display("TEST FAILED");
+        $fatal(1, "test '%s' needs points inside the lane", test);
+      end
+`endif
+
       case (test)
         "bitexact_p0":     t_bitexact(0);
         "bitexact_p1":     t_bitexact(1);
@@ -162,13 +171,21 @@ package tb_tests_pkg;
         $fatal(1, "test '%s' ran no cycle", test);
       end
       env.run(4);
+`ifdef DM_NETLIST
+      $display("SUMMARY netlist: ports alone compared, over %0d cycles", env.cycle);
+`else
       $display("SUMMARY vectors at ffe_out %0d, early tap %0d, mlse_out %0d, late tap %0d",
                env.sb.vectors_ffe, env.sb.vectors_early, env.sb.vectors_mlse, env.sb.vectors_late);
+`endif
       $display("SUMMARY beats compared %0d, APB accesses compared %0d (%0d by recent value)",
                env.sb.beats_compared, env.sb.apb_compared, env.sb.apb_tolerant);
       $display("SUMMARY model mismatches %0d, errors %0d", env.sb.mismatches, tb_log::errors);
+`ifdef DM_NETLIST
+      if (env.sb.beats_compared == 0) tb_log::error("no beat was compared");
+`else
       if (env.sb.vectors_ffe == 0 && test != "regs_reset" && test != "regs_access")
         tb_log::error("no vector was compared at ffe_out");
+`endif
       if (tb_log::errors == 0) $display("TEST PASSED");
       else begin
         $display("TEST FAILED");

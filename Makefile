@@ -697,8 +697,8 @@ NETLIST_TIMEOUT  ?= 14400
 NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(RTL_SRCS)"
 NETLIST_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_DIR))/orfs
-NETLIST_SRCS      = $(abspath $(NETLIST_DIR)/netlist.vlt rtl/pkg/dm_pkg.sv $(NETLIST_DIR)/cells.v \
-                      dv/netlist/fakeregfile_64x64.sv) $(NETLIST_V)
+NETLIST_SRCS      = $(abspath $(NETLIST_DIR)/netlist.vlt rtl/pkg/dm_pkg.sv dv/netlist/fakeregfile_64x64.sv \
+                      $(NETLIST_DIR)/lane.v)
 usage             = awk -F': ' '/Elapsed \(wall/ { wall = $$2 } /Maximum resident/ { kb = $$2 } \
                       END { if (wall == "") exit 1; printf "%s wall, %.1f GB peak\n", wall, kb / 1048576 }' $(1)
 
@@ -719,10 +719,17 @@ $(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
 	[ -n "$$libs" ] || { echo "cell models: the flow named no Liberty file"; exit 1; }; \
 	dv/netlist/gen_cells.sh $@ "$$dont_use" $$libs
 
+# Verilator takes far longer to inline some 400,000 cell instances than to
+# read the same logic as plain assignments (about 2.3 times at 87,000 cells,
+# and growing with the count), so every cell is written out as its function
+# first.
+$(NETLIST_DIR)/lane.v: $(NETLIST_V) $(NETLIST_DIR)/cells.v dv/netlist/expand_cells.py
+	@python3 dv/netlist/expand_cells.py $(NETLIST_DIR)/cells.v $< $@
+
 $(NETLIST_DIR)/netlist.vlt: $(NETLIST_V) dv/netlist/gen_vlt.py
 	@python3 dv/netlist/gen_vlt.py $< dm_lane $@
 
-$(NETLIST_SIM): $(NETLIST_V) $(NETLIST_DIR)/cells.v $(NETLIST_DIR)/netlist.vlt dv/netlist/fakeregfile_64x64.sv \
+$(NETLIST_SIM): $(NETLIST_DIR)/lane.v $(NETLIST_DIR)/netlist.vlt dv/netlist/fakeregfile_64x64.sv \
                 rtl/pkg/dm_pkg.sv $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $$(wildcard $$(TB_SRCS))
 	@mkdir -p $(@D)
 	@rm -f $@

@@ -697,8 +697,12 @@ NETLIST_TIMEOUT  ?= 14400
 NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(RTL_SRCS)"
 NETLIST_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_DIR))/orfs
+NETLIST_LIBS     := dm_mlse_acs dm_mlse_bm dm_ffe_slice
+NETLIST_SPLIT    := $(NETLIST_DIR)/split
+NETLIST_LIB_A     = $(foreach m,$(NETLIST_LIBS),$(NETLIST_DIR)/lib_$(m)/lib$(m).a)
 NETLIST_SRCS      = $(abspath $(NETLIST_DIR)/netlist.vlt rtl/pkg/dm_pkg.sv dv/netlist/fakeregfile_64x64.sv \
-                      $(NETLIST_DIR)/lane.v)
+                      $(NETLIST_SPLIT)/lane.v $(foreach m,$(NETLIST_LIBS),$(NETLIST_DIR)/lib_$(m)/$(m).sv) \
+                      $(NETLIST_LIB_A))
 usage             = awk -F': ' '/Elapsed \(wall/ { wall = $$2 } /Maximum resident/ { kb = $$2 } \
                       END { if (wall == "") exit 1; printf "%s wall, %.1f GB peak\n", wall, kb / 1048576 }' $(1)
 
@@ -726,10 +730,27 @@ $(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
 $(NETLIST_DIR)/lane.v: $(NETLIST_V) $(NETLIST_DIR)/cells.v dv/netlist/expand_cells.py
 	@python3 dv/netlist/expand_cells.py $(NETLIST_DIR)/cells.v $< $@
 
+# Verilator holds a copy of a module's logic for every instance while it
+# works, about 60 MB per instance of the ACS step, although it writes the code
+# once. The modules repeated 32 or 64 times are therefore built once each as a
+# library, as the full-width lane does with the MLSE block.
+$(NETLIST_SPLIT)/lane.v: $(NETLIST_DIR)/lane.v dv/netlist/split_libs.py
+	@python3 dv/netlist/split_libs.py $< $(@D) $(NETLIST_LIBS)
+
+define netlist_lib
+$(NETLIST_DIR)/lib_$(1)/lib$(1).a: $(NETLIST_SPLIT)/lane.v
+	@rm -f $$@
+	@echo "build netlist library $(1)"
+	+@{ verilator $(VL_LIB_FLAGS) --timescale 1ns/10ps --lib-create $(1) --top-module $(1) -Mdir $$(@D) \
+	    $(abspath $(NETLIST_SPLIT)/$(1).v) && $(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk $(vl_jobs); } \
+	  > $$(@D).log 2>&1 || { tail -n 40 $$(@D).log; echo "build netlist library $(1): FAILED, log $$(@D).log"; exit 1; }
+endef
+$(foreach m,$(NETLIST_LIBS),$(eval $(call netlist_lib,$(m))))
+
 $(NETLIST_DIR)/netlist.vlt: $(NETLIST_V) dv/netlist/gen_vlt.py
 	@python3 dv/netlist/gen_vlt.py $< dm_lane $@
 
-$(NETLIST_SIM): $(NETLIST_DIR)/lane.v $(NETLIST_DIR)/netlist.vlt dv/netlist/fakeregfile_64x64.sv \
+$(NETLIST_SIM): $(NETLIST_SPLIT)/lane.v $(NETLIST_LIB_A) $(NETLIST_DIR)/netlist.vlt dv/netlist/fakeregfile_64x64.sv \
                 rtl/pkg/dm_pkg.sv $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $$(wildcard $$(TB_SRCS))
 	@mkdir -p $(@D)
 	@rm -f $@

@@ -723,10 +723,10 @@ $(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
 	[ -n "$$libs" ] || { echo "cell models: the flow named no Liberty file"; exit 1; }; \
 	dv/netlist/gen_cells.sh $@ "$$dont_use" $$libs
 
-# Verilator takes far longer to inline some 400,000 cell instances than to
-# read the same logic as plain assignments (about 2.3 times at 87,000 cells,
-# and growing with the count), so every cell is written out as its function
-# first.
+# Every cell is written out as its function before Verilator reads the
+# netlist. Inlining the cell instances itself took Verilator 2.2 times the
+# time and 2.6 times the memory on 87,000 cells, and the gap grows with the
+# count.
 $(NETLIST_DIR)/lane.v: $(NETLIST_V) $(NETLIST_DIR)/cells.v dv/netlist/expand_cells.py
 	@python3 dv/netlist/expand_cells.py $(NETLIST_DIR)/cells.v $< $@
 

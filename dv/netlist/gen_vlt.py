@@ -48,7 +48,7 @@ def main():
     ]
 
     # Every module of the netlist is one that synthesis kept above the flow's
-    # minimum size, and each stays a module of its own. The cells are inlined.
+    # minimum size, and each stays a module of its own.
     modules = sorted(name for name in ports if name != top)
     for name in modules:
         lines.append(f'no_inline -module "{name}"')
@@ -63,8 +63,8 @@ def main():
 
     with open(output, "w") as vlt:
         vlt.write("\n".join(lines) + "\n")
-    print(f"gen_vlt: {len(modules)} modules kept, {len(shared)} with shared code "
-          f"({', '.join(f'{name.split(chr(36))[0]} x{uses[name]}' for name in shared)})")
+    counts = ", ".join(f"{name.split('$')[0]} x{uses[name]}" for name in shared)
+    print(f"gen_vlt: {len(modules)} modules kept, {len(shared)} with shared code ({counts})")
 
 
 if __name__ == "__main__":

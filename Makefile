@@ -91,7 +91,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint formal sims test coverage test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe pnr snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint formal sims test coverage test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -679,6 +679,110 @@ pnr: FORCE
 	done; \
 	syn/pnr_table.sh $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) | tee $(BUILD)/pnr/units.md || rc=1; \
 	exit $$rc
+
+# ---- Netlist test ------------------------------------------------------------
+
+# The lane at width 32 goes through the flow's synthesis step with the
+# settings of syn/config.mk, and the lane testbench runs one bit-exact test
+# on the netlist. Built with DM_NETLIST, the testbench compares only what the
+# ports show. The cells are simulated from models that dv/netlist/gen_cells.sh
+# writes from the flow's Liberty files, and the register file macro from its
+# model in dv/netlist. Outside CI.
+NETLIST_DIR      := $(BUILD)/netlist
+NETLIST_V        := $(abspath $(NETLIST_DIR))/orfs/results/asap7/dm_lane_w32/base/1_2_yosys.v
+NETLIST_STAT     := $(abspath $(NETLIST_DIR))/orfs/reports/asap7/dm_lane_w32/base/synth_stat.txt
+NETLIST_SIM      := $(NETLIST_DIR)/sim
+NETLIST_TEST     ?= bitexact_p0
+NETLIST_TIMEOUT  ?= 14400
+NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(RTL_SRCS)"
+NETLIST_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
+                    DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_DIR))/orfs
+NETLIST_LIBS     := dm_mlse_acs dm_mlse_bm dm_ffe_slice
+NETLIST_SPLIT    := $(NETLIST_DIR)/split
+NETLIST_LIB_A     = $(foreach m,$(NETLIST_LIBS),$(NETLIST_DIR)/lib_$(m)/lib$(m).a)
+NETLIST_SRCS      = $(abspath $(NETLIST_DIR)/netlist.vlt rtl/pkg/dm_pkg.sv dv/netlist/fakeregfile_64x64.sv \
+                      $(NETLIST_SPLIT)/lane.v $(foreach m,$(NETLIST_LIBS),$(NETLIST_DIR)/lib_$(m)/$(m).sv) \
+                      $(NETLIST_LIB_A))
+usage             = awk -F': ' '/Elapsed \(wall/ { wall = $$2 } /Maximum resident/ { kb = $$2 } \
+                      END { if (wall == "") exit 1; printf "%s wall, %.1f GB peak\n", wall, kb / 1048576 }' $(1)
+
+$(NETLIST_V): $(RTL_F) $$(wildcard $$(RTL_SRCS)) syn/config.mk syn/constraint.sdc syn/canonicalize.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(NETLIST_DIR)/orfs
+	@mkdir -p $(NETLIST_DIR)
+	@echo "synth dm_lane LANE_WIDTH=32: log $(NETLIST_DIR)/synth.log"
+	@$(NETLIST_ENV) /usr/bin/time -v -o $(NETLIST_DIR)/synth_usage.txt $(NETLIST_FLOW) synth \
+	  > $(NETLIST_DIR)/synth.log 2>&1 \
+	  || { tail -n 30 $(NETLIST_DIR)/synth.log; echo "synth dm_lane LANE_WIDTH=32: FAILED"; exit 1; }
+
+$(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(@D)
+	@libs=$$($(NETLIST_ENV) $(NETLIST_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	dont_use=$$($(NETLIST_ENV) $(NETLIST_FLOW) print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p'); \
+	[ -n "$$libs" ] || { echo "cell models: the flow named no Liberty file"; exit 1; }; \
+	dv/netlist/gen_cells.sh $@ "$$dont_use" $$libs
+
+# Every cell is written out as its function before Verilator reads the
+# netlist. Inlining the cell instances itself took Verilator 2.2 times the
+# time and 2.6 times the memory on 87,000 cells, and the gap grows with the
+# count.
+$(NETLIST_DIR)/lane.v: $(NETLIST_V) $(NETLIST_DIR)/cells.v dv/netlist/expand_cells.py
+	@python3 dv/netlist/expand_cells.py $(NETLIST_DIR)/cells.v $< $@
+
+# Verilator holds a copy of a module's logic for every instance while it
+# works, about 60 MB per instance of the ACS step, although it writes the code
+# once. The modules repeated 32 or 64 times are therefore built once each as a
+# library, as the full-width lane does with the MLSE block.
+$(NETLIST_SPLIT)/lane.v: $(NETLIST_DIR)/lane.v dv/netlist/split_libs.py
+	@python3 dv/netlist/split_libs.py $< $(@D) $(NETLIST_LIBS)
+
+define netlist_lib
+$(NETLIST_DIR)/lib_$(1)/lib$(1).a: $(NETLIST_SPLIT)/lane.v
+	@rm -f $$@
+	@echo "build netlist library $(1)"
+	+@{ verilator $(VL_LIB_FLAGS) --timescale 1ns/10ps --lib-create $(1) --top-module $(1) -Mdir $$(@D) \
+	    $(abspath $(NETLIST_SPLIT)/$(1).v) && $(MAKE) --no-print-directory -C $$(@D) -f V$(1).mk $(vl_jobs); } \
+	  > $$(@D).log 2>&1 || { tail -n 40 $$(@D).log; echo "build netlist library $(1): FAILED, log $$(@D).log"; exit 1; }
+endef
+$(foreach m,$(NETLIST_LIBS),$(eval $(call netlist_lib,$(m))))
+
+$(NETLIST_DIR)/netlist.vlt: $(NETLIST_V) dv/netlist/gen_vlt.py
+	@python3 dv/netlist/gen_vlt.py $< dm_lane $@
+
+$(NETLIST_SIM): $(NETLIST_SPLIT)/lane.v $(NETLIST_LIB_A) $(NETLIST_DIR)/netlist.vlt dv/netlist/fakeregfile_64x64.sv \
+                rtl/pkg/dm_pkg.sv $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $$(wildcard $$(TB_SRCS))
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build tb_lane on the netlist: log $(@D)/build.log"
+	+@{ /usr/bin/time -v -o $(@D)/verilator_usage.txt verilator $(VL_SIM_FLAGS) --top-module tb_lane \
+	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 --timescale 1ns/10ps \
+	    $(NETLIST_SRCS) $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)) \
+	  && /usr/bin/time -v -o $(@D)/compile_usage.txt \
+	    $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_lane.mk $(vl_jobs); } > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane on the netlist: FAILED, log $(@D)/build.log"; exit 1; }
+
+$(BUILD)/test/netlist/%.res: FORCE $(NETLIST_SIM)
+	@$(call run_sim,$(NETLIST_SIM),$(call test_args,$*),$(NETLIST_TIMEOUT))
+
+netlist-test: FORCE
+	@$(MAKE) --no-print-directory $(BUILD)/test/netlist/$(NETLIST_TEST).res
+	@echo "netlist $(NETLIST_V)"
+	@echo "synthesis $$($(call usage,$(NETLIST_DIR)/synth_usage.txt))," \
+	  "$$(awk '/=== design hierarchy ===/ { found = 1 } found && $$3 == "dm_lane" { print $$1; exit }' $(NETLIST_STAT))" \
+	  "cells in the lane with every instance counted"
+	@echo "Verilator $$($(call usage,$(NETLIST_DIR)/verilator_usage.txt))," \
+	  "$$(cat $(NETLIST_DIR)/obj/*.cpp $(NETLIST_DIR)/obj/*.h | wc -c | awk '{ printf "%.0f", $$1 / 1e6 }') MB of C++"
+	@echo "C++ compile $$($(call usage,$(NETLIST_DIR)/compile_usage.txt))"
+	@log=$(BUILD)/test/netlist/$(NETLIST_TEST).log; \
+	cycles=$$(sed -n -E 's/^SUMMARY netlist.* ([0-9]+) cycles$$/\1/p' $$log); \
+	cpu=$$(sed -n -E 's/^- Verilator: cpu ([0-9.]+) s.*/\1/p' $$log); \
+	if [ -n "$$cycles" ] && [ -n "$$cpu" ]; then \
+	  echo "run $$cycles cycles, $$(awk -v c=$$cycles -v s=$$cpu 'BEGIN { printf "%.0f", c / s }') cycles per CPU second"; \
+	else echo "run: cycle count or CPU time missing from $$log"; fi; \
+	grep -E '^(SUMMARY|FIGURE)' $$log || true
+	@result=$$(cat $(BUILD)/test/netlist/$(NETLIST_TEST).res); echo "$$result  netlist/$(NETLIST_TEST)"; \
+	[ "$$result" = PASS ]
 
 # ---- Reference points --------------------------------------------------------
 

@@ -133,14 +133,18 @@ per pipeline stage, built from the ``dm_mlse_acs`` step. The step measured
 892 ps at the ASAP7 slow corner (``make synth-acs``), so two fit in one
 2.08 ns cycle, and 32 stages cover the chain. The branch metrics of a stage
 are computed one stage ahead and registered, so a stage holds only the
-chained steps. Every ``y`` travels beside the chain only until its branch
-metrics are made, and the table and settings travel once per vector for all
-blocks. Decisions are kept for the decided region alone, and the traceback
-region is folded into one map from the end state to the last decided step as
-it arrives. Two cycles after the chain, a log-depth composition of the stored
-decisions gives the traceback, the flags and the merge check. The result
-then waits in a 13-stage delay so the MLSE path takes exactly the 50 cycles
-of the slicer path.
+chained steps on its critical path. The stage is the module
+``dm_mlse_stage``, which contains the branch metrics of its two steps with
+their registers, the two ACS steps and the path-metric register. Only the
+first stage holds its branch metrics under the load enable. Every ``y``
+travels beside the chain only until its branch metrics are made, and the
+table and settings travel once per vector for all blocks. Decisions are kept
+for the decided region alone, and the traceback region is folded into one
+map from the end state to the last decided step as it arrives. Two cycles
+after the chain, a log-depth composition of the stored decisions gives the
+traceback, the flags and the merge check. The result then waits in a
+13-stage delay so the MLSE path takes exactly the 50 cycles of the slicer
+path.
 
 The MLSE has no clock gate. Its input registers hold while it is disabled,
 so the chain stops toggling once it has flushed, and synthesis can map the

@@ -44,6 +44,7 @@ rtl/seq/dm_seq_lock.sv
 rtl/seq/dm_seq.sv
 rtl/mlse/dm_mlse_bm.sv
 rtl/mlse/dm_mlse_acs.sv
+rtl/mlse/dm_mlse_stage.sv
 rtl/mlse/dm_mlse_traceback.sv
 rtl/mlse/dm_mlse_block.sv
 rtl/mlse/dm_mlse.sv

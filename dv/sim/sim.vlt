@@ -6,10 +6,12 @@
 
 // ---- MLSE chain --------------------------------------------------------------
 
-// Every ACS step and branch metric stays a module of its own. Their ports are
-// kept as variables, because otherwise Verilator writes the parent's signals
-// into the step's code and the code grows with every instance.
+// Every stage, ACS step and branch metric stays a module of its own. The ACS
+// ports are kept as variables, because otherwise Verilator writes the
+// parent's signals into the step's code and the code grows with every
+// instance.
 no_inline -module "dm_mlse_block"
+no_inline -module "dm_mlse_stage"
 no_inline -module "dm_mlse_acs"
 no_inline -module "dm_mlse_bm"
 

@@ -16,11 +16,11 @@ module dm_mlse_block
     output logic                                                merge
 );
 
-  localparam int STAGES = MLSE_STEPS / 2;
+  localparam int STAGE_STEPS = 2;
+  localparam int STAGES = MLSE_STEPS / STAGE_STEPS;
   localparam int TRACE_FIRST = MLSE_WARMUP + MLSE_BLOCK;
   localparam int MAP_STAGES = MLSE_TRACEBACK / 2 - 1;
 
-  typedef logic [MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm_set_t;
   typedef logic [MLSE_STATES-1:0][MLSE_PM_W-1:0] pm_set_t;
   typedef logic [MLSE_STATES-1:0][SYM_W-1:0] state_map_t;
   typedef logic [MLSE_STATES-1:0] flag_set_t;
@@ -35,13 +35,12 @@ module dm_mlse_block
   endfunction
 
   logic       [Y_W-1:0] step_y       [MLSE_STEPS];
-  bm_set_t              step_bm      [MLSE_STEPS];
   state_map_t           step_decision[MLSE_STEPS];
   flag_set_t            step_low     [MLSE_STEPS];
   pm_set_t              stage_pm     [    STAGES];
 
   // ---------------------------------------------------------------------------
-  // Symbols and branch metrics
+  // Symbol travel
   // ---------------------------------------------------------------------------
   // Each y waits in its own chain until the stage ahead of its ACS step turns
   // it into branch metrics. Only the first register of a chain has the load
@@ -49,17 +48,8 @@ module dm_mlse_block
   for (genvar j = 0; j < MLSE_STEPS; j++) begin : g_step
     localparam int GROUP = j / 2;
 
-    bm_set_t bm_d;
-    bm_set_t bm_q;
-
     if (GROUP == 0) begin : g_front
       assign step_y[j] = window[j];
-
-      always_ff @(posedge clk) begin
-        if (load) begin
-          bm_q <= bm_d;
-        end
-      end
     end else begin : g_travel
       logic [Y_W-1:0] travel_q[GROUP];
 
@@ -73,32 +63,17 @@ module dm_mlse_block
       end
 
       assign step_y[j] = travel_q[GROUP-1];
-
-      always_ff @(posedge clk) begin
-        bm_q <= bm_d;
-      end
     end
-
-    dm_mlse_bm u_bm (
-        .table_y(group_table[GROUP]),
-        .shift  (group_shift[GROUP]),
-        .y      (step_y[j]),
-        .bm     (bm_d)
-    );
-
-    assign step_bm[j] = bm_q;
   end
 
   // ---------------------------------------------------------------------------
-  // ACS chain, two steps per stage
+  // Stages
   // ---------------------------------------------------------------------------
-  // The path metric registers have no reset and no enable, to keep the two
-  // chained steps alone on the critical path. They start from zero at step 0.
+  // The path metrics start from zero at step 0.
   for (genvar k = 0; k < STAGES; k++) begin : g_stage
-    pm_set_t pm_in;
-    pm_set_t pm_mid;
-    pm_set_t pm_out;
-    pm_set_t pm_q;
+    pm_set_t                                              pm_in;
+    logic    [STAGE_STEPS-1:0][MLSE_STATES-1:0][SYM_W-1:0] decision;
+    logic    [STAGE_STEPS-1:0][MLSE_STATES-1:0]            low_margin;
 
     if (k == 0) begin : g_first
       assign pm_in = '0;
@@ -106,29 +81,25 @@ module dm_mlse_block
       assign pm_in = stage_pm[k-1];
     end
 
-    dm_mlse_acs u_acs_even (
+    dm_mlse_stage #(
+        .FRONT(k == 0)
+    ) u_stage (
+        .clk       (clk),
+        .load      (load),
+        .y         ({step_y[2*k+1], step_y[2*k]}),
+        .table_y   (group_table[k]),
+        .shift     (group_shift[k]),
+        .margin    (stage_margin[k]),
         .pm_in     (pm_in),
-        .bm        (step_bm[2*k]),
-        .margin    (stage_margin[k]),
-        .pm_out    (pm_mid),
-        .decision  (step_decision[2*k]),
-        .low_margin(step_low[2*k])
+        .pm        (stage_pm[k]),
+        .decision  (decision),
+        .low_margin(low_margin)
     );
 
-    dm_mlse_acs u_acs_odd (
-        .pm_in     (pm_mid),
-        .bm        (step_bm[2*k+1]),
-        .margin    (stage_margin[k]),
-        .pm_out    (pm_out),
-        .decision  (step_decision[2*k+1]),
-        .low_margin(step_low[2*k+1])
-    );
-
-    always_ff @(posedge clk) begin
-      pm_q <= pm_out;
-    end
-
-    assign stage_pm[k] = pm_q;
+    assign step_decision[2*k]   = decision[0];
+    assign step_decision[2*k+1] = decision[1];
+    assign step_low[2*k]        = low_margin[0];
+    assign step_low[2*k+1]      = low_margin[1];
   end
 
   // ---------------------------------------------------------------------------

@@ -662,12 +662,14 @@ pnr-$(1): FORCE
 endef
 pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
 
-# The MLSE stage of branch metrics and two ACS steps is a generate block of
-# the block, not a module, so one ACS step between registers stands in for it.
+# An MLSE block repeats one stage of branch metrics and two ACS steps
+# (dm_mlse_stage) 32 times, so the stage is laid out on its own beside the
+# single ACS step and the logic the blocks share.
 #                   name          wrapper              width  stubs          sources beyond the lane list
 $(call pnr_unit_line, level,        dm_level_est_wrap,   32,    ,              )
 $(call pnr_unit_line, decoder,      dm_decoder_wrap,     32,    ,              )
 $(call pnr_unit_line, mlse_acs,     dm_mlse_acs_wrap,    1,     ,              )
+$(call pnr_unit_line, mlse_stage,   dm_mlse_stage_wrap,  1,     ,              )
 $(call pnr_unit_line, stream,       dm_stream_out_wrap,  32,    ,              )
 $(call pnr_unit_line, slicer,       dm_slicer_wrap,      32,    ,              )
 $(call pnr_unit_line, mlse_shared,  dm_mlse_wrap,        32,    dm_mlse_block, )

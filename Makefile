@@ -91,7 +91,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint formal sims test coverage test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe pnr snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint formal sims test coverage test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe pnr xcheck xcheck-lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -642,6 +642,10 @@ PNR_UNITS   :=
 # Arguments: name, wrapper, width, stubs, sources beyond the lane list
 define pnr_unit
 PNR_UNITS += $(1)
+pnr_wrapper_$(1) := $(2)
+pnr_width_$(1)   := $(3)
+pnr_stubs_$(1)   := $(4)
+pnr_extra_$(1)   := $(5)
 .PHONY: pnr-$(1)
 pnr-$(1): FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -679,6 +683,72 @@ pnr: FORCE
 	done; \
 	syn/pnr_table.sh $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) | tee $(BUILD)/pnr/units.md || rc=1; \
 	exit $$rc
+
+# ---- Reset from unknown values ------------------------------------------------
+
+# Every unit of the layout list is synthesized by the stock flow at its layout
+# width and simulated as a netlist in Icarus with the PDK cell models, starting
+# from X. The resets are held low for XCHECK_RESET cycles while every input
+# takes a seeded random value each cycle, and the outputs of the unit named in
+# dv/xcheck/controls.txt must carry no X or Z bit in any of the XCHECK_WINDOW
+# cycles from the release. xcheck-lane does the same for dm_lane at width 32,
+# from XCHECK_LANE_NETLIST when that is given. Outside CI.
+XCHECK_RESET    ?= 16
+XCHECK_WINDOW   ?= 2000
+XCHECK_SEED     ?= 1
+XCHECK_THREADS  ?= 3
+XCHECK_MEM_GB   ?= 10
+XCHECK_TIMEOUT  ?= 1800
+XCHECK_DIR      := $(BUILD)/xcheck
+XCHECK_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+XCHECK_CELLS     = $(addprefix $(XCHECK_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+                     OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+XCHECK_MODELS   := $(abspath rtl/common/fakeregfile_64x64.sv)
+XCHECK_LANE_NETLIST ?=
+xcheck_flow      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(XCHECK_THREADS) \
+                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(XCHECK_DIR))/orfs
+xcheck_netlist   = $(XCHECK_DIR)/orfs/results/asap7/$(1)/base/1_2_yosys.v
+xcheck_sim       = python3 dv/xcheck/xcheck.py --controls dv/xcheck/controls.txt \
+                   --reset $(XCHECK_RESET) --window $(XCHECK_WINDOW) --seed $(XCHECK_SEED) \
+                   --mem-gb $(XCHECK_MEM_GB) --timeout $(XCHECK_TIMEOUT) \
+                   --cells "$(XCHECK_CELLS)" --models "$(XCHECK_MODELS)"
+
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+define xcheck_unit
+XCHECK_ROWS += $(XCHECK_DIR)/$(1)/row.md
+.PHONY: xcheck-$(1)
+xcheck-$(1): FORCE
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(XCHECK_DIR)/$(1) $(XCHECK_DIR)/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))
+	@mkdir -p $(XCHECK_DIR)/$(1)
+	@echo "xcheck $(1): synthesis log $(XCHECK_DIR)/$(1)/synth.log"
+	@SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))" \
+	  $(xcheck_flow) synth > $(XCHECK_DIR)/$(1)/synth.log 2>&1 \
+	  || { tail -n 30 $(XCHECK_DIR)/$(1)/synth.log; echo "xcheck $(1): synthesis FAILED"; \
+	       echo "| $(1) | $(2) $(3) | - | - | - | - | synthesis FAILED |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
+	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" \
+	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))) --work $(XCHECK_DIR)/$(1)
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)))))
+
+xcheck: FORCE
+	@rc=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory xcheck-$$unit || { echo "xcheck-$$unit: FAILED"; rc=1; }; \
+	done; \
+	python3 dv/xcheck/xcheck.py --table $(XCHECK_ROWS) | tee $(XCHECK_DIR)/units.md || rc=1; \
+	exit $$rc
+
+xcheck-lane: FORCE
+	@mkdir -p $(XCHECK_DIR)/lane
+	@if [ -z "$(XCHECK_LANE_NETLIST)" ]; then \
+	  test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
+	  echo "xcheck lane: synthesis log $(XCHECK_DIR)/lane/synth.log"; \
+	  SYN_TOP=dm_lane SYN_WIDTH=32 SYN_SRCS="$(RTL_SRCS)" $(SYN_USAGE) -o $(XCHECK_DIR)/lane/synth_usage.txt \
+	    $(xcheck_flow) synth > $(XCHECK_DIR)/lane/synth.log 2>&1 \
+	    || { tail -n 30 $(XCHECK_DIR)/lane/synth.log; echo "xcheck lane: synthesis FAILED"; exit 1; }; \
+	fi
+	@$(xcheck_sim) --unit lane --top dm_lane --size "dm_lane LANE_WIDTH=32" --no-flops \
+	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,dm_lane_w32)) --work $(XCHECK_DIR)/lane
 
 # ---- Reference points --------------------------------------------------------
 

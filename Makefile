@@ -725,7 +725,7 @@ xcheck-$(1): FORCE
 	@SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))" \
 	  $(xcheck_flow) synth > $(XCHECK_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(XCHECK_DIR)/$(1)/synth.log; echo "xcheck $(1): synthesis FAILED"; \
-	       echo "| $(1) | $(2) $(3) | - | - | - | - | synthesis FAILED |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
+	       echo "| $(1) | $(2) LANES=$(3) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
 	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" \
 	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))) --work $(XCHECK_DIR)/$(1)
 endef

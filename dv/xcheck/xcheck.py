@@ -16,7 +16,7 @@ CLOCK = "clk"
 FLOP_RE = re.compile(r"^(DFF|SDF)\w*_ASAP7_75t_[RLS]+$")
 KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "module", "endmodule", "supply0", "supply1"}
 TABLE_HEAD = ("| unit | size | cells | flops | cycles in reset | window | outputs checked | "
-              "result | first X | time (s) | memory (MB) |")
+              "result | first X | outputs that change | time (s) | memory (MB) |")
 
 
 def fail(message):
@@ -185,11 +185,14 @@ def write_testbench(path, top, ports, controls, flops, args):
         emit(f"  wire [{width - 1}:0] {name};")
     emit("")
     emit("  integer seed;")
+    emit("  integer slow;")
     emit("  integer cycle;")
     emit("  integer failures;")
     for index in range(len(controls)):
         emit(f"  integer first_x_{index};")
         emit(f"  integer x_cycles_{index};")
+        emit(f"  integer changes_{index};")
+        emit(f"  reg [{controls[index][1] - controls[index][2]}:0] last_{index};")
     emit("")
 
     emit(f"  {top} u_dut (")
@@ -199,13 +202,14 @@ def write_testbench(path, top, ports, controls, flops, args):
 
     # Stimulus, each word redrawn every cycle
     emit("  task drive_inputs;")
+    emit("    input integer every;")
     emit("    begin")
     for name, width in inputs:
         if name == CLOCK or name in resets:
             continue
         words = (width + 31) // 32
         draws = ", ".join("$random(seed)" for _ in range(words))
-        emit(f"      {name} = {{{draws}}};")
+        emit(f"      if (every || !slow || $unsigned($random(seed)) % {args.slow_odds} == 0) {name} = {{{draws}}};")
     emit("    end")
     emit("  endtask")
     emit("")
@@ -220,6 +224,8 @@ def write_testbench(path, top, ports, controls, flops, args):
         emit(f"          $display(\"X at cycle %0d: {name}[{msb}:{lsb}] = %b\", cycle, {name}[{msb}:{lsb}]);")
         emit("        end")
         emit("      end")
+        emit(f"      if (cycle > 0 && {name}[{msb}:{lsb}] !== last_{index}) changes_{index} = changes_{index} + 1;")
+        emit(f"      last_{index} = {name}[{msb}:{lsb}];")
     emit("    end")
     emit("  endtask")
     emit("")
@@ -236,21 +242,23 @@ def write_testbench(path, top, ports, controls, flops, args):
 
     emit("  initial begin")
     emit(f"    seed = {args.seed};")
+    emit("    slow = $test$plusargs(\"slow\");")
     emit("    failures = 0;")
     for index in range(len(controls)):
         emit(f"    first_x_{index} = -1;")
         emit(f"    x_cycles_{index} = 0;")
+        emit(f"    changes_{index} = 0;")
     for name in resets:
         emit(f"    {name} = 1'b0;")
     emit(f"    {CLOCK} = 1'b0;")
-    emit("    drive_inputs;")
+    emit("    drive_inputs(1);")
     emit("")
     emit("    // Reset edges")
     emit("    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin")
     emit("      #1;")
     emit(f"      {CLOCK} = 1'b1;")
     emit("      #0.5;")
-    emit("      drive_inputs;")
+    emit("      drive_inputs(0);")
     emit("      if (cycle == RESET_CYCLES - 1) begin")
     for name in resets:
         emit(f"        {name} = 1'b1;")
@@ -268,7 +276,7 @@ def write_testbench(path, top, ports, controls, flops, args):
     emit("      #0.5;")
     emit(f"      {CLOCK} = 1'b1;")
     emit("      #0.5;")
-    emit("      drive_inputs;")
+    emit("      drive_inputs(0);")
     emit("      #0.5;")
     emit(f"      {CLOCK} = 1'b0;")
     emit("    end")
@@ -276,8 +284,8 @@ def write_testbench(path, top, ports, controls, flops, args):
     if flops:
         emit("    report_flops(WINDOW);")
     for index, (name, msb, lsb) in enumerate(controls):
-        emit(f"    $display(\"XCHECK output {name}[{msb}:{lsb}] first_x %0d x_cycles %0d\", "
-             f"first_x_{index}, x_cycles_{index});")
+        emit(f"    $display(\"XCHECK output {name}[{msb}:{lsb}] first_x %0d x_cycles %0d changes %0d\", "
+             f"first_x_{index}, x_cycles_{index}, changes_{index});")
         emit(f"    if (x_cycles_{index} != 0) failures = failures + 1;")
     for name, width in data_outputs:
         emit(f"    $display(\"XCHECK data {name} x_bits %0d of {width}\", count_x_{name}({name}));")
@@ -343,7 +351,7 @@ def write_row(args, text):
 def check(args):
     os.makedirs(args.work, exist_ok=True)
     if not os.path.exists(args.netlist):
-        write_row(args, f"| {args.unit} | {args.size} | - | - | - | - | - | no netlist | - | - | - |")
+        write_row(args, f"| {args.unit} | {args.size} | - | - | - | - | - | no netlist | - | - | - | - |")
         fail(f"{args.unit}: no netlist {args.netlist}")
     modules = read_netlist(args.netlist)
     if args.top not in modules:
@@ -355,7 +363,7 @@ def check(args):
                      for name, msb, lsb in controls)
     if not controls:
         write_row(args, f"| {args.unit} | {args.size} | {cells} | {flop_count} | - | - | none | "
-                        f"no control output | - | - | - |")
+                        f"no control output | - | - | - | - |")
         return 0
 
     flops = [] if args.no_flops else flop_paths(modules, args.top)
@@ -374,19 +382,34 @@ def check(args):
                                                        os.path.join(args.work, "compile.log"), args)
     if status != 0:
         write_row(args, f"| {args.unit} | {args.size} | {cells} | {flop_count} | {args.reset} | "
-                        f"{args.window} | {names} | compile FAILED ({status}) | - | "
+                        f"{args.window} | {names} | compile FAILED ({status}) | - | - | "
                         f"{compile_seconds:.0f} | {compile_peak:.0f} |")
         fail(f"{args.unit}: iverilog failed ({status}), log {args.work}/compile.log")
 
-    status, run_seconds, run_peak = run_limited(["vvp", "-n", image],
-                                                os.path.join(args.work, "sim.log"), args)
-    seconds = compile_seconds + run_seconds
-    peak = max(compile_peak, run_peak)
-    result, first = read_result(os.path.join(args.work, "sim.log"), controls)
-    if status != 0 and result == "PASS":
-        result = f"simulation FAILED ({status})"
+    # One run per stimulus, every input redrawn in every cycle or at random
+    seconds = compile_seconds
+    peak = compile_peak
+    results = []
+    firsts = []
+    moves = []
+    for stimulus in args.stimulus.split():
+        log = os.path.join(args.work, f"sim_{stimulus}.log")
+        command = ["vvp", "-n", image] + (["+slow"] if stimulus == "slow" else [])
+        status, run_seconds, run_peak = run_limited(command, log, args)
+        seconds += run_seconds
+        peak = max(peak, run_peak)
+        result, first, moved = read_result(log, controls)
+        if status != 0 and result == "PASS":
+            result = f"simulation FAILED ({status})"
+        results.append(result if result == "PASS" else f"{result} ({stimulus})")
+        if first != "-":
+            firsts.append(f"{first} ({stimulus})")
+        moves.append(f"{moved} ({stimulus})")
+    result = "PASS" if all(text == "PASS" for text in results) else \
+        ", ".join(text for text in results if text != "PASS")
     write_row(args, f"| {args.unit} | {args.size} | {cells} | {flop_count} | {args.reset} | "
-                    f"{args.window} | {names} | {result} | {first} | {seconds:.0f} | {peak:.0f} |")
+                    f"{args.window} | {names} | {result} | {', '.join(firsts) or '-'} | "
+                    f"{', '.join(moves)} | {seconds:.0f} | {peak:.0f} |")
     return 0 if result == "PASS" else 1
 
 
@@ -396,23 +419,25 @@ def module_names(path):
 
 
 def read_result(path, controls):
-    """PASS or FAIL from the simulation log, with the first X seen."""
+    """PASS or FAIL from the simulation log, the first X and the outputs that moved."""
     result = "no result line"
     first = "-"
     outputs = 0
+    moved = 0
     with open(path, encoding="utf-8", errors="surrogateescape") as log:
         for line in log:
             found = re.match(r"XCHECK RESULT (PASS|FAIL)", line)
             if found:
                 result = found.group(1)
-            found = re.match(r"XCHECK output (\S+) first_x (-?\d+) x_cycles (\d+)", line)
+            found = re.match(r"XCHECK output (\S+) first_x (-?\d+) x_cycles (\d+) changes (\d+)", line)
             if found:
                 outputs += 1
+                moved += 1 if int(found.group(4)) > 0 else 0
                 if int(found.group(2)) >= 0 and first == "-":
                     first = f"{found.group(1)} at {found.group(2)}"
     if result == "PASS" and outputs != len(controls):
         result = f"{outputs} of {len(controls)} outputs reported"
-    return result, first
+    return result, first, f"{moved} of {outputs}"
 
 
 def table(rows):
@@ -421,7 +446,7 @@ def table(rows):
     status = 0
     for path in rows:
         if not os.path.exists(path):
-            print(f"| {os.path.basename(os.path.dirname(path))} | - | - | - | - | - | - | no result | - | - | - |")
+            print(f"| {os.path.basename(os.path.dirname(path))} | - | - | - | - | - | - | no result | - | - | - | - |")
             status = 1
             continue
         with open(path, encoding="utf-8") as row:
@@ -450,6 +475,8 @@ def main():
     parser.add_argument("--mem-gb", type=float, default=10)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--no-flops", action="store_true")
+    parser.add_argument("--stimulus", default="toggle slow")
+    parser.add_argument("--slow-odds", type=int, default=32)
     args = parser.parse_args()
     if args.table is not None:
         return table(args.table)

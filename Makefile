@@ -688,30 +688,34 @@ pnr: FORCE
 
 # Every unit of the layout list is synthesized by the stock flow at its layout
 # width and simulated as a netlist in Icarus with the PDK cell models, starting
-# from X. The resets are held low for XCHECK_RESET cycles while every input
-# takes a seeded random value each cycle, and the outputs of the unit named in
+# from X. The resets are held low for XCHECK_RESET cycles with every input at
+# a seeded random value, and the outputs of the unit named in
 # dv/xcheck/controls.txt must carry no X or Z bit in any of the XCHECK_WINDOW
-# cycles from the release. xcheck-lane does the same for dm_lane at width 32,
-# from XCHECK_LANE_NETLIST when that is given. Outside CI.
-XCHECK_RESET    ?= 16
-XCHECK_WINDOW   ?= 2000
-XCHECK_SEED     ?= 1
-XCHECK_THREADS  ?= 3
-XCHECK_MEM_GB   ?= 10
-XCHECK_TIMEOUT  ?= 1800
-XCHECK_DIR      := $(BUILD)/xcheck
-XCHECK_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-XCHECK_CELLS     = $(addprefix $(XCHECK_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
-                     OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
-XCHECK_MODELS   := $(abspath rtl/common/fakeregfile_64x64.sv)
+# cycles from the release. Each netlist runs twice, once with every input
+# redrawn in every cycle and once with each input redrawn at random about
+# every 32 cycles. xcheck-lane does the same for dm_lane at width 32, from
+# XCHECK_LANE_NETLIST when that is given. It runs a shorter window with the
+# first stimulus only, because the lane takes seconds a cycle. Outside CI.
+XCHECK_RESET        ?= 16
+XCHECK_WINDOW       ?= 2000
+XCHECK_LANE_WINDOW  ?= 200
+XCHECK_SEED         ?= 1
+XCHECK_THREADS      ?= 3
+XCHECK_MEM_GB       ?= 10
+XCHECK_TIMEOUT      ?= 1800
 XCHECK_LANE_NETLIST ?=
-xcheck_flow      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(XCHECK_THREADS) \
-                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(XCHECK_DIR))/orfs
-xcheck_netlist   = $(XCHECK_DIR)/orfs/results/asap7/$(1)/base/1_2_yosys.v
-xcheck_sim       = python3 dv/xcheck/xcheck.py --controls dv/xcheck/controls.txt \
-                   --reset $(XCHECK_RESET) --window $(XCHECK_WINDOW) --seed $(XCHECK_SEED) \
-                   --mem-gb $(XCHECK_MEM_GB) --timeout $(XCHECK_TIMEOUT) \
-                   --cells "$(XCHECK_CELLS)" --models "$(XCHECK_MODELS)"
+XCHECK_DIR          := $(BUILD)/xcheck
+XCHECK_CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+XCHECK_CELLS         = $(addprefix $(XCHECK_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+                         OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+XCHECK_MODELS       := $(abspath rtl/common/fakeregfile_64x64.sv)
+xcheck_flow          = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(XCHECK_THREADS) \
+                       DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(XCHECK_DIR))/orfs
+xcheck_netlist       = $(XCHECK_DIR)/orfs/results/asap7/$(1)/base/1_2_yosys.v
+xcheck_sim           = python3 dv/xcheck/xcheck.py --controls dv/xcheck/controls.txt \
+                       --reset $(XCHECK_RESET) --seed $(XCHECK_SEED) \
+                       --mem-gb $(XCHECK_MEM_GB) --timeout $(XCHECK_TIMEOUT) \
+                       --cells "$(XCHECK_CELLS)" --models "$(XCHECK_MODELS)"
 
 # Arguments: name, wrapper, width, stubs, sources beyond the lane list
 define xcheck_unit
@@ -726,7 +730,7 @@ xcheck-$(1): FORCE
 	  $(xcheck_flow) synth > $(XCHECK_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(XCHECK_DIR)/$(1)/synth.log; echo "xcheck $(1): synthesis FAILED"; \
 	       echo "| $(1) | $(2) LANES=$(3) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
-	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" \
+	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" --window $(XCHECK_WINDOW) \
 	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))) --work $(XCHECK_DIR)/$(1)
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)))))
@@ -748,6 +752,7 @@ xcheck-lane: FORCE
 	    || { tail -n 30 $(XCHECK_DIR)/lane/synth.log; echo "xcheck lane: synthesis FAILED"; exit 1; }; \
 	fi
 	@$(xcheck_sim) --unit lane --top dm_lane --size "dm_lane LANE_WIDTH=32" --no-flops \
+	  --window $(XCHECK_LANE_WINDOW) --stimulus toggle \
 	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,dm_lane_w32)) --work $(XCHECK_DIR)/lane
 
 # ---- Reference points --------------------------------------------------------

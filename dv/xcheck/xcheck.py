@@ -122,7 +122,7 @@ def flop_paths(modules, top):
 # Control outputs
 # -----------------------------------------------------------------------------
 def read_controls(path, top):
-    """Output selection of one wrapper: names, name:topN, * and -name."""
+    """Entry of one wrapper: names, name:topN, * and -name, and input=value."""
     with open(path, encoding="utf-8") as controls:
         for line in controls:
             words = line.split("#")[0].split()
@@ -139,7 +139,7 @@ def select_outputs(words, ports):
         return chosen
     excluded = {word[1:] for word in words if word.startswith("-")}
     for word in words:
-        if word.startswith("-"):
+        if word.startswith("-") or "=" in word:
             continue
         if word == "*":
             chosen += [(name, width - 1, 0) for name, width in outputs.items() if name not in excluded]
@@ -161,10 +161,26 @@ def select_outputs(words, ports):
     return chosen
 
 
+def select_reset_values(words, ports):
+    """Inputs that hold a given value while the resets are low."""
+    inputs = {name: width for direction, name, width in ports if direction == "input"}
+    values = {}
+    for word in words:
+        if "=" not in word:
+            continue
+        name, _, value = word.partition("=")
+        if name not in inputs or name == CLOCK or name in RESETS:
+            fail(f"reset value for {name}, which is not a data input of the netlist")
+        if not re.fullmatch(r"\d+", value):
+            fail(f"bad reset value {word}")
+        values[name] = (inputs[name], int(value))
+    return values
+
+
 # -----------------------------------------------------------------------------
 # Testbench
 # -----------------------------------------------------------------------------
-def write_testbench(path, top, ports, controls, flops, args):
+def write_testbench(path, top, ports, controls, reset_values, flops, args):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     resets = [name for name, _ in inputs if name in RESETS]
@@ -214,6 +230,14 @@ def write_testbench(path, top, ports, controls, flops, args):
     emit("  endtask")
     emit("")
 
+    emit("  task hold_reset_values;")
+    emit("    begin")
+    for name, (width, value) in reset_values.items():
+        emit(f"      {name} = {width}'d{value};")
+    emit("    end")
+    emit("  endtask")
+    emit("")
+
     emit("  task check_controls;")
     emit("    begin")
     for index, (name, msb, lsb) in enumerate(controls):
@@ -252,6 +276,7 @@ def write_testbench(path, top, ports, controls, flops, args):
         emit(f"    {name} = 1'b0;")
     emit(f"    {CLOCK} = 1'b0;")
     emit("    drive_inputs(1);")
+    emit("    hold_reset_values;")
     emit("")
     emit("    // Reset edges")
     emit("    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin")
@@ -259,6 +284,7 @@ def write_testbench(path, top, ports, controls, flops, args):
     emit(f"      {CLOCK} = 1'b1;")
     emit("      #0.5;")
     emit("      drive_inputs(0);")
+    emit("      if (cycle < RESET_CYCLES - 1) hold_reset_values;")
     emit("      if (cycle == RESET_CYCLES - 1) begin")
     for name in resets:
         emit(f"        {name} = 1'b1;")
@@ -358,7 +384,9 @@ def check(args):
         fail(f"{args.unit}: module {args.top} is not in {args.netlist}")
     ports = modules[args.top]["ports"]
     cells, flop_count = count_cells(modules, args.top)
-    controls = select_outputs(read_controls(args.controls, args.top), ports)
+    words = read_controls(args.controls, args.top)
+    controls = select_outputs(words, ports)
+    reset_values = select_reset_values(words, ports)
     names = " ".join(f"{name}[{msb}:{lsb}]" if msb != lsb or msb != 0 else name
                      for name, msb, lsb in controls)
     if not controls:
@@ -368,7 +396,7 @@ def check(args):
 
     flops = [] if args.no_flops else flop_paths(modules, args.top)
     testbench = os.path.join(args.work, "tb_xcheck.v")
-    resets = write_testbench(testbench, args.top, ports, controls, flops, args)
+    resets = write_testbench(testbench, args.top, ports, controls, reset_values, flops, args)
     if not resets:
         fail(f"{args.unit}: {args.top} has no reset input")
 

@@ -35,6 +35,7 @@ def read_netlist(path):
     """Ports and instances of every module of a Yosys netlist."""
     modules = {}
     module = None
+    in_header = False
     statement = ""
     with open(path, encoding="utf-8", errors="surrogateescape") as netlist:
         for line in netlist:
@@ -46,6 +47,10 @@ def read_netlist(path):
                 if found:
                     module = {"ports": [], "instances": []}
                     modules[strip_name(found.group(1))] = module
+                    in_header = not text.endswith(";")
+                continue
+            if in_header:
+                in_header = not text.endswith(";")
                 continue
             if text.startswith("endmodule"):
                 module = None

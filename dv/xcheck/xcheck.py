@@ -221,7 +221,7 @@ def write_testbench(path, top, ports, controls, reset_values, flops, args):
     emit("  );")
     emit("")
 
-    # Stimulus, each word redrawn every cycle
+    # Stimulus
     emit("  task drive_inputs;")
     emit("    input integer every;")
     emit("    begin")

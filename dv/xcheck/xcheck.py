@@ -457,6 +457,7 @@ def read_result(path, controls):
     first = "-"
     outputs = 0
     moved = 0
+    earliest = None
     with open(path, encoding="utf-8", errors="surrogateescape") as log:
         for line in log:
             found = re.match(r"XCHECK RESULT (PASS|FAIL)", line)
@@ -466,8 +467,10 @@ def read_result(path, controls):
             if found:
                 outputs += 1
                 moved += 1 if int(found.group(4)) > 0 else 0
-                if int(found.group(2)) >= 0 and first == "-":
-                    first = f"{found.group(1)} at {found.group(2)}"
+                cycle = int(found.group(2))
+                if cycle >= 0 and (earliest is None or cycle < earliest):
+                    earliest = cycle
+                    first = f"{found.group(1)} at {cycle}"
     if result == "PASS" and outputs != len(controls):
         result = f"{outputs} of {len(controls)} outputs reported"
     return result, first, f"{moved} of {outputs}"

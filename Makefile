@@ -694,8 +694,10 @@ pnr: FORCE
 # cycles from the release. Each netlist runs twice, once with every input
 # redrawn in every cycle and once with each input redrawn at random about
 # every 32 cycles. xcheck-lane does the same for dm_lane at width 32, from
-# XCHECK_LANE_NETLIST when that is given. It runs a shorter window with the
-# first stimulus only, because the lane takes seconds a cycle. Outside CI.
+# XCHECK_LANE_NETLIST when that is given, over a shorter window with the
+# first stimulus only to bound its run time. In make xcheck Icarus takes
+# about 11 KB per cell to elaborate a unit, so the lane (about two million
+# cells) is expected to stop at the XCHECK_MEM_GB limit. Outside CI.
 XCHECK_RESET        ?= 16
 XCHECK_WINDOW       ?= 2000
 XCHECK_LANE_WINDOW  ?= 200

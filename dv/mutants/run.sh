@@ -250,11 +250,12 @@ if [[ -n ${OBJCACHE:-} ]]; then
 fi
 
 # A survivor listed in survivors.tsv, waived with its reason or open as a
-# known issue, does not fail the run; any other survivor does.
+# known issue, does not fail the run; any other survivor does. A row listed
+# as proved excuses nothing, so a proof that stops passing fails the run.
 listed=0
 for id in "${ids[@]}"; do
   status=$(cat "$root/$id.status" 2> /dev/null || echo "no result")
-  if [[ $status == survived* ]] && grep -q -P "^$id\t" dv/mutants/survivors.tsv 2> /dev/null; then
+  if [[ $status == survived* ]] && grep -q -P "^$id\t(waived|open)\t" dv/mutants/survivors.tsv 2> /dev/null; then
     listed=$(( listed + 1 ))
   fi
 done

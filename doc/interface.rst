@@ -47,10 +47,10 @@ Ports
 =====
 
 All ports are synchronous to ``clk``. The table lists the ports of the top
-module ``dm_lane``. Both resets must be held low for at least two cycles of
+module ``dm_lane``. Both resets must be held low for at least four cycles of
 ``clk``. In a gate-level simulation started from unknown values, a single
 cycle leaves the sequencer state unknown, because synthesis folds the reset
-into next-state logic (``make xcheck`` holds the resets for 16 cycles).
+into next-state logic.
 
 ============================  =====  ==========================  ==============================================
 Port                          Dir    Width                       Description

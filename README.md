@@ -132,7 +132,7 @@ and `make mlse-scale` checks the MLSE branch-metric clip at those points.
 
 The full-width lane testbench and the eight-lane testbench link the MLSE
 block as a Verilator library built once from the RTL, and
-`dv/sim/sim.vlt` keeps the MLSE steps out of inlining. The tools are
+`dv/sim/sim.vlt` keeps the MLSE stages and steps out of inlining. The tools are
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and the
 OpenROAD flow scripts with ASAP7, as installed on the build machine.
 
@@ -387,9 +387,6 @@ units of `make pnr` have not been laid out (see known issues).
   the FFE units were not run, and the netlist checks (a bit-exact lane test
   on the synthesized netlist, and leaving reset from unknown values in
   Icarus) have not been made.
-- The MLSE stage of branch metrics and two ACS steps is a generate block of
-  `dm_mlse_block`, not a module, so it cannot be laid out on its own. One
-  ACS step between registers stands in for it in `make pnr`.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

@@ -91,7 +91,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint formal sims test coverage test-runs elab boundary synth synth-acs synth-mlse synth-level synth-ffe pnr snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint formal sims test coverage test-runs elab boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -600,6 +600,41 @@ synth: FORCE
 	              if ($$5 != "-" && (worst == "" || $$5 + 0 < worst + 0)) worst = $$5 } \
 	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' \
 	  $(BUILD)/synth/units.md
+	@$(MAKE) --no-print-directory boundary-timing
+
+# ---- Timing between units ---------------------------------------------------
+
+# The lane is mapped at width 32 with the flow settings, every unit instance
+# kept, so the unit ports are hierarchical pins of the netlist. The MLSE block
+# is stubbed as in the shared-logic run to keep the run small. OpenSTA then
+# reports the worst setup path through every bit of every port in
+# syn/boundary_exceptions.txt, and syn/boundary_timing.py checks the figures.
+BOUNDARY_TIMING_DIR  := $(BUILD)/boundary_timing
+BOUNDARY_TIMING_NICK := dm_lane_w32_boundary
+BOUNDARY_TIMING_RES  := $(BUILD)/synth/orfs/results/asap7/$(BOUNDARY_TIMING_NICK)/base
+BOUNDARY_TIMING_SRCS  = $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath syn/dm_mlse_block_stub.sv)
+
+$(BOUNDARY_TIMING_RES)/1_2_yosys.v: $(wildcard $(RTL_SRCS)) syn/dm_mlse_block_stub.sv syn/config.mk \
+                                     syn/canonicalize.tcl
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/$(BOUNDARY_TIMING_NICK)
+	$(call syn_run,dm_lane,32,$(BOUNDARY_TIMING_SRCS),,boundary)
+
+boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
+	@$(MAKE) --no-print-directory boundary
+	@mkdir -p $(BOUNDARY_TIMING_DIR)
+	@echo "boundary-timing: log $(BOUNDARY_TIMING_DIR)/sta.log"
+	@SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=boundary \
+	  $(SYN_FLOW) print-LIB_FILES 2> /dev/null | sed -n 's/^LIB_FILES: //p' > $(BOUNDARY_TIMING_DIR)/libs.txt
+	@test -n "$$(tr -d ' ' < $(BOUNDARY_TIMING_DIR)/libs.txt)" || { echo "boundary-timing: no LIB_FILES from the flow"; exit 1; }
+	@BOUNDARY_LIBS="$$(cat $(BOUNDARY_TIMING_DIR)/libs.txt)" \
+	  BOUNDARY_NETLIST=$(BOUNDARY_TIMING_RES)/1_2_yosys.v BOUNDARY_SDC=syn/constraint.sdc \
+	  BOUNDARY_EXCEPTIONS=syn/boundary_exceptions.txt BOUNDARY_OUT=$(BOUNDARY_TIMING_DIR)/paths.txt \
+	  $(SYN_USAGE) -o $(BOUNDARY_TIMING_DIR)/usage_sta.txt \
+	  timeout $(SYN_STA_TIMEOUT) sta -no_splash -exit syn/boundary_timing.tcl \
+	  > $(BOUNDARY_TIMING_DIR)/sta.log 2>&1 \
+	  || { tail -n 30 $(BOUNDARY_TIMING_DIR)/sta.log; echo "boundary-timing: STA FAILED"; exit 1; }
+	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
+	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
 synth-acs: FORCE
 		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)

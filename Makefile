@@ -465,6 +465,7 @@ $(BUILD)/formal/%.res: FORCE
 # unit and is not driven by a flip-flop, looking through wires, submodules and
 # ports passed through from a registered source. It fails on a port missing
 # from syn/boundary_exceptions.txt and on an exception that no longer occurs.
+# make boundary-timing then times the paths through the listed ports.
 BOUNDARY_DIR    := $(BUILD)/boundary
 BOUNDARY_SCRIPT  = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=32 --keep-hierarchy \
                    --disable-instance-caching=false $(call f_opt,$(RTL_F)); \
@@ -605,16 +606,17 @@ synth: FORCE
 # ---- Timing between units ---------------------------------------------------
 
 # The lane is mapped at width 32 with the flow settings, every unit instance
-# kept, so the unit ports are hierarchical pins of the netlist. The MLSE block
-# is stubbed as in the shared-logic run to keep the run small. OpenSTA then
-# reports the worst setup path through every bit of every port in
-# syn/boundary_exceptions.txt, and syn/boundary_timing.py checks the figures.
+# kept, so the unit ports are hierarchical pins of the netlist. To keep the run
+# small the MLSE block is replaced by its load-enabled input registers
+# (syn/dm_mlse_block_front.sv). OpenSTA then reports the worst setup path
+# through every bit of every port in syn/boundary_exceptions.txt, and
+# syn/boundary_timing.py checks the figures.
 BOUNDARY_TIMING_DIR  := $(BUILD)/boundary_timing
 BOUNDARY_TIMING_NICK := dm_lane_w32_boundary
 BOUNDARY_TIMING_RES  := $(BUILD)/synth/orfs/results/asap7/$(BOUNDARY_TIMING_NICK)/base
-BOUNDARY_TIMING_SRCS  = $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath syn/dm_mlse_block_stub.sv)
+BOUNDARY_TIMING_SRCS  = $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath syn/dm_mlse_block_front.sv)
 
-$(BOUNDARY_TIMING_RES)/1_2_yosys.v: $(wildcard $(RTL_SRCS)) syn/dm_mlse_block_stub.sv syn/config.mk \
+$(BOUNDARY_TIMING_RES)/1_2_yosys.v: $(wildcard $(RTL_SRCS)) syn/dm_mlse_block_front.sv syn/config.mk \
                                      syn/canonicalize.tcl
 	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/$(BOUNDARY_TIMING_NICK)
 	$(call syn_run,dm_lane,32,$(BOUNDARY_TIMING_SRCS),,boundary)

@@ -89,7 +89,7 @@ def main():
         arrival = max(arrivals) if arrivals else None
         reaches = any(bit[5] for bit in bits[key])
         if not timed:
-            status = "no timed path" + (", ends in the MLSE block" if reaches else "")
+            status = "no timed path" + (", reaches the MLSE block" if reaches else "")
             failed += not reaches
             print(f"| {instance} | {port} | {len(bits[key])} | {len(bits[key])} | - "
                   f"| {ps(arrival)} | - | - | {status} |")
@@ -97,7 +97,7 @@ def main():
         worst = min(timed, key=lambda bit: bit[1])
         slack = worst[1]
         if slack < 0:
-            status = "NEGATIVE SLACK"
+            status = "NEGATIVE SLACK" + (", a listed miss" if known is not None else "")
             failed += 1
         elif slack < MARGIN and known is None:
             status = "BELOW 10 % MARGIN"
@@ -108,28 +108,28 @@ def main():
         elif slack < MARGIN:
             status = "known miss"
         else:
-            status = "ok"
+            status = "ok" + (", listed as a miss" if known is not None else "")
         if reaches:
-            status += ", also ends in the MLSE block"
+            status += ", also reaches the MLSE block"
         rows.append((slack, instance, port, worst[3], worst[4]))
         print(f"| {instance} | {port} | {len(bits[key])} | {len(bits[key]) - len(timed)} "
               f"| {ps(slack)} | {ps(arrival)} | {worst[3]} | {worst[4]} | {status} |")
 
     # ---- MLSE block inputs --------------------------------------------------
 
-    # Paths into the stubbed block are timed by make synth-mlse, which sets
-    # 416 ps at the MLSE inputs, so every input in the block cone must arrive
-    # by then.
+    # Paths that end inside the block past its input registers are timed by
+    # make synth-mlse, which sets 416 ps at the MLSE inputs, so every input in
+    # their cone must arrive by then.
     late = [(pin, arrival) for pin, arrival in block if arrival is not None]
     if not block:
-        print("boundary-timing: no MLSE input feeds the stubbed block")
-        failed += 1
+        print("MLSE inputs reaching the block past its input registers: none")
     elif late:
         pin, arrival = max(late, key=lambda item: item[1])
         verdict = "within" if arrival <= BLOCK_INPUT_DELAY else "LATER THAN"
         failed += arrival > BLOCK_INPUT_DELAY
-        print(f"MLSE inputs feeding the stubbed block: {len(block)}, latest {arrival:.0f} ps at "
-              f"{pin}, {verdict} the {BLOCK_INPUT_DELAY:.0f} ps of make synth-mlse")
+        print(f"MLSE inputs reaching the block past its input registers: {len(block)}, "
+              f"latest {arrival:.0f} ps at {pin}, {verdict} the {BLOCK_INPUT_DELAY:.0f} ps "
+              f"of make synth-mlse")
 
     # ---- Summary ------------------------------------------------------------
 

@@ -92,34 +92,34 @@ proc port_pins {instance port} {
   return $pins
 }
 
-# ---- Stubbed MLSE block ------------------------------------------------------
+# ---- MLSE block --------------------------------------------------------------
 
-# The block is a stub here, so a path that ends inside it is not timed. Its
-# fan-in cone marks the exception bits that reach it, and every input of
-# u_mlse in that cone gets its arrival. make synth-mlse times the block with
-# 416 ps at those inputs.
+# The block keeps only its load-enabled input registers here, so an input with
+# no load inside (later tables, shifts, margins) ends untimed. The fan-in cone
+# of those inputs marks the exception bits that reach them, and every input
+# of u_mlse in that cone gets its arrival. make synth-mlse times the rest of
+# the block with 416 ps at the MLSE inputs.
 set block [get_cells -quiet -hierarchical *u_block]
 if {[llength $block] != 1} {
-  puts $out "error stubbed MLSE block not found"
+  puts $out "error MLSE block instance not found"
   close $out
   exit 1
 }
-# The stub has no loads on its inputs, so the cone starts at their drivers
-set block_drivers [list]
+set untimed_drivers [list]
 foreach pin [get_pins -of_objects $block -filter "direction == input"] {
+  if {[leaf_driver $pin] != ""} {
+    continue
+  }
   set driver [driver_of $pin]
   if {$driver != ""} {
-    lappend block_drivers $driver
+    lappend untimed_drivers $driver
   }
 }
-if {[llength $block_drivers] == 0} {
-  puts $out "error no driver found for the stubbed MLSE block"
-  close $out
-  exit 1
-}
 set block_cone [dict create]
-foreach pin [get_fanin -to $block_drivers -flat] {
-  dict set block_cone [get_full_name $pin] 1
+if {[llength $untimed_drivers] > 0} {
+  foreach pin [get_fanin -to $untimed_drivers -flat] {
+    dict set block_cone [get_full_name $pin] 1
+  }
 }
 foreach pin [get_pins -of_objects [get_cells u_mlse] -filter "direction == input"] {
   set driver [driver_of $pin]

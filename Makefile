@@ -624,6 +624,7 @@ $(BOUNDARY_TIMING_RES)/1_2_yosys.v: $(wildcard $(RTL_SRCS)) syn/dm_mlse_block_fr
 boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@$(MAKE) --no-print-directory boundary
 	@mkdir -p $(BOUNDARY_TIMING_DIR)
+	@rm -f $(BOUNDARY_TIMING_DIR)/paths.txt
 	@echo "boundary-timing: log $(BOUNDARY_TIMING_DIR)/sta.log"
 	@SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=boundary \
 	  $(SYN_FLOW) print-LIB_FILES 2> /dev/null | sed -n 's/^LIB_FILES: //p' > $(BOUNDARY_TIMING_DIR)/libs.txt

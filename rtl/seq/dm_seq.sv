@@ -70,7 +70,10 @@ module dm_seq
   logic          [  SEQ_TIMER_W-1:0] timer_q;
   logic                              restart_q;
   logic                              moved_q;
+  logic                              moved_d;
   logic                              mlse_route_q;
+  logic                              mlse_route_d;
+  logic                              tap_late_q;
   logic          [   SEQ_BINS_W-1:0] bin_q;
   logic          [SEQ_WINDOWS_W-1:0] windows_q;
   logic          [SEQ_WINDOWS_W-1:0] run_q;
@@ -289,6 +292,22 @@ module dm_seq
   // ---------------------------------------------------------------------------
   // State, timer and tallies
   // ---------------------------------------------------------------------------
+  always_comb begin
+    moved_d = moved_q;
+    if (move) begin
+      moved_d = 1'b1;
+    end else if (state_d != state_q || relock) begin
+      moved_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    mlse_route_d = mlse_route_q;
+    if (state_d == SEQ_LOCKED && state_q != SEQ_LOCKED) begin
+      mlse_route_d = state_q == SEQ_MLSE_ENABLE;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q      <= SEQ_DISABLED;
@@ -296,6 +315,7 @@ module dm_seq
       restart_q    <= 1'b0;
       moved_q      <= 1'b0;
       mlse_route_q <= 1'b0;
+      tap_late_q   <= 1'b0;
       bin_q        <= '0;
       windows_q    <= '0;
       run_q        <= '0;
@@ -322,15 +342,10 @@ module dm_seq
         end
       end
 
-      if (move) begin
-        moved_q <= 1'b1;
-      end else if (state_d != state_q || relock) begin
-        moved_q <= 1'b0;
-      end
-
-      if (state_d == SEQ_LOCKED && state_q != SEQ_LOCKED) begin
-        mlse_route_q <= state_q == SEQ_MLSE_ENABLE;
-      end
+      moved_q      <= moved_d;
+      mlse_route_q <= mlse_route_d;
+      tap_late_q   <= (state_d == SEQ_MLSE_ENABLE && moved_d) ||
+                      (state_d == SEQ_LOCKED && mlse_route_d);
 
       if (state_d == SEQ_FREQ_SEARCH && state_q != SEQ_FREQ_SEARCH) begin
         bin_q <= '0;
@@ -412,7 +427,9 @@ module dm_seq
   logic adapt_allow;
 
   assign mlse_on = state_q == SEQ_MLSE_ENABLE || (state_q == SEQ_LOCKED && mlse_route_q);
-  assign tap_late    = (state_q == SEQ_MLSE_ENABLE && moved_q) || (state_q == SEQ_LOCKED && mlse_route_q);
+  // The late-tap select fans out to every position of the clock recovery tap
+  // mux, so it leaves a flop loaded from the next state rather than a decode.
+  assign tap_late    = tap_late_q;
   assign mlse_start = restart_q && state_q == SEQ_MLSE_ENABLE && !moved_q;
   assign adapt_allow = state_q inside {SEQ_DISABLED, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED};
 

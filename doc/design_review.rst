@@ -103,23 +103,32 @@ C1    The four-state MLSE never uses its trellis memory. Every    High      Refe
       takes away much of the FFE's noise enhancement.
 C2    With ``SLICER_CFG.MARGIN`` at its reset value of 16 on the  High      The lock test also counts a position whose ``y`` lies more  ``false_lock_p0..p2`` (reset margin, +-150 ppm),
       short profile (scale 125), a lane locked while it slipped             than 5/8 of the level scale from the target of its          ``slip_freq`` (offset step after lock), ``slip_jump``
-      several codes per cycle. The slip sits in the frequency               decisions, with the slicer scale on the early tap and       (one-UI and half-UI jumps), ``acq_at_*``, ``host_relock``,
-      integrator, so the drift sum of ``P`` stays small, and few            ``L`` and ``alpha`` on the late tap, so it no longer rests  and ``make acq-model`` at the reset margin
-      flags are 0 at that margin                                            on the host's margins
+      several codes per cycle. The slip sits in the frequency               decisions, with the slicer scale on the early tap and       (half-UI jump detected and relocked, one-UI jump seen by the
+      integrator, so the drift sum of ``P`` stays small, and few            ``L`` and ``alpha`` on the late tap, so it no longer rests  PRBS31 checker only), ``acq_at_*``, ``host_relock``, and
+      flags are 0 at that margin                                            on the host's margins. A phase jump of exactly one UI       ``make acq-model`` at the reset margin
+                                                                            needs no change, because it leaves every sample and
+                                                                            decision of the eye as it was and only drops one symbol.
+                                                                            The lane cannot see it without knowing the data, and the
+                                                                            PRBS31 error count or the framing above the lane shows it.
 C3    Every lane of the eight-lane test locked in the first bin   Medium    The search is kept. The model sweep of ``make acq-model``   ``make acq-model`` (220 runs per profile, uniform phase and
       at 8,624 cycles, and a failed search costs 22,528 cycles,             at full width and at the reset values locks every run       offset, both ends), ``acq_at_short_m27``,
       so the lock time of the later bins and of a second search             within 43,552 cycles (median 16,927). The long profile's    ``acq_at_long_p148``, ``acq_at_jittery_p150``
       was never shown against the limit                                     BER after lock misses under adaptation ownership (known
                                                                             issue)
 C4    Clock recovery met 2.08 ns with only +6 ps on its           High      Update spread over two edges. The update edge registers     ``make synth-unit-cdr`` (+523 ps, was +6), ``make
-      phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (55
-      every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions with their depth, run by ``make elab`` and ``make
-      a unit boundary was never timed. The ``P`` output of clock            later. ``P`` and its valid flag leave from flops, and       synth``). ``acq_*`` at -150 ppm and +147 or +150 ppm on the
-      recovery toward the lock test arrived at 1,309 ps.                    ``UPDATE_LOG2`` and ``MAX_STEP`` are taken one cycle        three profiles, ``cdr_wrap``, ``pi_wrap``, ``drift``,
-                                                                            ahead. The model and the datasheet carry the extra cycle.   ``los_relock``, ``host_relock``, ``seq_timeouts``,
-                                                                            ``make boundary`` lists every unit output that feeds        ``throughput_relock`` and ``ber_loops_p0`` at width 32,
-                                                                            another unit and no flip-flop drives, and fails on one      ``pi_code`` against the model in every cycle. ``make
-                                                                            missing from its list of exceptions.                        acq-model``, every corner locked within 29,215 cycles.
+      phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (53
+      every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions, run by ``make elab``), ``make boundary-timing``
+      a unit boundary was never timed. The ``P`` output of clock            later. ``P`` and its valid flag leave from flops, and       (worst +399 ps through the exceptions, late-tap select +885
+      recovery toward the lock test arrived at 1,309 ps.                    ``UPDATE_LOG2`` and ``MAX_STEP`` are taken one cycle        ps). ``acq_*`` at -150 ppm and +147 or +150 ppm on the three
+                                                                            ahead. The model and the datasheet carry the extra cycle.   profiles, ``cdr_wrap``, ``pi_wrap``, ``drift``,
+                                                                            ``make boundary`` lists every unit output that feeds        ``los_relock``, ``host_relock``, ``seq_timeouts``,
+                                                                            another unit and no flip-flop drives, and fails on one      ``throughput_relock`` and ``ber_loops_p0`` at width 32,
+                                                                            missing from its list of exceptions. ``make                 ``pi_code`` against the model in every cycle. ``make
+                                                                            boundary-timing`` times every path through those            acq-model``, every corner locked within 29,215 cycles.
+                                                                            exceptions on the lane at width 32. The sequencer's
+                                                                            late-tap select, which reached the clock recovery tap mux
+                                                                            with +153 ps, now leaves a flop loaded from the next
+                                                                            state.
 C5    ``CAL_SAT.LEVEL`` was compared with corrected samples. A    Medium    The ingress flags positions 0 to 31 whose code before       ``cal_sat_rail`` at width 32 (that slice at +127 and at
       slice with its gain corrected down by 4 % and 3 LSB of                correction is at a rail and passes the flags with the       -128, flagged, held and its neighbours' trims held, fails
       offset, stuck at +127, reads 119 and was never flagged at             corrected vector. A flagged term is a hit whatever the      without the change), ``tical`` unit test (level out of

@@ -672,6 +672,13 @@ $(call pnr_unit_line, slicer,       dm_slicer_wrap,      32,    ,              )
 $(call pnr_unit_line, mlse_shared,  dm_mlse_wrap,        32,    dm_mlse_block, )
 $(call pnr_unit_line, ffe_shared,   dm_ffe_wrap,         32,    dm_ffe_slice,  )
 $(call pnr_unit_line, ffe_position, dm_ffe_slice_wrap,   1,     ,              )
+$(call pnr_unit_line, ingress,      dm_ingress_wrap,     32,    ,              )
+$(call pnr_unit_line, cdr,          dm_cdr_wrap,         32,    ,              )
+$(call pnr_unit_line, adapt,        dm_adapt_wrap,       32,    ,              )
+$(call pnr_unit_line, tical,        dm_tical_wrap,       32,    ,              rtl/tical/*.sv rtl/if/dm_tical_csr_if.sv)
+$(call pnr_unit_line, monitor,      dm_monitor_wrap,     32,    ,              rtl/monitor/*.sv rtl/if/dm_monitor_csr_if.sv)
+$(call pnr_unit_line, seq,          dm_seq_wrap,         32,    ,              )
+$(call pnr_unit_line, regs,         dm_regs_wrap,        32,    ,              )
 
 pnr: FORCE
 	@rc=0; for unit in $(PNR_UNITS); do \

@@ -59,6 +59,15 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
+# ---- Clock tree --------------------------------------------------------------
+
+# The port delays refer to a register clock pin chosen once the tree is
+# built, so syn/cts_ports.tcl sets them after CTS and runs the timing repair
+# of the CTS step itself. The stock repair would otherwise fix hold against
+# delays taken at the clock port, one insertion delay early.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(abspath $(SYN_DIR)/cts_ports.tcl)
+
 # ---- Floorplan ---------------------------------------------------------------
 
 export CORE_UTILIZATION   = 40

@@ -58,6 +58,20 @@ foreach corner $::env(CORNERS) {
   puts $report [format "setup_ps_%s      %.1f" $corner $setup]
   puts $report [format "hold_ps_%s       %.1f" $corner $hold]
 }
+# ---- Clock insertion per corner ----------------------------------------------
+
+# Earliest and latest clock arrival at a register, rising edge. The port
+# delays assume the value in constraint.sdc, and this shows how close the
+# unit's own tree came to it.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^[ \t]*(-?[0-9.]+)[ \t]+(-?[0-9.]+)[ \t]+latency[ \t]*$} $text -> early late]} {
+    error "no clock latency for corner $corner"
+  }
+  puts $report [format "insertion_ps_%s %.1f %.1f" $corner $early $late]
+}
 close $report
 
 # ---- Worst paths -------------------------------------------------------------

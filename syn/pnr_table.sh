@@ -18,8 +18,16 @@ field() {
   echo "$value"
 }
 
-echo "| unit | size | cells | macros | core area (um2) | utilization (%) | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | DRC | time (s) | memory (MB) | command |"
-echo "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|"
+# Earliest and latest clock arrival at a register
+insertion() {
+  local early late
+  read -r early late <<< "$(field "$1" "insertion_ps_$2")"
+  [[ -n $late ]] || fail "no late insertion for $2 in $1"
+  echo "$early to $late"
+}
+
+echo "| unit | size | cells | macros | core area (um2) | utilization (%) | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | clock insertion WC (ps) | clock insertion BC (ps) | DRC | time (s) | memory (MB) | command |"
+echo "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|"
 
 for work in "$@"; do
   run=$work/run.txt
@@ -42,11 +50,22 @@ for work in "$@"; do
   read -r seconds kilobytes < <(tail -n 1 "$usage")
   [[ $kilobytes =~ ^[0-9]+$ ]] || fail "no run time and memory in $usage"
 
-  printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %.0f | %d | `%s` |\n' \
-    "$(field "$run" unit)" "$(field "$run" size)" \
-    "$(field "$report" cells)" "$(field "$report" macros)" \
-    "$(field "$report" core_area_um2)" "$(field "$report" utilization_pct)" \
-    "$(field "$report" setup_ps_WC)" "$(field "$report" hold_ps_WC)" \
-    "$(field "$report" setup_ps_BC)" "$(field "$report" hold_ps_BC)" \
-    "$drc" "$seconds" $((kilobytes / 1024)) "$(field "$run" command)"
+  # Each value is taken on its own line, so a missing field stops the script.
+  values=()
+  for key in unit size; do
+    value=$(field "$run" $key)
+    values+=("$value")
+  done
+  for key in cells macros core_area_um2 utilization_pct setup_ps_WC hold_ps_WC setup_ps_BC hold_ps_BC; do
+    value=$(field "$report" $key)
+    values+=("$value")
+  done
+  for corner in WC BC; do
+    value=$(insertion "$report" $corner)
+    values+=("$value")
+  done
+  command=$(field "$run" command)
+
+  printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %.0f | %d | `%s` |\n' \
+    "${values[@]}" "$drc" "$seconds" $((kilobytes / 1024)) "$command"
 done

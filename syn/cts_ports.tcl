@@ -1,0 +1,46 @@
+# =============================================================================
+# cts_ports.tcl : port delays on the built clock tree
+# =============================================================================
+
+# Runs as the post-CTS hook of the stock flow, whose own CTS timing repair is
+# switched off in config.mk. The port delays must be in place before hold
+# repair, so the repair follows here.
+
+set constraints [file join [file dirname [file normalize [info script]]] constraint.sdc]
+
+# ---- Reference register ------------------------------------------------------
+
+set_propagated_clock [get_clocks clk]
+estimate_parasitics -placement
+
+set arrivals {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend arrivals [list [get_property $pin arrival_max_rise] $pin]
+}
+if {[llength $arrivals] == 0} {
+  error "cts_ports: no register clock pin"
+}
+set arrivals [lsort -real -index 0 $arrivals]
+set median   [lindex $arrivals [expr {[llength $arrivals] / 2}]]
+set ::port_reference [lindex $median 1]
+puts [format "cts_ports: reference %s, %.1f ps at the slow corner, %d registers" \
+  [get_full_name $::port_reference] [lindex $median 0] [llength $arrivals]]
+
+# ---- Port delays -------------------------------------------------------------
+
+set clock_port [get_ports clk]
+unset_input_delay  -clock [get_clocks clk] [delete_from_list [all_inputs] $clock_port]
+unset_output_delay -clock [get_clocks clk] [all_outputs]
+source $constraints
+set_propagated_clock [get_clocks clk]
+
+# ---- Timing repair as in the stock CTS step ----------------------------------
+
+estimate_parasitics -placement
+repair_timing_helper
+
+set result [catch { detailed_placement } msg]
+if {$result != 0} {
+  error "cts_ports: detailed placement failed after repair: $msg"
+}
+check_placement -verbose

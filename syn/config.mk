@@ -68,6 +68,11 @@ export GDS_ALLOW_EMPTY    = fake.*
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(abspath $(SYN_DIR)/cts_ports.tcl)
 
+# Hold is repaired for 10 ps of slack rather than 0. The routed parasitics
+# move a repaired path by a few ps after the last repair, which left a port
+# path of the decoder at -1.8 ps.
+export HOLD_SLACK_MARGIN      = 10
+
 # ---- Floorplan ---------------------------------------------------------------
 
 export CORE_UTILIZATION   = 40

@@ -66,6 +66,6 @@ for work in "$@"; do
   done
   command=$(field "$run" command)
 
-  printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %.0f | %d | `%s` |\n' \
+  printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %.0f | %d | `%s` |\n' \
     "${values[@]}" "$drc" "$seconds" $((kilobytes / 1024)) "$command"
 done

@@ -76,5 +76,11 @@ export HOLD_SLACK_MARGIN      = 10
 # ---- Floorplan ---------------------------------------------------------------
 
 export CORE_UTILIZATION   = 40
+
+# The FFE shared logic with its positions stubbed has 2,281 ports at width
+# 32, more than the edge of a 40 % core holds at two tracks per pin.
+ifeq ($(SYN_TOP)_$(SYN_TAG),dm_ffe_wrap_shared)
+export CORE_UTILIZATION   = 35
+endif
 export PLACE_DENSITY      = 0.55
 

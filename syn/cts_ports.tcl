@@ -36,8 +36,11 @@ set_propagated_clock [get_clocks clk]
 
 # ---- Timing repair as in the stock CTS step ----------------------------------
 
+# The buffer limit is raised from the default 20 % of the instances to 40 %.
+# Every output driven straight from a flop needs about one hold buffer, and
+# the FFE shared logic has 1,600 such outputs at width 32.
 estimate_parasitics -placement
-repair_timing_helper
+repair_timing_helper -max_buffer_percent 40
 
 set result [catch { detailed_placement } msg]
 if {$result != 0} {

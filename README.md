@@ -265,13 +265,11 @@ are given below.
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
 delays. The replicated FFE position and MLSE block are timed once and
-multiplied. The clock recovery, the adaptation engine, the sequencer, the
-calibration and the ingress were synthesized again after this release's
-changes (`make synth-unit-<name>`). The level estimator, the monitor and the
-register file changed in this release but were not synthesized again, and
-the MLSE shared-logic row predates the MLSE's merge-count output. The other
-rows come from the previous run of `make synth`, and their sources have not
-changed since.
+multiplied. Every unit that changed in this release was synthesized again
+on its own (`make synth-unit-<name>`). The other rows come from the
+previous run of `make synth`, and their sources have not changed since. The
+MLSE block row predates the stage module, which leaves the block's
+flattened cells and flip-flops unchanged in Yosys.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
@@ -279,18 +277,18 @@ changed since.
 | FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
 | FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
 | Slicer and delay line | 73,415 | 20,253.6 | +794 | whole unit |
-| Level estimator | 14,222 | 1,429.6 | +710 | whole unit, before this release |
+| Level estimator | 13,948 | 1,413.7 | +667 | whole unit |
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
 | MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
 | Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
-| Register file | 21,053 | 2,759.4 | +1,059 | whole unit, before this release |
+| Register file | 21,006 | 2,755.0 | +1,036 | whole unit |
 | Clock recovery | 108,818 | 13,774.1 | +523 | whole unit |
 | Adaptation | 54,797 | 7,322.0 | +240 | whole unit |
-| Link sequencer | 30,586 | 3,167.8 | +262 | whole unit |
+| Link sequencer | 30,824 | 3,191.9 | +268 | whole unit |
 | TI-ADC calibration | 88,067 | 10,370.4 | +406 | whole unit |
-| Monitor | 34,039 | 6,213.4 | +842 | whole unit, before this release |
-| Total in the lane | 11,709,275 | 1,376,766.1 | +240 | sum of the rows |
+| Monitor | 31,611 | 5,824.5 | +786 | whole unit |
+| Total in the lane | 11,706,764 | 1,376,381.0 | +240 | sum of the rows |
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only. Every row keeps at least 10 % of the period
@@ -302,24 +300,43 @@ placement, on data pins only. Every row keeps at least 10 % of the period
 synthesis wrapper, from `syn/config.mk` and `syn/constraint.sdc`, in a
 folder of its own under `build/pnr/` (one unit with `make pnr-<name>`),
 outside CI. At full width the lane is about 11.7 million cells, so each unit
-is laid out at a reduced width below about 40,000 cells. Timing is checked
-at the slow (WC) and fast (BC) corners with a 2,080 ps clock, 3 ps shorter
-than the 480 MHz period. Every input has a maximum delay of 416 ps and a
-minimum of 0 ps, and every output a maximum of 416 ps and a minimum of
--104 ps, with the reasons given in the SDC. `syn/pnr_table.sh` reads the
-flow's reports and prints the table below, and fails on a missing report or
-field.
+is laid out at a reduced width below about 40,000 cells. The MLSE block
+repeats one stage of branch metrics and two ACS steps (`dm_mlse_stage`) 32
+times, and the stage is laid out on its own. Timing is checked at the slow
+(WC) and fast (BC) corners with a 2,080 ps clock, 3 ps shorter than the
+480 MHz period.
 
-Only two units have been laid out so far. Their results are listed in the
-following table (slack in ps).
+Every input has a maximum delay of 416 ps and a minimum of 0 ps, and every
+output a maximum of 416 ps and a minimum of -75 ps, with the reasons given
+in the SDC. A neighbouring unit runs from the same balanced lane tree, so it
+launches and captures at the clock arrival of this unit's registers. After
+CTS, `syn/cts_ports.tcl` therefore refers the port delays to the clock pin
+of the register with the median insertion delay and then runs the timing
+repair of the CTS step. Delays taken at the clock port put the neighbour one
+insertion delay early and asked for a hold buffer on every input. Hold is
+repaired to 10 ps of slack, because routing moved repaired paths by up to
+7 ps. `syn/pnr_table.sh` reads the flow's reports and prints the table
+below, and fails on a missing report or field.
+
+The units laid out so far are listed in the following table (slack in ps).
+Every run routed every net, and the cell counts leave out tap cells.
 
 | Unit | Size | Cells | Core area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Command |
 |---|---|---|---|---|---|---|---|---|---|---|
-| Level estimator | `dm_level_est_wrap`, `LANES` 32 | 9,051 | 2,401.5 | 41.7 % | +359.8 | +45.3 | +1,081.8 | +11.6 | 0 | `make pnr-level` |
-| Decoder | `dm_decoder_wrap`, `LANES` 32 | 5,027 | 1,868.6 | 44.5 % | +1,128.9 | +42.3 | +1,396.6 | +14.1 | 0 | `make pnr-decoder` |
+| Ingress | `dm_ingress_wrap`, `LANES` 32 | 33,309 | 10,610.0 | 42.6 % | +972.4 | +22.9 | +1,319.5 | +4.3 | 0 | `make pnr-ingress` |
+| FFE, shared logic | `dm_ffe_wrap`, `LANES` 32, position stubbed | 10,569 | 3,078.6 | 42.1 % | +707.2 | +45.3 | +1,216.0 | +3.6 | 0 | `make pnr-ffe_shared` |
+| FFE, one position | `dm_ffe_slice_wrap` | 22,710 | 6,063.4 | 47.1 % | +966.2 | +10.1 | +1,536.2 | +6.8 | 0 | `make pnr-ffe_position` |
+| Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 13,938 | 8,103.2 | 42.8 % | +880.7 | +18.4 | +1,270.7 | -7.0 (miss) | 0 | `make pnr-slicer` |
+| MLSE, shared logic | `dm_mlse_wrap`, `LANES` 32, block stubbed | 2,976 | 1,534.8 | 43.6 % | +1,188.6 | +27.3 | +1,456.7 | +11.3 | 0 | `make pnr-mlse_shared` |
+| MLSE, one stage | `dm_mlse_stage_wrap` | 35,115 | 10,532.3 | 39.6 % | +36.1 | +5.4 | +1,104.6 | +3.4 | 0 | `make pnr-mlse_stage` |
+| Decoder | `dm_decoder_wrap`, `LANES` 32 | 4,656 | 1,868.6 | 43.1 % | +1,041.3 | +25.8 | +1,340.8 | +9.2 | 0 | `make pnr-decoder` |
+| Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
+| Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
+| Level estimator, previous port constraints | `dm_level_est_wrap`, `LANES` 32 | 9,051 | 2,401.5 | 41.7 % | +359.8 | +45.3 | +1,081.8 | +11.6 | 0 | `make pnr-level` |
 
-Both runs routed every net. The cell counts leave out tap cells. The other
-units of `make pnr` have not been laid out (see known issues).
+The slicer run predates the 10 ps hold margin. The adaptation engine, the
+sequencer, the calibration, the monitor and the register file have not been
+laid out (see known issues).
 
 ## Known issues
 
@@ -371,17 +388,46 @@ units of `make pnr` have not been laid out (see known issues).
   `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset
   of the model's worst runs but do not repeat the model's lock time, and
   every lane of the eight-lane test locks in the first search bin.
-- `make synth` was not rerun as a whole. The rows of the synthesis table
-  name the run each comes from, and the level estimator, the MLSE shared
-  logic, the monitor and the register file changed after their last run.
-- Layout was run only for the level estimator and the decoder at width 32.
-  `make pnr-mlse_acs` stops in clock tree synthesis when hold repair reaches
-  its buffer limit (2,027 buffers, -24.6 ps left), because the port delays
-  do not include the clock insertion delay of the neighbouring unit. The
-  output stream, the slicer with its delay line, the MLSE shared logic and
-  the FFE units were not run, and the netlist checks (a bit-exact lane test
-  on the synthesized netlist, and leaving reset from unknown values in
-  Icarus) have not been made.
+- `make synth` was not rerun as a whole. Each unit was synthesized again
+  on its own after its last change, and `make synth-mlse` was not rerun
+  after the MLSE stage became a module.
+- Layout is not complete. The slicer misses hold at the fast corner by
+  7.0 ps on a flop-to-output path (`out_y` to `early_tap_y`), in a run made
+  before the 10 ps hold margin and not repeated. The adaptation engine, the
+  sequencer, the calibration, the monitor and the register file have not
+  been laid out, and at width 32 the calibration (87,438 cells after the
+  flow's synthesis) and the adaptation engine (43,262) are above the 40,000
+  cells of one run. The level estimator row uses the previous port
+  constraints. `make pnr-mlse_acs` was not run again after the port fix,
+  since the stage run covers the ACS steps. Release 1.0 waits for the rest
+  of the layout.
+- The MLSE stage meets setup at the slow corner by only 36.1 ps after
+  routing, on the chain of two ACS steps into the path-metric register.
+- The FFE wrappers feed their launch flops straight from ports and the FFE
+  shared logic drives about 1,600 outputs straight from flops, so their
+  layouts carry up to 3,673 hold buffers that the lane would not need. The
+  port constraints assume that the clock reaches a neighbouring unit at
+  this unit's median insertion, within about 45 ps. The skew of a lane tree
+  between units has not been analysed.
+- The detailed router peaked near 10 GB on the 35,115-cell MLSE stage, so
+  two layouts of that size do not fit beside other jobs in 24 GB.
+- The bit-exact netlist test (`make netlist-test`) compares only the lane
+  ports, runs without timing, and covers `bitexact_p0` to `p2` only. Cells
+  are modelled from the flow's Liberty files by Yosys, and the register-file
+  macro by a model in `dv/netlist` that returns the old word when the word
+  being written is read, which the PDK leaves unspecified. A fault planted
+  by hand in one compressor bit of the FFE slice (an XOR made an OR) was not
+  caught by `bitexact_p0`, and whether that bit is redundant was not
+  checked.
+- The reset check from unknown values (`make xcheck`) covers the unit
+  netlists at width 32 only. The width-32 lane netlist (about 2 million
+  cells) is too large for Icarus here: its elaboration exceeded 4 GB 12 s
+  after parsing, and the unit runs take about 11 KB per cell, about 21 GB
+  for the lane. The sequencer's state stays unknown after a single reset
+  cycle in the gate-level simulation, because synthesis folds the reset into
+  next-state logic, so the datasheet asks for four cycles. Random inputs
+  do not reach the sequencer's deeper states in the check's window, and
+  `rst_n` and `presetn` are only released together.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

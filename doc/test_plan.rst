@@ -421,6 +421,31 @@ Cover point                     Checker     Case
 ``c_presetn_alone``             cdr         ``presetn`` asserted alone under traffic
 ==============================  ==========  ==============================================================
 
+Netlist checks
+==============
+
+Two checks run on netlists of the flow's synthesis step, outside CI. They
+are listed in the following table.
+
+==================  ==========================================================
+Target              Content
+==================  ==========================================================
+``netlist-test``    The lane at width 32, synthesized with ``syn/config.mk``,
+                    runs ``bitexact_p0`` in the lane testbench built with
+                    ``DM_NETLIST``. The testbench compares the stream beats,
+                    every APB read, ``pi_code``, ``skew_trim`` and ``irq``
+                    with the bit-true model in every cycle, since the internal
+                    observation points do not exist in the netlist. The
+                    simulation has zero delay
+``xcheck``          Every unit of the layout list at its layout width, as a
+                    netlist in Icarus with the PDK cell models and no initial
+                    value. The resets are held low for 16 cycles with every
+                    input at a seeded random value, and the control outputs
+                    named in ``dv/xcheck/controls.txt`` must carry no X or Z
+                    bit in any of the 2,000 cycles after the release, with
+                    inputs redrawn every cycle and about every 32 cycles
+==================  ==========================================================
+
 Planned tests
 =============
 

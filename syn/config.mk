@@ -82,5 +82,11 @@ export CORE_UTILIZATION   = 40
 ifeq ($(SYN_TOP)_$(SYN_TAG),dm_ffe_wrap_shared)
 export CORE_UTILIZATION   = 35
 endif
+
+# The register file carries every configuration field of the lane to its
+# ports, 5,348 pins at width 32, which need a 514 um die edge.
+ifeq ($(SYN_TOP),dm_regs_wrap)
+export CORE_UTILIZATION   = 15
+endif
 export PLACE_DENSITY      = 0.55
 

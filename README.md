@@ -150,11 +150,13 @@ every observation point, every beat and every register read with the
 bit-true model in every cycle, and no test showed a mismatch. The eight-lane
 test has no bit-true model and checks each lane against its own transmitter
 and against an undisturbed run. That `.ci/run`, on a clean clone of
-6f80aef, passed in 19 minutes on eight cores (lint, elab and formal 5,
-mutants 7, test and coverage 7), and an earlier run of the same tests took
-24.5 minutes. On two cores (`taskset -c 0,1 .ci/run` on a clean clone of
-97dd8f8, which has the same tests, with other jobs on the remaining six
-cores) CI passed in 59 minutes.
+ec660f8, passed in 27 minutes on eight cores while four layouts ran beside
+it at low priority. On an otherwise idle machine the same targets took 19
+minutes on 6f80aef (lint, elab and formal 5, mutants 7, test and coverage
+7), before the m064 proof, which adds about 7 minutes of eqy to
+`make mutants` on a loaded machine. On two cores (`taskset -c 0,1 .ci/run`
+on a clean clone of 97dd8f8, also before the m064 proof, with other jobs on
+the remaining six cores) CI passed in 59 minutes.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -332,7 +334,7 @@ Every run routed every net, and the cell counts leave out tap cells.
 | Decoder | `dm_decoder_wrap`, `LANES` 32 | 4,656 | 1,868.6 | 43.1 % | +1,041.3 | +25.8 | +1,340.8 | +9.2 | 0 | `make pnr-decoder` |
 | Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
 | Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
-| Level estimator, previous port constraints | `dm_level_est_wrap`, `LANES` 32 | 9,051 | 2,401.5 | 41.7 % | +359.8 | +45.3 | +1,081.8 | +11.6 | 0 | `make pnr-level` |
+| Level estimator | `dm_level_est_wrap`, `LANES` 32 | 8,914 | 2,296.8 | 42.7 % | +338.2 | +48.3 | +1,057.3 | +6.9 | 0 | `make pnr-level` |
 
 The slicer run predates the 10 ps hold margin. The adaptation engine, the
 sequencer, the calibration, the monitor and the register file have not been
@@ -397,8 +399,7 @@ laid out (see known issues).
   sequencer, the calibration, the monitor and the register file have not
   been laid out, and at width 32 the calibration (87,438 cells after the
   flow's synthesis) and the adaptation engine (43,262) are above the 40,000
-  cells of one run. The level estimator row uses the previous port
-  constraints. `make pnr-mlse_acs` was not run again after the port fix,
+  cells of one run. `make pnr-mlse_acs` was not run again after the port fix,
   since the stage run covers the ACS steps. Release 1.0 waits for the rest
   of the layout.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
@@ -431,7 +432,8 @@ laid out (see known issues).
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI misses the half hour on two cores (59 minutes, against 19 on eight).
+- CI misses the half hour on two cores (59 minutes before the m064 proof,
+  against 19 on eight cores of an idle machine).
   `make mutants` takes the largest share, since 17 of the 75 mutants need a
   lane test and build the width-32 lane again, one mutant after another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)

@@ -395,9 +395,11 @@ laid out (see known issues).
   after the MLSE stage became a module.
 - Layout is not complete. The slicer misses hold at the fast corner by
   7.0 ps on a flop-to-output path (`out_y` to `early_tap_y`), in a run made
-  before the 10 ps hold margin and not repeated. The adaptation engine, the
-  sequencer, the calibration, the monitor and the register file have not
-  been laid out, and at width 32 the calibration (87,438 cells after the
+  before the 10 ps hold margin. A second run with the margin, and first runs
+  of the sequencer and the register file (at 15 % utilization for its 5,348
+  ports), were stopped in detailed routing for lack of time. The adaptation
+  engine, the sequencer, the calibration, the monitor and the register file
+  have not been laid out, and at width 32 the calibration (87,438 cells after the
   flow's synthesis) and the adaptation engine (43,262) are above the 40,000
   cells of one run. `make pnr-mlse_acs` was not run again after the port fix,
   since the stage run covers the ACS steps. Release 1.0 waits for the rest

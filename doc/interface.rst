@@ -10,9 +10,10 @@ Design
 The lane is a PAM4 receiver that takes one vector of ``LANE_WIDTH`` ADC
 samples in every cycle of the lane clock ``clk`` and delivers one vector of
 ``LANE_WIDTH`` decoded symbols, two bits each, on an AXI4-Stream master. The
-default width is 224 symbols at 480 MHz. Every unit on the data path has a
-fixed latency and never stalls, so the lane accepts a vector in every cycle
-and, while its output is enabled, writes one beat for every vector.
+default width is 224 symbols at 480 MHz, and ``LANE_WIDTH`` must be a multiple
+of 32 from 32 to 224. Every unit on the data path has a fixed latency and
+never stalls, so the lane accepts a vector in every cycle and, while its
+output is enabled, writes one beat for every vector.
 
 The data path is ingress, FFE, slicer or MLSE, path select, decoder and
 output stream. Clock recovery, adaptation, level estimation and TI-ADC
@@ -156,7 +157,8 @@ reaches into the vectors before and after it. The FFE latency is 5 cycles.
 Coefficient banks and commits
 -----------------------------
 
-A coefficient set is 32 coefficients and a cursor. The FFE holds four sets.
+A coefficient set is 32 coefficients and a cursor. The FFE holds the four
+sets listed below.
 
 ========  ====================================================================
 Bank      Role
@@ -233,16 +235,17 @@ symbols 0 to 3 being -3, -1, +1 and +3::
 The entries are reset by ``presetn`` to this table with ``L = 64`` and
 ``alpha = 0`` and are kept through ``rst_n``.
 
-While ``LEVEL_CTRL.FREEZE`` is 0, the estimator learns from the late tap.
-It also learns with ``FREEZE`` at 1 in every cycle in which the sequencer is
-not disabled, the lane is in MLSE mode and ``ADAPT_CTRL.ALPHA_EN`` is 1,
-because a frozen table cannot follow a moving ``alpha``. The estimator is
-frozen in a cycle in which neither holds. In every cycle ``c`` in which the late tap carries a valid vector it takes
-one position ``p``, the symbol ``a = sym[p]``, the previous symbol
-``a' = sym[p-1]`` and ``y[p]``. The position starts at 1 after ``rst_n`` and
-steps through 1 to ``LANE_WIDTH - 1`` and back to 1, one step for every
-valid late-tap vector, frozen or not. When it was not frozen in cycle ``c``,
-entry ``i = 4a + a'`` is updated at the edge ending cycle ``c + 1``::
+While ``LEVEL_CTRL.FREEZE`` is 0, the estimator learns from the late tap. It
+also learns with ``FREEZE`` at 1 in every cycle in which the sequencer is not
+disabled, the lane is in MLSE mode and ``ADAPT_CTRL.ALPHA_EN`` is 1, because a
+frozen table cannot follow a moving ``alpha``. The estimator is frozen in a
+cycle in which neither holds. In every cycle ``c`` in which the late tap
+carries a valid vector it takes one position ``p``, the symbol ``a = sym[p]``,
+the previous symbol ``a' = sym[p-1]`` and ``y[p]``. The position starts at 1
+after ``rst_n`` and steps through 1 to ``LANE_WIDTH - 1`` and back to 1, one
+step for every valid late-tap vector, frozen or not. When it was not frozen in
+cycle ``c``, entry ``i = 4a + a'`` is updated at the edge ending cycle
+``c + 1``::
 
     E[i] = sat16( E[i] + s * 2**STEP )
 
@@ -266,17 +269,18 @@ with FFE output ``y`` has the metric::
 
 with ``SHIFT = MLSE_CFG.SHIFT``. With ``SHIFT`` at 3 or more the metric never
 reaches the 2047 cap. At smaller shifts two distant candidates can both hit
-the cap and tie, which costs BER when the level scale is large. Each vector is cut into blocks of 32 decided
-symbols. Block ``b`` of vector ``v`` decides positions ``32b`` to ``32b + 31``
-and runs a chain of 64 steps over positions ``q = 32b - 16 + j``,
-``j = 0..63``. A position below 0 is position ``q + LANE_WIDTH`` of vector
-``v - 1``, and a position at or above ``LANE_WIDTH`` is position
-``q - LANE_WIDTH`` of vector ``v + 1``. Steps 0 to 15 are the warm-up, 16 to
-47 the decided region and 48 to 63 the traceback. Every step of every block
-of vector ``v`` uses the table ``T`` as the estimator outputs it in cycle
-``v + 9``, when vector ``v`` is at the FFE output, and the ``MLSE_CFG`` that
-applies to vector ``v``. A table write in cycle ``t`` therefore applies from
-vector ``t - 8`` on.
+the cap and tie, which costs BER when the level scale is large.
+
+Each vector is cut into blocks of 32 decided symbols. Block ``b`` of vector
+``v`` decides positions ``32b`` to ``32b + 31`` and runs a chain of 64 steps
+over positions ``q = 32b - 16 + j``, ``j = 0..63``. A position below 0 is
+position ``q + LANE_WIDTH`` of vector ``v - 1``, and a position at or above
+``LANE_WIDTH`` is position ``q - LANE_WIDTH`` of vector ``v + 1``. Steps 0 to
+15 are the warm-up, 16 to 47 the decided region and 48 to 63 the traceback.
+Every step of every block of vector ``v`` uses the table ``T`` as the
+estimator outputs it in cycle ``v + 9``, when vector ``v`` is at the FFE
+output, and the ``MLSE_CFG`` that applies to vector ``v``. A table write in
+cycle ``t`` therefore applies from vector ``t - 8`` on.
 
 The path metrics ``pm[s]`` are 13 bits wide, kept modulo 8192, and are 0
 before step 0. At each step, for every new state ``a``, the candidates are
@@ -396,10 +400,10 @@ payload of a beat is stable until it is accepted.
 Writing is active while ``CTRL.LANE_EN`` and ``CTRL.OUT_EN`` are both 1. It
 starts only in a cycle in which the FIFO is empty, so an enable set again
 before the FIFO has drained waits for the drain. A write to ``CTRL`` in cycle
-``t`` acts from cycle ``t + 1``: the vector leaving the decoder in that cycle
-is the first one written, or the first one not written. The FIFO then drains with ``m_axis_tvalid`` held, so no
-beat is withdrawn. While writing is active, every vector leaving the decoder
-is written.
+``t`` acts from cycle ``t + 1``, and the vector leaving the decoder in that
+cycle is the first one written, or the first one not written. The FIFO then
+drains with ``m_axis_tvalid`` held, so no beat is withdrawn. While writing
+is active, every vector leaving the decoder is written.
 
 The FIFO holds ``OUT_FIFO_DEPTH + 1`` beats (5), counting the beat on the
 port. With ``m_axis_tready`` high it holds one beat, and each cycle in which
@@ -739,9 +743,11 @@ The transitions are taken at the edge ending the cycle named.
   ``STATUS.LOS`` at 0.
 - Frequency search tries bins ``k = 0`` to ``BINS - 1`` with the presets
   0, +STEP, -STEP, +2 STEP, -2 STEP and so on, that is
-  ``ceil(k/2) STEP`` with the sign + for odd ``k``. A bin ends with its
-  ``DWELL``-th window. A good last window goes to phase lock. Otherwise the
-  next bin starts, and after the last one a relock follows.
+  ``ceil(k/2) STEP`` with the sign + for odd ``k``. ``STEP`` is unsigned,
+  and a preset beyond the signed 16-bit range of ``F`` saturates to that
+  range. A bin ends with its ``DWELL``-th window. A good last window goes to
+  phase lock. Otherwise the next bin starts, and after the last one a relock
+  follows.
 - Phase lock goes to FFE training at the end of the ``LOCK_GOOD``-th good
   window in a row, and relocks at the end of window ``PHASE_TIMEOUT`` when
   it has not.
@@ -749,14 +755,19 @@ The transitions are taken at the edge ending the cycle named.
   MLSE enable when ``SEQ_CTRL.MLSE`` is 1 and to locked otherwise, and a bad
   one relocks.
 - MLSE enable fills for 64 cycles (timer 0 to 63) and then moves the path,
-  and the timer restarts. It ends with the ``MLSE``-th window after the move. A good last window goes to locked, and a
-  bad one relocks.
+  and the timer restarts. It ends with the ``MLSE``-th window after the
+  move. A good last window goes to locked, and a bad one relocks.
 - Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
   ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
   0 counts as bad.
 - Every state from frequency search to locked relocks in a cycle with
   ``STATUS.LOS`` at 1. Every state except disabled relocks in a cycle with a
   ``SEQ_CMD.RELOCK`` write.
+
+When several of these meet in one cycle, only one acts. Disabling wins over
+everything else, then loss of signal, then ``SEQ_CMD.RELOCK``, then the
+transition of the state, so a cycle starts at most one relock and records
+the cause of the one that acted.
 
 A relock enters wait for signal, counts in ``SEQ_RELOCKS``, records its
 cause and sets ``IRQ_STATUS.RELOCK``. Wait for signal entered from disabled
@@ -820,7 +831,7 @@ Ports
 -----
 
 The ports of ``dm_tical`` are listed below. The unit is placed beside the
-FFE input.
+FFE input and takes the lane width as its parameter ``LANES`` (default 224).
 
 ================  =====================  ===============================================
 Port              Type                   Description
@@ -882,8 +893,8 @@ In the cycle with ``t = N`` the unit takes ``CAL_CTRL``, ``CAL_SAT.COUNT``
 and the ``MANUAL`` bits for the whole update. ``DECIDED`` and
 ``CAL_SAT.LEVEL`` are not held, and act in the cycle of each term. Slice
 ``s`` is saturated when ``H[s] > COUNT``, so ``COUNT`` must be below ``N``
-for a slice to be flagged at all. The update is made when ``ENABLE`` is 1, ``FREEZE`` is 0
-and ``los`` was 0 in every accumulation cycle of the period.
+for a slice to be flagged at all. The update is made when ``ENABLE`` is 1,
+``FREEZE`` is 0 and ``los`` was 0 in every accumulation cycle of the period.
 
 Update
 ------
@@ -1001,20 +1012,20 @@ Ports
 -----
 
 The module ``dm_monitor`` has the following ports. All are synchronous to
-``clk``.
+``clk``, and the lane width is its parameter ``LANES`` (default 224).
 
 =================  =====  ==============================  ===================================================
 Port               Dir    Width                           Description
 =================  =====  ==============================  ===================================================
 ``clk``            in     1                               Lane clock
 ``rst_n``          in     1                               Lane reset, synchronous, active low
-``early_tap``      in     ``dm_decision_if``              Slicer output, vector ``v`` in cycle ``v + 10``
-``late_tap``       in     ``dm_decision_if``              Path select output, vector ``v`` in cycle ``v + 60``
-``target``         in     ``dm_target_if``                ``L`` and ``alpha`` of the adaptation engine
-``merges``         in     ``clog2(LANE_WIDTH/32 + 1)``    MLSE merge events in this cycle
+``early_tap``      in     ``dm_decision_if.snk``          Slicer output, vector ``v`` in cycle ``v + 10``
+``late_tap``       in     ``dm_decision_if.snk``          Path select output, vector ``v`` in cycle ``v + 60``
+``target``         in     ``dm_target_if.unit``           ``L`` and ``alpha`` of the adaptation engine
+``merges``         in     ``clog2(LANES/32 + 1)``         MLSE merge events in this cycle
 ``relock``         in     1                               A relock started in this cycle
 ``los_event``      in     1                               Loss of signal was asserted in this cycle
-``csr``            --     ``dm_monitor_csr_if``           Settings, commands and readback
+``csr``            --     ``dm_monitor_csr_if.monitor``   Settings, commands and readback
 =================  =====  ==============================  ===================================================
 
 The early tap's ``rel`` and ``mlse`` are not used. In the lane,
@@ -1036,9 +1047,9 @@ vector, one output ``y[p]`` of that vector is taken. The position ``p`` is
 ``FIRST`` for the first sample, and after each sample becomes ``p + STRIDE``,
 or ``FIRST`` when ``p + STRIDE`` is above ``LAST``. ``FIRST`` and ``LAST``
 above ``LANE_WIDTH - 1`` act as ``LANE_WIDTH - 1``. With ``FIRST`` above
-``LAST`` or a ``STRIDE`` of 0, every sample is taken at ``FIRST``. With a ``STRIDE`` of 32
-and ``FIRST`` below 32, the histogram sees one ADC slice. The sample adds 1 to
-bin::
+``LAST`` or a ``STRIDE`` of 0, every sample is taken at ``FIRST``. With a
+``STRIDE`` of 32 and ``FIRST`` below 32, the histogram sees one ADC slice.
+The sample adds 1 to bin::
 
     b = min( max( floor((y - BASE) / 2**SHIFT), 0 ), 255 )
 
@@ -1082,11 +1093,12 @@ the same cycle::
     S = sum of t**2
     E = sum of (y - t)**2
 
-The rounding of ``t`` is that of section 1, so a tie rounds up. The sums run over windows of ``2**LOG2`` consecutive samples. ``LOG2`` is
-``SNR_CFG.LOG2`` in the cycle of the window's first sample, and values below
-4 act as 4 and values above 24 as 24. Windows follow one another without gaps
-from the first sample after ``rst_n``. ``S`` and ``E`` are exact, since every
-term is below ``2**24``.
+The rounding of ``t`` is that of section 1, so a tie rounds up. The sums run
+over windows of ``2**LOG2`` consecutive samples. ``LOG2`` is ``SNR_CFG.LOG2``
+in the cycle of the window's first sample, and values below 4 act as 4 and
+values above 24 as 24. Windows follow one another without gaps from the first
+sample after ``rst_n``. ``S`` and ``E`` are exact, since every term is below
+``2**24``.
 
 When the last sample of a window is on the late tap in cycle ``c``, its
 ``S``, ``E`` and dB value replace the result set, and the window count
@@ -1197,17 +1209,17 @@ WO      Write only, each set bit is a one-cycle command. Reads return 0.
 W1C     Writing 1 clears the bit. Only bytes whose strobe is set act.
 ======  ====================================================================
 
-A command bit acts only when its byte strobe is set. A write with no strobe set to a mapped address, read-only or not, completes
-without error and changes nothing. An access to an address
-that is not in the map completes with ``PSLVERR`` and changes nothing, and
-reads return 0. A refused write changes nothing at all, even where only one
-of its commands is refused.
+A command bit acts only when its byte strobe is set. A write with no strobe
+set to a mapped address, read-only or not, completes without error and changes
+nothing. An access to an address that is not in the map completes with
+``PSLVERR`` and changes nothing, and reads return 0. A refused write changes
+nothing at all, even where only one of its commands is refused.
 
 A shadowed field reads back the value written. The lane uses it after the
 next ``UPDATE.APPLY``. ``PRBS_EN`` and ``PRBS_CFG.BURST`` apply to vector
 ``t + 2`` and later for a write in cycle ``t``, without an apply. Other fields
 act in the cycle after the write. Status and counter registers follow their
-events within a few cycles, and only the lags stated in section 3 are
+events within a few cycles, and only the lags stated in sections 3 to 6 are
 exact.
 
 Map
@@ -1322,6 +1334,7 @@ with entry ``i`` at that address plus ``4*i``.
 =================  =======  ===============  ======  ==========  ==================================================
 Register           Bits     Field            Type    Reset       Description
 =================  =======  ===============  ======  ==========  ==================================================
+ID                 31:0     VALUE            RO      0x444D0100  Block identifier
 CTRL               0        LANE_EN          RW      0           Lane enable
 CTRL               1        OUT_EN           RW      0           Output enable
 CTRL               2        PRBS_EN          RW      0           PRBS checker enable
@@ -1416,7 +1429,7 @@ SEQ_TIME           23:16    TRAIN            RW      16          Windows of FFE 
 SEQ_TIME           31:24    MLSE             RW      4           Windows after the path move
 SEQ_LIMIT          7:0      PHASE_TIMEOUT    RW      16          Windows before phase lock times out
 SEQ_LIMIT          15:8     LOL_COUNT        RW      4           Bad windows in a row for loss of lock
-SEQ_STATUS         2:0      STATE            RO      0           Sequencer state, section 4.3
+SEQ_STATUS         2:0      STATE            RO      0           Sequencer state, section 4.4
 SEQ_STATUS         6:4      CAUSE            RO      0           Cause of the last relock (below)
 SEQ_STATUS         11:8     BIN              RO      0           Bin of the search, the last one tried
 SEQ_RELOCKS        31:0     COUNT            RO      0           Saturating
@@ -1486,8 +1499,16 @@ SNR_RESULT         31:16    WINDOWS          RO      0           Windows complet
 
 Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
 registers read back sign-extended to 32 bits, as do the slicer thresholds and
-the ingress offset within its byte. ``COEF_STATUS.LAST_SOURCE`` takes the
-following values.
+the ingress offset within its byte. ``CDR_OFFSET``, ``CDR_FREQ`` and
+``HIST_CFG.BASE`` read back without extension.
+
+A written value outside the range given in a field's description acts as the
+nearest end of that range. ``UPDATE_LOG2`` above 4 acts as 4, ``MU_TARGET``
+above 8 as 8, ``COMMIT_LOG2`` below 6 as 6, the ``WIN_LOG2`` of
+``SEQ_LOCK`` and of ``CAL_CTRL`` below 4 as 4, and ``SNR_CFG.LOG2`` below 4
+as 4 and above 24 as 24. The register reads back the value written.
+
+``COEF_STATUS.LAST_SOURCE`` takes the following values.
 
 =====  ========================
 Value  Source
@@ -1526,9 +1547,9 @@ sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
 strobes allow. The addresses of the range 0x700 to 0x7FC that name no
 register complete with ``PSLVERR``.
 
-``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by
-``rst_n``. ``CAL_VALUE`` reads back its offset sign-extended through bit 7
-and its trim sign-extended through bit 15, and shows the calibration ports whether or not
+``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by ``rst_n``.
+``CAL_VALUE`` reads back its offset sign-extended through bit 7 and its trim
+sign-extended through bit 15, and shows the calibration ports whether or not
 ``ENABLE`` is 1. Addresses of the range 0x800 to 0x9FC that name no register
 complete with ``PSLVERR``.
 
@@ -1566,10 +1587,11 @@ Preset load with a pending or same-cycle commit    The preset loads, every other
 Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
 Shadow write after a commit request                The commit copies the shadow as it was at its boundary
 ``APPLY`` while ``rst_n`` is low                   Accepted, the values apply once the lane runs
-``LEVEL_TABLE`` write or ``INIT`` in ``rst_n``        Accepted, the table is kept through ``rst_n``
+``LEVEL_TABLE`` write or ``INIT`` in ``rst_n``     Accepted, the table is kept through ``rst_n``
 Host table write and learning update, same entry   The host write wins, the update is lost
 ``INIT`` load and a host table write, one edge     The host write wins for its entry
-``PATH_MLSE`` set while the MLSE is disabled        The slicer decides every vector, path bit 0
+``INIT`` load and a learning update, one edge      The ``INIT`` value is loaded, the update is lost
+``PATH_MLSE`` set while the MLSE is disabled       The slicer decides every vector, path bit 0
 MLSE counter clear in the cycle of an increment    The clear wins, the increment is lost
 ``APPLY`` with a shadowed field written twice      The last written value applies
 Counter clear in the cycle of an increment         The clear wins, the increment is lost
@@ -1583,12 +1605,14 @@ Host commit in the cycle a relock starts           Host ownership: cancelled by 
 Host owner change during acquisition               Refused only while a commit is pending
 ``SEQ_CMD.RELOCK`` while disabled                  No effect
 ``SEQ_CMD.RELOCK`` and loss of signal, one cycle   One relock, cause loss of signal
+``SEQ_CMD.RELOCK`` and a relock of the state       One relock, cause ``SEQ_CMD.RELOCK``
+Relock in a cycle that disables the sequencer      Disabled, no relock counted or recorded
 Relock and a lock-test window end, one cycle       The relock wins
 ``MLSE_CTRL`` or ``PATH_MLSE`` with ``AUTO`` at 1  Written and read back, ignored until ``AUTO`` is 0
 Sequencer and host ``LEVEL_CMD.INIT``, one cycle   The sequencer's scale and alpha are loaded
-``CDR_CTRL`` written between update edges          Acts from the next update edge
-``MANUAL`` or ``ENABLE`` changed in processing      Loads at the update edge, and the load wins over the update
-``MANUAL`` set on a slice that saturates            The register values apply, the slice is left out of every sum
+``CDR_CTRL`` written between update edges          Acts at the first update edge that takes it, section 4.2
+``MANUAL`` or ``ENABLE`` changed in processing     Loads at the update edge, and the load wins over the update
+``MANUAL`` set on a slice that saturates           The register values apply, the slice is left out of every sum
 ``rst_n`` during processing                        The update is dropped, the corrections are kept
 Loss of signal in one accumulation cycle           No update for that period, status and level still taken
 ``WIN_LOG2`` written during a period               Applies from the next period

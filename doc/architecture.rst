@@ -15,10 +15,10 @@ of the data path and change it only at vector boundaries, where every
 setting travels in step with the vector it first applies to.
 
 Position ``p`` of a vector always comes from ADC slice ``p mod 32``, so
-``LANE_WIDTH`` must be a multiple of 32. Layout is planned for the same RTL
-at a width of 32 and has not been run. The ports, registers and arithmetic
-are specified in the interface datasheet, and this document does not repeat
-them.
+``LANE_WIDTH`` must be a multiple of 32, and the MLSE limits it to seven
+blocks (224). The same RTL is laid out unit by unit at reduced widths, most
+at 32 (``make pnr``). The ports, registers and arithmetic are specified in
+the interface datasheet, and this document does not repeat them.
 
 ::
 
@@ -53,31 +53,38 @@ The units of this release are listed below. Each is a module of its own,
 and ``dm_lane`` only instantiates and connects them through SystemVerilog
 interfaces.
 
-=================  ===================  ===============================================================
-Unit               Module               Structure
-=================  ===================  ===============================================================
-Ingress            ``dm_ingress``       Input register, alignment with offset, gain multiply, rounding
-                                        and saturation, one stage each; LOS detector beside it
-FFE                ``dm_ffe``           Window and cursor shift with Booth recoding, coefficient
-                                        multiples, per-position partial-product tree, final add and
-                                        rounding; banks and commit arbiter in ``dm_ffe_coef``
-Slicer             ``dm_slicer``        Slicer stage, delay line in a 1R1W RAM, path select
-Level estimator    ``dm_level_est``     Sixteen accumulators with host port, INIT products and the
-                                        learning stage on one late-tap position per vector
-MLSE               ``dm_mlse``          Input capture, one chain per 32-symbol block in
-                                        ``dm_mlse_block``, traceback, output delay, counters
-Decoder            ``dm_decoder``       Precoding inverse and Gray decode; PRBS31 checker with a
-                                        pipelined error-count tree
-Output stream      ``dm_stream_out``    Five-entry FIFO in flops with the port register at its head
-Clock recovery     ``dm_cdr``           Detector terms per sample, two pipelined adder trees, loop
-                                        filter with the step formed in parallel for both saturations
-Adaptation         ``dm_adapt``         Window capture, window RAM, error sign, tap accumulators,
-                                        target scale and alpha, shadow write sequence
-Link sequencer     ``dm_seq``           State machine with timer and window tallies, lock test in
-                                        ``dm_seq_lock``
-Register file      ``dm_regs``          APB4 slave, shadow and active copies, interrupt block; loop
-                                        registers in ``dm_regs_loops``
-=================  ===================  ===============================================================
+===================  ===================  ===============================================================
+Unit                 Module               Structure
+===================  ===================  ===============================================================
+Ingress              ``dm_ingress``       Input register, alignment with offset, gain multiply, rounding
+                                          and saturation, one stage each, with the LOS detector beside
+                                          them
+FFE                  ``dm_ffe``           Window and cursor shift with Booth recoding, coefficient
+                                          multiples, per-position partial-product tree, final add and
+                                          rounding, with the banks and commit arbiter in ``dm_ffe_coef``
+Slicer               ``dm_slicer``        Slicer stage, delay line in a 1R1W RAM, path select
+Level estimator      ``dm_level_est``     Sixteen accumulators with host port, INIT products and the
+                                          learning stage on one late-tap position per vector
+MLSE                 ``dm_mlse``          Input capture, one chain per 32-symbol block in
+                                          ``dm_mlse_block``, traceback, output delay, counters
+Decoder              ``dm_decoder``       Precoding inverse and Gray decode, PRBS31 checker with a
+                                          pipelined error-count tree
+Output stream        ``dm_stream_out``    Five-entry FIFO in flops with the port register at its head
+Clock recovery       ``dm_cdr``           Detector terms per sample, two pipelined adder trees, loop
+                                          filter with the step formed in parallel for both saturations
+Adaptation           ``dm_adapt``         Window capture, window RAM, error sign, target scale and alpha,
+                                          shadow write sequence, with the tap accumulators in
+                                          ``dm_adapt_taps``
+Link sequencer       ``dm_seq``           State machine with timer and window tallies, lock test in
+                                          ``dm_seq_lock``
+TI-ADC calibration   ``dm_tical``         Sums per slice in ``dm_tical_measure``, period, sign updates
+                                          and common-mode removal in ``dm_tical_engine``
+Monitor              ``dm_monitor``       Histogram, SNR estimate, slicer and MLSE comparison, event
+                                          counters with their snapshot
+Register file        ``dm_regs``          APB4 slave, shadow and active copies, interrupt block, with the
+                                          loop, calibration and monitor registers in ``dm_regs_loops``,
+                                          ``dm_regs_cal`` and ``dm_regs_monitor``
+===================  ===================  ===============================================================
 
 Ingress
 -------
@@ -95,15 +102,15 @@ The FFE is a direct-form lane-parallel filter. Time-domain filtering is used
 rather than overlap-save, because the channel is short and frequency-domain
 processing needs longer words after the twiddle multiplications
 (Energy-Efficient Digital Signal Processing for Fiber-Optic Communication
-Systems, section 6.3.4, Fixed-Point Filter Aspects). The samples of one vector and 31 samples on each side
-form the window. The window is barrel-shifted once per vector by the cursor,
-so the cursor costs one shifter instead of a multiplexer per tap. Each
-sample is recoded once into four radix-4 Booth digits, and the multiples
-``+-c`` and ``+-2c`` of each coefficient are formed once per vector. Every
-output position then selects 128 partial products and reduces them in a
-tree of 4:2 compressors to two rows, which one carry-propagate adder joins.
-The per-position work is one module, ``dm_ffe_slice``, so synthesis maps it
-once.
+Systems, section 6.3.4, Fixed-Point Filter Aspects). The samples of one vector
+and 31 samples on each side form the window. The window is barrel-shifted once
+per vector by the cursor, so the cursor costs one shifter instead of a
+multiplexer per tap. Each sample is recoded once into four radix-4 Booth
+digits, and the multiples ``+-c`` and ``+-2c`` of each coefficient are formed
+once per vector. Every output position then selects 128 partial products and
+reduces them in a tree of 4:2 compressors to two rows, which one
+carry-propagate adder joins. The per-position work is one module,
+``dm_ffe_slice``, so synthesis maps it once.
 
 The four coefficient banks sit in ``dm_ffe_coef``. The active set is copied
 into a chain of registers that travels with the data, so a commit reaches
@@ -115,10 +122,11 @@ Slicer, delay line and path select
 
 The slicer compares ``y`` with three thresholds and measures the distance to
 the nearest one for the reliability flag. The delay line holds ``y``, the
-symbols and the flags of every vector for the MLSE latency in a 1R1W RAM,
-one word per vector, written and read every cycle as a circular buffer.
-Above 4,096 bits the RAM wrapper maps the array onto the ASAP7 register-file
-macros.
+symbols and the flags of every vector for the MLSE latency in a 1R1W RAM, one
+word per vector, written and read every cycle as a circular buffer. Built with
+``DM_ASAP7_MACROS``, as synthesis is, the RAM wrapper maps an array of more
+than 4,096 bits onto the ASAP7 register-file macros, and without it the array
+stays in flops.
 
 Level estimator and MLSE
 ------------------------
@@ -257,8 +265,8 @@ Latency
 =======
 
 The latency budget is fixed in ``dm_pkg`` and met exactly by construction.
-The lane latency measured by the ``latency`` test of ``make test`` is given
-in the README.
+The ``latency`` and ``latency_mlse`` tests of ``make test`` measure it at
+the ports. The budget by stage is given below.
 
 =======================  ======  ========================================
 Stage                    Cycles  Content

@@ -161,6 +161,16 @@ Test                      Content
                           -63, -21, +21, +63, +100 and +147 ppm spread over them,
                           lock within 60,000 cycles, BER after lock over 10^6
                           symbols below 1e-3
+``acq_at_*``              Acquisition under adaptation ownership with the reset
+                          ``SLICER_CFG.MARGIN``, at the start phase, offset and
+                          seed of the worst model run of each profile, lock
+                          within 60,000 cycles, ``CDR_FREQ`` within a quarter
+                          bin of the offset, BER after lock over 10^6 symbols
+                          below 1e-3
+``false_lock_p0..p2``     Acquisition with the reset ``SLICER_CFG.MARGIN`` on
+                          each profile at -150 or +150 ppm, ``CDR_FREQ`` within
+                          a quarter bin of the offset after lock and after the
+                          BER window, BER over 10^6 symbols below 1e-3
 ``cdr_wrap``              Closed loop at +150 and -150 ppm through more than 40 UI
                           wraps, no slip of the stream, ``pi_code`` step monitor
                           with ``MAX_STEP`` cut close to the needed step
@@ -169,6 +179,12 @@ Test                      Content
 ``relock_publish``        Relock forced at every write index of a preset update
 ``los_relock``            Loss of signal mid-traffic, relock with its cause, lock
                           again after the return
+``slip_freq``             Clock offset stepped from 0 to +150 ppm after lock,
+                          loss of lock with its cause within 10,000 cycles, lock
+                          again, ``CDR_FREQ`` and BER after the relock
+``slip_jump``             Channel phase jumped by one UI after lock, lock kept
+                          and BER below 1e-3 after it, then by half a UI, loss
+                          of lock, lock again and BER after the relock
 ``drift``                 Locked with adaptation and a detector offset for ten
                           adaptation time constants, phase, held taps, tap limits
                           and BER within bounds
@@ -208,13 +224,18 @@ Test                      Content
                           trims held, the other slices carry on, lock kept
 ``cal_los``               Loss of signal with calibration running, no update
                           during it, updates resume after
+``cal_sat_rail``          One slice with its gain corrected down by 4 % and 3 LSB
+                          of offset toward zero, stuck at +127 and then at -128,
+                          flagged in ``CAL_SATURATED`` from its raw code, its
+                          values and its neighbours' trims held while the other
+                          slices move, flag cleared after the release
 ``cal_override_freeze``   ``MANUAL`` slices, ``FREEZE``, ``ENABLE`` off and on
 ``mon_hist``              Histograms over several bin and position settings
                           against the testbench's own count of the early tap,
                           state timing, restart during a collection
 ``mon_snr``               SNR result against a double-precision sum of the same
                           samples, window count, window change within a window
-``mon_counters``          The nine counters in slicer and MLSE mode with relocks
+``mon_counters``          The seven counters in slicer and MLSE mode with relocks
                           and LOS events against the testbench's own counts
 ``mon_snapshot``          Snapshots under traffic, snapshot with clear, clear in
                           the cycle of a relock or LOS event

@@ -30,9 +30,9 @@ R2    With only the delay-matched late tap the CDR loop delay     High      Earl
       +130 ppm start settles on a false lock
 R3    A modulo-128 phase step of 64 or more is ambiguous and      High      ``MAX_STEP`` at most 63, update interval sized so the       ``pi_wrap``, ``cdr_wrap`` with the ``pi_code`` step monitor,
       slips one UI per update at 150 ppm                                    needed step stays well below it                             and the step assertion of the clock recovery checker
-R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs``, ``make synth-acs`` and
-      the 64-cycle latency, and the budget missed alignment                 ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   ``make synth-mlse``; ``latency_mlse`` measures the latency
-      and a serial traceback                                                block length 16 as the fallback                             in MLSE mode
+R4    Two ACS steps per cycle do not fit, one per cycle breaks    High      Chain registers placed by delay, branch metrics one stage   ACS step unit test ``acs``, ``make synth-acs``,
+      the 64-cycle latency, and the budget missed alignment and             ahead, pointer-jumping traceback, 0 or 1 cycle alignment,   ``make synth-mlse``, and ``latency_mlse``, which measures
+      a serial traceback                                                    block length 16 as the fallback                             the latency in MLSE mode
 R5    A warm-up merge check does not prove a block equals the     Medium    Overlap-deficit events defined exactly in the model, merge  ``mlse_viterbi`` (blocks against a full-length run, events
       full-length Viterbi run                                               failures counted in hardware                                counted) and the ``mlse`` unit test
 R6    A level-table snapshot swapped at a vector boundary mixes   Medium    Table latched per vector and carried with it                ``level_write`` and the ``mlse`` unit test (table changed
@@ -48,8 +48,8 @@ R10   The FIFO never drains while the output is enabled, so       High      Sink
       on the wrong beat                                                     drop, drops counted, occupancy readable
 R11   Clearing the output enable or ``presetn`` while a beat      Medium    Disable holds ``tvalid`` until the FIFO drains, ``rst_n``   ``stream`` unit test, ``disable_drain``, ``reset_lane``,
       waits withdraws ``tvalid`` and leaves stale beats                     empties the FIFO and gap-marks the next beat                ``reset_regs``
-R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse; ``drift``,
-      after a host commit, a hand-over or a cold start                      at the end of ``rst_n``; owner change refused while a       ``host_relock`` and ``acq_*`` run the engine from its
+R12   Adaptation accumulators loaded only at relock are stale     Medium    Reload after every non-adaptation commit, at hand-over and  The FFE checker asserts the reload pulse, and ``drift``,
+      after a host commit, a hand-over or a cold start                      at the end of ``rst_n``, and owner change refused while a   ``host_relock`` and ``acq_*`` run the engine from its
                                                                             commit is pending                                           reloads
 R13   A timeout in every sequencer state would relock a healthy   Medium    Timeouts in transient states only                           ``seq_timeouts`` (every cause), the bound assertions of the
       or disabled lane                                                                                                                  sequencer checker, locked runs without relock in
@@ -95,9 +95,9 @@ table, with the tests and runs that cover each one.
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
 C1    The four-state MLSE never uses its trellis memory. Every    High      Reference FFE and Viterbi on 1+alphaD with alpha picked     ``ber_p0..p2`` and ``ber_loops_p0..p2`` at the new SNR
-      BER test designs the FFE for a full-response target,                  per profile, lane host-loaded and self-adapted on that      points, model alpha beside the lane's settled alpha
-      ``ADAPT_INIT.ALPHA`` and ``LEVEL_INIT.ALPHA`` reset to 0,             target, alpha adaptation fixed and on by default
-      and the double-precision model is built the same way, so
+      BER test designs the FFE for a full-response target,                  per profile, lane host-loaded and self-adapted on that      points, model alpha beside the lane's settled alpha. The
+      ``ADAPT_INIT.ALPHA`` and ``LEVEL_INIT.ALPHA`` reset to 0,             target, alpha adaptation fixed and on by default            self-adapted long profile misses the target in substance
+      and the double-precision model is built the same way, so                                                                          (known issue)
       the BER target is met against a nearly memoryless
       reference. On the long profile a partial-response target
       takes away much of the FFE's noise enhancement.

@@ -183,14 +183,16 @@ AC-coupled levels have zero mean, so the other symbols add nothing to the
 expected output. The lane takes ``round(256 alpha)`` in its ``ALPHA``
 register fields.
 
-The integer form scales the taps as far as four limits allow: the main tap
-at most 256, every tap at most 500, every table entry at most 400 ``y`` LSB
-and every step between adjacent levels of the table at most 144 ``y`` LSB.
-The entry limit leaves room for the noise in the 10-bit ``y``. The step
-limit is set by the MLSE branch metric, which clips ``|y - T|`` at 127 (see
-section 8). The full-response functions above are the same design at
-``alpha = 0``, without the last two limits, and the slicer-mode bring-up of
-the lane uses them.
+The integer form scales the taps as far as four limits allow: the main tap at
+most 256, every tap at most 500, every table entry at most 400 ``y`` LSB and
+every step between adjacent levels of the table at most 144 ``y`` LSB. The
+entry limit leaves room for the noise in the 10-bit ``y``. The step limit is
+set by the MLSE branch metric, which clips ``|y - T|`` at 127 (see section 8).
+The limits are applied before the taps are rounded to integers, so the table
+of the rounded taps can pass a limit by about one LSB (a step of 145 on the
+short and jittery profiles in section 8). The full-response functions above
+are the same design at ``alpha = 0``, without the last two limits, and the
+slicer-mode bring-up of the lane uses them.
 
 The designed taps at cursor 8 and the default SNR are shown below. Taps 0
 to 2 and 13 to 31 are zero for every profile.

@@ -806,11 +806,12 @@ TI-ADC calibration
 
 The calibration unit ``dm_tical`` equalizes the 32 ADC slices in the
 background. It measures the corrected samples at the ingress output, the
-samples the FFE sees, and moves the ingress offset and gain of every slice
-and the ``skew_trim`` code of every slice by small sign steps. The loop is
-closed, so every measurement already contains the corrections in use. The
-unit drives the corrections while ``CAL_CTRL.ENABLE`` is 1. While it is 0 the
-ingress takes ``INGRESS_SLICE`` and ``skew_trim`` follows ``SKEW_TRIM``.
+samples the FFE sees, and moves the ingress offset and gain of every slice and
+the ``skew_trim`` code of every slice by small sign steps. The loop is closed,
+so every measurement already contains the corrections in use. The unit drives
+the corrections while ``CAL_CTRL.ENABLE`` is 1. While it is 0 the ingress
+takes its offset and gain from ``INGRESS_SLICE`` and ``skew_trim`` follows
+``SKEW_TRIM``. ``INGRESS_SLICE.ALIGN`` applies in both cases.
 
 Each slice is estimated from one sample per vector, positions 0 to 31, as
 follows.

@@ -932,7 +932,7 @@ mlse-scale: $(BUILD)/model/mlse_scale
 	$<
 
 # Closed-loop acquisition of the bit-true model on the channel model, at full
-# width, for the nine corners of profile and offset. Outside CI.
+# width, as a sweep of phase and offset on each profile. Outside CI.
 $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 

@@ -118,14 +118,14 @@ C3    Every lane of the eight-lane test locked in the first bin   Medium    The 
 C4    Clock recovery met 2.08 ns with only +6 ps on its           High      Update spread over two edges. The update edge registers     ``make synth-unit-cdr`` (+523 ps, was +6), ``make
       phase-step path before placement, and ``make synth`` timed            ``P``, ``I``, both rail steps and ``P + N I`` with its      synth-unit-tical`` (+406 ps), ``make boundary`` (53
       every unit alone, so a path through logic on both sides of            clamp bounds, and the write edge adds ``N F`` one cycle     exceptions, run by ``make elab``), ``make boundary-timing``
-      a unit boundary was never timed. The ``P`` output of clock            later. ``P`` and its valid flag leave from flops, and       (worst +399 ps through the exceptions, late-tap select +885
-      recovery toward the lock test arrived at 1,309 ps.                    ``UPDATE_LOG2`` and ``MAX_STEP`` are taken one cycle        ps). ``acq_*`` at -150 ppm and +147 or +150 ppm on the three
-                                                                            ahead. The model and the datasheet carry the extra cycle.   profiles, ``cdr_wrap``, ``pi_wrap``, ``drift``,
-                                                                            ``make boundary`` lists every unit output that feeds        ``los_relock``, ``host_relock``, ``seq_timeouts``,
-                                                                            another unit and no flip-flop drives, and fails on one      ``throughput_relock`` and ``ber_loops_p0`` at width 32,
-                                                                            missing from its list of exceptions. ``make                 ``pi_code`` against the model in every cycle. ``make
-                                                                            boundary-timing`` times every path through those            acq-model``, every corner locked within 29,215 cycles.
-                                                                            exceptions on the lane at width 32. The sequencer's
+      a unit boundary was never timed. The ``P`` output of clock            later. ``P`` and its valid flag leave from flops, and       (worst +399 ps through the exceptions, and the late-tap
+      recovery toward the lock test arrived at 1,309 ps.                    ``UPDATE_LOG2`` and ``MAX_STEP`` are taken one cycle        select is no longer one). ``acq_*`` at -150 ppm and +147 or
+                                                                            ahead. The model and the datasheet carry the extra cycle.   +150 ppm on the three profiles, ``cdr_wrap``, ``pi_wrap``,
+                                                                            ``make boundary`` lists every unit output that feeds        ``drift``, ``los_relock``, ``host_relock``,
+                                                                            another unit and no flip-flop drives, and fails on one      ``seq_timeouts``, and ``throughput_relock`` and
+                                                                            missing from its list of exceptions. ``make                 ``ber_loops_p0`` at full width, with ``pi_code`` against the
+                                                                            boundary-timing`` times every path through those            model in every cycle. ``make acq-model``, all 660 runs
+                                                                            exceptions on the lane at width 32. The sequencer's         locked within 43,552 cycles.
                                                                             late-tap select, which reached the clock recovery tap mux
                                                                             with +153 ps, now leaves a flop loaded from the next
                                                                             state.

@@ -640,10 +640,10 @@ about 10/256 of its rest point some 100,000 cycles after lock on the long
 and jittery profiles. A BER measured earlier includes the transient and
 can be almost twice the settled figure on the long profile. The rest point
 is set by small biases of the error-sign statistics and not by the BER. On
-the long profile it lies near 0.8, above the 0.625 of the double-precision
-design, and the bit-true model at width 32 shows about 1.35 times the BER
-of ``alpha`` held near 0.64 with the taps and level table still adapting
-(``make alpha-model``).
+the long profile it lies near 0.86 at full width, above the 0.625 of the
+double-precision design, and the bit-true model at width 32 shows about
+1.35 times the BER of ``alpha`` held near 0.64 with the taps and level
+table still adapting (``make alpha-model``).
 
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles

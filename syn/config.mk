@@ -43,8 +43,8 @@ export CORNERS            = WC BC
 export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/canonicalize.tcl)
 
 # The MLSE output delay is a flop array that synthesis reads as a memory of
-# 10,800 bits at full width and maps to flops, as the RTL intends. The limit
-# is raised above that, so the check still stops a larger array.
+# about 8,800 bits at full width and maps to flops, as the RTL intends. The
+# limit is raised above that, so the check still stops a larger array.
 export SYNTH_MEMORY_MAX_BITS  = 16384
 
 # ---- RAM macros --------------------------------------------------------------

@@ -891,8 +891,15 @@ xcheck-$(1): FORCE
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)))))
 
+# Adaptation and calibration are laid out in two parts each, and they are
+# also checked whole at width 32, with every part driven by its real neighbour
+# rather than by a stub.
+XCHECK_UNITS := $(PNR_UNITS) adapt_whole tical_whole
+$(eval $(call xcheck_unit,adapt_whole,dm_adapt_wrap,32,,))
+$(eval $(call xcheck_unit,tical_whole,dm_tical_wrap,32,,rtl/tical/*.sv rtl/if/dm_tical_csr_if.sv))
+
 xcheck: FORCE
-	@rc=0; for unit in $(PNR_UNITS); do \
+	@rc=0; for unit in $(XCHECK_UNITS); do \
 	  $(MAKE) --no-print-directory xcheck-$$unit || { echo "xcheck-$$unit: FAILED"; rc=1; }; \
 	done; \
 	python3 dv/xcheck/xcheck.py --table $(XCHECK_ROWS) | tee $(XCHECK_DIR)/units.md || rc=1; \

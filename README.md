@@ -32,8 +32,9 @@ The following units are built and tested in this release.
   detector with hysteresis whose settings are taken once per window.
 - A 32-tap FFE at full parallelism with 10-bit coefficients, a selectable
   cursor, exact sums with rounding and saturation, and Booth-recoded partial
-  products in a 4:2 compressor tree. Active, shadow, staging and preset banks
-  with the commit arbiter and the host and adaptation ownership rules.
+  products in a 4:2 compressor tree. It has active, shadow, staging and
+  preset banks with the commit arbiter and the host and adaptation ownership
+  rules.
 - A three-threshold slicer with margin-based reliability, a RAM delay line
   matched to the MLSE latency, and the run-time path select.
 - A level estimator with a 16-entry table of expected FFE outputs per
@@ -81,9 +82,9 @@ The following units are built and tested in this release.
 - An APB4 register file with shadowed fields and W1C interrupts, described
   for software in `sw/dm_lane_regs.h`.
 
-The datasheet is in `doc/`. It holds the interface (`interface.rst`), the
-architecture, the channel profiles used by the tests, the test plan and the
-design review.
+The datasheet is in `doc/`. It holds the interface with every port and
+register, the architecture, the channel profiles used by the tests, the test
+plan and the design review.
 
 ## Build and test
 
@@ -415,7 +416,7 @@ laid out (see known issues).
 - The detailed router peaked near 10 GB on the 35,115-cell MLSE stage, so
   two layouts of that size do not fit beside other jobs in 24 GB.
 - The bit-exact netlist test (`make netlist-test`) compares only the lane
-  ports, runs without timing, and covers `bitexact_p0` to `p2` only. Cells
+  ports, runs without timing, and has been run on `bitexact_p0` only. Cells
   are modelled from the flow's Liberty files by Yosys, and the register-file
   macro by a model in `dv/netlist` that returns the old word when the word
   being written is read, which the PDK leaves unspecified. A fault planted

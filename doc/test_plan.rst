@@ -458,9 +458,10 @@ Target              Content
                     with the bit-true model in every cycle, since the internal
                     observation points do not exist in the netlist. The
                     simulation has zero delay
-``xcheck``          Every unit of the layout list at its layout width, as a
-                    netlist in Icarus with the PDK cell models and no initial
-                    value. The resets are held low for 16 cycles with every
+``xcheck``          Every unit of the layout list at its layout width, and
+                    the adaptation engine and the calibration whole at width
+                    32, as a netlist in Icarus with the PDK cell models and no
+                    initial value. The resets are held low for 16 cycles with every
                     input at a seeded random value, and the control outputs
                     named in ``dv/xcheck/controls.txt`` must carry no X or Z
                     bit in any of the 2,000 cycles after the release, with

@@ -114,22 +114,23 @@ packages it needs and checks that the HDL tools are present.
   with the exclusions of `dv/coverage/exclusions.txt`.
 
 Outside CI, `make synth` synthesizes and times every unit on its own at full
-width (one unit with `make synth-unit-<name>`), and `make synth-acs`,
-`make synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and
-one FFE position. `make boundary-timing`, which `make synth` also runs,
-maps the lane at width 32 with every unit kept and times every path through
-the unit outputs listed in `syn/boundary_exceptions.txt`. `make pnr` lays
-out the units one by one (one with `make pnr-<name>`). `make netlist-test`
-runs the flow's synthesis step on the lane at width 32 and runs the
-bit-exact test `bitexact_p0` on that netlist, comparing the ports with the
-bit-true model. `make xcheck` synthesizes every unit of the layout list at
-its layout width and simulates its netlist in Icarus from unknown values
-through reset. `make acq-model` sweeps the closed-loop acquisition of
-the bit-true model, `make alpha-model` breaks down the BER of the adapted
-1+alphaD target, `make snr-points` reruns the double-precision search for
-the alpha and SNR point of each profile (`dv/tests/cases/snr_points.txt`),
-and `make mlse-scale` checks the MLSE branch-metric clip at those points.
-`make octal` builds and runs only the eight-lane test.
+width (one unit with `make synth-unit-<name>`), and `make synth-acs`, `make
+synth-mlse` and `make synth-ffe` time one ACS step, one MLSE block and one
+FFE position. `make boundary-timing`, which `make synth` also runs, maps the
+lane at width 32 with every unit kept and times every path through the unit
+outputs listed in `syn/boundary_exceptions.txt`. `make pnr` lays out the
+units one by one (one with `make pnr-<name>`). `make netlist-test` runs the
+flow's synthesis step on the lane at width 32 and runs the bit-exact test
+`bitexact_p0` on that netlist, comparing the ports with the bit-true model.
+`make xcheck` synthesizes every unit of the layout list at its layout width,
+and the adaptation engine and the calibration whole, and simulates each
+netlist in Icarus from unknown values through reset. `make acq-model` sweeps
+the closed-loop acquisition of the bit-true model, `make alpha-model` breaks
+down the BER of the adapted 1+alphaD target, `make snr-points` reruns the
+double-precision search for the alpha and SNR point of each profile
+(`dv/tests/cases/snr_points.txt`), and `make mlse-scale` checks the MLSE
+branch-metric clip at those points. `make octal` builds and runs only the
+eight-lane test.
 
 The full-width lane testbench and the eight-lane testbench link the MLSE
 block as a Verilator library built once from the RTL, and
@@ -193,7 +194,7 @@ the remaining six cores) CI passed in 59 minutes.
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli, two seeds | Every control output of the 13 units that have one known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states). The MLSE stage, ACS step and FFE position have no control output | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in 15 of the 16 runs that have one. `xcheck-tical_engine` fails from X pessimism, a known issue. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change and on the six adaptation and calibration runs | `make xcheck` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
@@ -305,7 +306,14 @@ folder of its own under `build/pnr/` (one unit with `make pnr-<name>`),
 outside CI. At full width the lane is about 11.7 million cells, so each unit
 is laid out at a reduced width below about 40,000 cells. The MLSE block
 repeats one stage of branch metrics and two ACS steps (`dm_mlse_stage`) 32
-times, and the stage is laid out on its own. Timing is checked at the slow
+times, and the stage is laid out on its own. The adaptation engine and the
+calibration are split the same way. Their tap accumulators
+(`dm_adapt_taps`) and per-slice sums (`dm_tical_measure`) are laid out on
+their own, and the rest of each unit runs with that part replaced by a stub.
+The stub of the sums passes sample bits to its outputs, so no input of the
+calibration engine is constant. The calibration has no setting below 87,438
+cells, so its two runs hold 44,959 and 44,190 cells after the flow's
+synthesis, above the 40,000 of one run. Timing is checked at the slow
 (WC) and fast (BC) corners with a 2,080 ps clock, 3 ps shorter than the
 480 MHz period.
 
@@ -329,17 +337,20 @@ Every run routed every net, and the cell counts leave out tap cells.
 | Ingress | `dm_ingress_wrap`, `LANES` 32 | 33,309 | 10,610.0 | 42.6 % | +972.4 | +22.9 | +1,319.5 | +4.3 | 0 | `make pnr-ingress` |
 | FFE, shared logic | `dm_ffe_wrap`, `LANES` 32, position stubbed | 10,569 | 3,078.6 | 42.1 % | +707.2 | +45.3 | +1,216.0 | +3.6 | 0 | `make pnr-ffe_shared` |
 | FFE, one position | `dm_ffe_slice_wrap` | 22,710 | 6,063.4 | 47.1 % | +966.2 | +10.1 | +1,536.2 | +6.8 | 0 | `make pnr-ffe_position` |
-| Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 13,938 | 8,103.2 | 42.8 % | +880.7 | +18.4 | +1,270.7 | -7.0 (miss) | 0 | `make pnr-slicer` |
+| Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 14,643 | 8,103.2 | 43.4 % | +883.9 | +28.0 | +1,272.9 | +3.9 | 0 | `make pnr-slicer` |
+| Level estimator | `dm_level_est_wrap`, `LANES` 32 | 8,914 | 2,296.8 | 42.7 % | +338.2 | +48.3 | +1,057.3 | +6.9 | 0 | `make pnr-level` |
 | MLSE, shared logic | `dm_mlse_wrap`, `LANES` 32, block stubbed | 2,976 | 1,534.8 | 43.6 % | +1,188.6 | +27.3 | +1,456.7 | +11.3 | 0 | `make pnr-mlse_shared` |
 | MLSE, one stage | `dm_mlse_stage_wrap` | 35,115 | 10,532.3 | 39.6 % | +36.1 | +5.4 | +1,104.6 | +3.4 | 0 | `make pnr-mlse_stage` |
+| MLSE, one ACS step | `dm_mlse_acs_wrap` | 10,057 | 2,959.9 | 41.5 % | +891.3 | +13.4 | +1,534.1 | +6.2 | 0 | `make pnr-mlse_acs` |
 | Decoder | `dm_decoder_wrap`, `LANES` 32 | 4,656 | 1,868.6 | 43.1 % | +1,041.3 | +25.8 | +1,340.8 | +9.2 | 0 | `make pnr-decoder` |
 | Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
 | Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
-| Level estimator | `dm_level_est_wrap`, `LANES` 32 | 8,914 | 2,296.8 | 42.7 % | +338.2 | +48.3 | +1,057.3 | +6.9 | 0 | `make pnr-level` |
+| Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 19,619 | 8,059.5 | 40.5 % | +185.3 | +34.4 | +989.3 | +3.1 | 0 | `make pnr-adapt` |
+| Adaptation, tap accumulators | `dm_adapt_taps_wrap` | 22,894 | 6,715.0 | 39.8 % | +49.8 | +27.3 | +727.4 | +9.3 | 0 | `make pnr-adapt_taps` |
+| Link sequencer | `dm_seq_wrap`, `LANES` 32 | 28,962 | 7,900.4 | 39.2 % | +72.5 | +60.1 | +820.4 | +4.0 | 0 | `make pnr-seq` |
 
-The slicer run predates the 10 ps hold margin. The adaptation engine, the
-sequencer, the calibration, the monitor and the register file have not been
-laid out (see known issues).
+The register file, the monitor and the two calibration runs were still in
+detailed routing when this table was written (see known issues).
 
 ## Known issues
 
@@ -394,19 +405,18 @@ laid out (see known issues).
 - `make synth` was not rerun as a whole. Each unit was synthesized again
   on its own after its last change, and `make synth-mlse` was not rerun
   after the MLSE stage became a module.
-- Layout is not complete. The slicer misses hold at the fast corner by
-  7.0 ps on a flop-to-output path (`out_y` to `early_tap_y`), in a run made
-  before the 10 ps hold margin. A second run with the margin, and first runs
-  of the sequencer and the register file (at 15 % utilization for its 5,348
-  ports), were stopped in detailed routing for lack of time. The adaptation
-  engine, the sequencer, the calibration, the monitor and the register file
-  have not been laid out, and at width 32 the calibration (87,438 cells after the
-  flow's synthesis) and the adaptation engine (43,262) are above the 40,000
-  cells of one run. `make pnr-mlse_acs` was not run again after the port fix,
-  since the stage run covers the ACS steps. Release 1.0 waits for the rest
-  of the layout.
+- Layout is not complete. The register file (at 15 % utilization for its
+  5,348 ports), the monitor and the two calibration runs had not finished
+  detailed routing when this release was written. The register file was
+  started twice, and both runs were stopped in detailed routing for lack of
+  time.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
-  routing, on the chain of two ACS steps into the path-metric register.
+  routing, on the chain of two ACS steps into the path-metric register. The
+  tap accumulators of the adaptation engine meet it by 49.8 ps. Both split
+  units, the adaptation engine and the calibration, are timed with the port
+  budget of 416 ps on each side of the split, while their paths through the
+  split were timed only together, by `make synth-unit-adapt` and `make
+  synth-unit-tical` before placement.
 - The FFE wrappers feed their launch flops straight from ports and the FFE
   shared logic drives about 1,600 outputs straight from flops, so their
   layouts carry up to 3,673 hold buffers that the lane would not need. The
@@ -424,14 +434,25 @@ laid out (see known issues).
   caught by `bitexact_p0`, and whether that bit is redundant was not
   checked.
 - The reset check from unknown values (`make xcheck`) covers the unit
-  netlists at width 32 only. The width-32 lane netlist (about 2 million
-  cells) is too large for Icarus here: its elaboration exceeded 4 GB 12 s
-  after parsing, and the unit runs take about 11 KB per cell, about 21 GB
-  for the lane. The sequencer's state stays unknown after a single reset
+  netlists at their layout widths only. The width-32 lane netlist (about 2
+  million cells) is too large for Icarus here: its elaboration exceeded 4 GB
+  12 s after parsing, and the unit runs take about 11 KB per cell, about 21
+  GB for the lane. The sequencer's state stays unknown after a single reset
   cycle in the gate-level simulation, because synthesis folds the reset into
-  next-state logic, so the datasheet asks for four cycles. Random inputs
-  do not reach the sequencer's deeper states in the check's window, and
-  `rst_n` and `presetn` are only released together.
+  next-state logic, so the datasheet asks for four cycles. Random inputs do
+  not reach the sequencer's deeper states in the check's window, and `rst_n`
+  and `presetn` are only released together.
+- `make xcheck-tical_engine` fails. With the per-slice sums stubbed, one bit
+  of `cal_offset` is X in the first cycle after reset in the slower
+  stimulus, and four bits of the correction state stay X to the end of the
+  window. The netlist forms the next state of such a bit as (a or Q)
+  and (not Q or c), with a and c low while the state loads from the
+  registers. That is 0 in silicon and X in a four-valued simulation that
+  starts from X. The whole calibration at width 32 (`make
+  xcheck-tical_whole`) passes. Its engine is mapped differently, with the
+  state bit also feeding back through both polarities, and whether another
+  stimulus shows the same pessimism there was not checked. The check does
+  not tell such pessimism from a real unknown.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

@@ -143,22 +143,23 @@ OpenROAD flow scripts with ASAP7, as installed on the build machine.
 Each figure below names the target that measured it, and comes from one
 `.ci/run` on a clean clone unless the row says otherwise. Rows marked w32
 ran on the lane built at width 32. The data-path tests load coefficients and
-the level table from the host. The loop tests program the preset, the
-slicer thresholds and margin from the channel's FFE design and then leave
-the lane to the sequencer. Under host ownership they also load the shadow
-bank with the 1+alphaD design of the profile, which the sequencer commits at
-MLSE enable. In every single-lane test the scoreboard compares `pi_code`,
-every observation point, every beat and every register read with the
-bit-true model in every cycle, and no test showed a mismatch. The eight-lane
-test has no bit-true model and checks each lane against its own transmitter
-and against an undisturbed run. That `.ci/run`, on a clean clone of
-ec660f8, passed in 27 minutes on eight cores while four layouts ran beside
-it at low priority. On an otherwise idle machine the same targets took 19
-minutes on 6f80aef (lint, elab and formal 5, mutants 7, test and coverage
-7), before the m064 proof, which adds about 7 minutes of eqy to
-`make mutants` on a loaded machine. On two cores (`taskset -c 0,1 .ci/run`
-on a clean clone of 97dd8f8, also before the m064 proof, with other jobs on
-the remaining six cores) CI passed in 59 minutes.
+the level table from the host. The loop tests program the preset, the slicer
+thresholds and margin from the channel's FFE design and then leave the lane
+to the sequencer. Under host ownership they also load the shadow bank with
+the 1+alphaD design of the profile, which the sequencer commits at MLSE
+enable. In every single-lane test the scoreboard compares `pi_code`, every
+observation point, every beat and every register read with the bit-true
+model in every cycle, and no test showed a mismatch. The eight-lane test has
+no bit-true model and checks each lane against its own transmitter and
+against an undisturbed run. That `.ci/run`, on a clean clone of e22d187,
+passed in 32 minutes on eight cores while four layouts ran beside it in
+detailed routing with the machine in swap. The same run on ec660f8 took 27
+minutes beside four layouts at low priority. On an otherwise idle machine
+the same targets took 19 minutes on 6f80aef (lint, elab and formal 5,
+mutants 7, test and coverage 7), before the m064 proof, which adds about 7
+minutes of eqy to `make mutants` on a loaded machine. On two cores (`taskset
+-c 0,1 .ci/run` on a clean clone of 97dd8f8, also before the m064 proof,
+with other jobs on the remaining six cores) CI passed in 59 minutes.
 
 | Figure | Result | Target |
 |---|---|---|

@@ -327,7 +327,8 @@ of the register with the median insertion delay and then runs the timing
 repair of the CTS step. Delays taken at the clock port put the neighbour one
 insertion delay early and asked for a hold buffer on every input. Hold is
 repaired to 10 ps of slack, because routing moved repaired paths by up to
-7 ps. `syn/pnr_table.sh` reads the flow's reports and prints the table
+7 ps. In the register file routing took 9.3 ps of that margin (+0.7 ps at
+the fast corner). `syn/pnr_table.sh` reads the flow's reports and prints the table
 below, and fails on a missing report or field.
 
 The units laid out so far are listed in the following table (slack in ps).
@@ -345,13 +346,16 @@ Every run routed every net, and the cell counts leave out tap cells.
 | MLSE, one ACS step | `dm_mlse_acs_wrap` | 10,057 | 2,959.9 | 41.5 % | +891.3 | +13.4 | +1,534.1 | +6.2 | 0 | `make pnr-mlse_acs` |
 | Decoder | `dm_decoder_wrap`, `LANES` 32 | 4,656 | 1,868.6 | 43.1 % | +1,041.3 | +25.8 | +1,340.8 | +9.2 | 0 | `make pnr-decoder` |
 | Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
+| Register file | `dm_regs_wrap`, `LANES` 32 | 27,340 | 18,312.6 | 18.1 % | +260.8 | +41.8 | +807.9 | +0.7 | 0 | `make pnr-regs` |
 | Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
 | Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 19,619 | 8,059.5 | 40.5 % | +185.3 | +34.4 | +989.3 | +3.1 | 0 | `make pnr-adapt` |
 | Adaptation, tap accumulators | `dm_adapt_taps_wrap` | 22,894 | 6,715.0 | 39.8 % | +49.8 | +27.3 | +727.4 | +9.3 | 0 | `make pnr-adapt_taps` |
 | Link sequencer | `dm_seq_wrap`, `LANES` 32 | 28,962 | 7,900.4 | 39.2 % | +72.5 | +60.1 | +820.4 | +4.0 | 0 | `make pnr-seq` |
+| Monitor and its histogram RAM (2 RAM macros) | `dm_monitor_wrap`, `LANES` 32 | 38,785 | 14,319.5 | 41.3 % | +802.9 | +42.6 | +1,280.5 | +2.8 | 0 | `make pnr-monitor` |
 
-The register file, the monitor and the two calibration runs were still in
-detailed routing when this table was written (see known issues).
+The register file runs at 15 % utilization, because its 5,348 ports need a
+die edge of 514 um. The two calibration runs were still in detailed routing
+when this table was written (see known issues).
 
 ## Known issues
 
@@ -406,11 +410,10 @@ detailed routing when this table was written (see known issues).
 - `make synth` was not rerun as a whole. Each unit was synthesized again
   on its own after its last change, and `make synth-mlse` was not rerun
   after the MLSE stage became a module.
-- Layout is not complete. The register file (at 15 % utilization for its
-  5,348 ports), the monitor and the two calibration runs had not finished
-  detailed routing when this release was written. The register file was
-  started twice, and both runs were stopped in detailed routing for lack of
-  time.
+- Layout is not complete. The two calibration runs (`make pnr-tical_engine`
+  and `make pnr-tical_measure`) had not finished detailed routing when this
+  release was written, so the calibration has no routed result. Both are
+  first attempts.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
   routing, on the chain of two ACS steps into the path-metric register. The
   tap accumulators of the adaptation engine meet it by 49.8 ps. Both split

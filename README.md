@@ -23,6 +23,16 @@ testbench checks it against a C reference model over DPI-C.
  early, late tap -> monitor: histogram, SNR, disagreements, event counters
 ```
 
+## Release 1.0
+
+This is release 1.0 of the lane. Every unit in the diagram is built, checked
+in the lane tests against the bit-true model in every cycle, synthesized on
+ASAP7 and laid out on its own, and every layout run meets setup and hold at
+both corners at 480 MHz. The measured results, the layout table and the
+known issues below belong to this release. The known issues include the
+targets it does not meet: the BER and the acquisition on the long profile
+with the lane's own loops from a cold start.
+
 ## Features
 
 The following units are built and tested in this release.
@@ -331,7 +341,7 @@ repaired to 10 ps of slack, because routing moved repaired paths by up to
 the fast corner). `syn/pnr_table.sh` reads the flow's reports and prints the table
 below, and fails on a missing report or field.
 
-The units laid out so far are listed in the following table (slack in ps).
+Every layout run is listed in the following table (slack in ps).
 Every run routed every net, and the cell counts leave out tap cells.
 
 | Unit | Size | Cells | Core area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Command |
@@ -351,11 +361,15 @@ Every run routed every net, and the cell counts leave out tap cells.
 | Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 19,619 | 8,059.5 | 40.5 % | +185.3 | +34.4 | +989.3 | +3.1 | 0 | `make pnr-adapt` |
 | Adaptation, tap accumulators | `dm_adapt_taps_wrap` | 22,894 | 6,715.0 | 39.8 % | +49.8 | +27.3 | +727.4 | +9.3 | 0 | `make pnr-adapt_taps` |
 | Link sequencer | `dm_seq_wrap`, `LANES` 32 | 28,962 | 7,900.4 | 39.2 % | +72.5 | +60.1 | +820.4 | +4.0 | 0 | `make pnr-seq` |
+| TI-ADC calibration, engine and rounding | `dm_tical_wrap`, `LANES` 32, sums stubbed | 44,452 | 12,945.4 | 40.5 % | +241.1 | +23.6 | +1,100.2 | +7.6 | 0 | `make pnr-tical_engine` |
+| TI-ADC calibration, per-slice sums | `dm_tical_measure_wrap`, `LANES` 32 | 44,624 | 13,173.8 | 41.2 % | +63.1 | +23.5 | +878.7 | +8.9 | 0 | `make pnr-tical_measure` |
 | Monitor and its histogram RAM (2 RAM macros) | `dm_monitor_wrap`, `LANES` 32 | 38,785 | 14,319.5 | 41.3 % | +802.9 | +42.6 | +1,280.5 | +2.8 | 0 | `make pnr-monitor` |
 
-The register file runs at 15 % utilization, because its 5,348 ports need a
-die edge of 514 um. The two calibration runs were still in detailed routing
-when this table was written (see known issues).
+Every unit of the lane is in the table, and every run meets the criteria
+above. The register file runs at 15 % utilization, because its 5,348 ports
+need a die edge of 514 um. The calibration runs are above the 40,000 cells
+of one run, as explained above, and their detailed routing peaked at 12.0
+GB.
 
 ## Known issues
 
@@ -410,10 +424,6 @@ when this table was written (see known issues).
 - `make synth` was not rerun as a whole. Each unit was synthesized again
   on its own after its last change, and `make synth-mlse` was not rerun
   after the MLSE stage became a module.
-- Layout is not complete. The two calibration runs (`make pnr-tical_engine`
-  and `make pnr-tical_measure`) had not finished detailed routing when this
-  release was written, so the calibration has no routed result. Both are
-  first attempts.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
   routing, on the chain of two ACS steps into the path-metric register. The
   tap accumulators of the adaptation engine meet it by 49.8 ps. Both split
@@ -427,8 +437,9 @@ when this table was written (see known issues).
   port constraints assume that the clock reaches a neighbouring unit at
   this unit's median insertion, within about 45 ps. The skew of a lane tree
   between units has not been analysed.
-- The detailed router peaked near 10 GB on the 35,115-cell MLSE stage, so
-  two layouts of that size do not fit beside other jobs in 24 GB.
+- The detailed router peaked near 10 GB on the 35,115-cell MLSE stage and at
+  12.0 GB on the 44,624-cell calibration sums, so two layouts of that size
+  do not fit beside other jobs in 24 GB.
 - The bit-exact netlist test (`make netlist-test`) compares only the lane
   ports, runs without timing, and has been run on `bitexact_p0` only. Cells
   are modelled from the flow's Liberty files by Yosys, and the register-file

@@ -35,9 +35,11 @@ struct dm_float {
   int      delay;
   int64_t  ring_symbols;
   uint8_t *survivor;
+  float   *gap;
   double   metric[STATES];
   int      previous_detected;
   int     *detected;
+  double  *margin;
 };
 
 static void nominal_levels(dm_float_t *f) {
@@ -55,7 +57,9 @@ dm_float_t *dm_float_create(int lanes) {
   f->equalized    = (double *)calloc((size_t)lanes, sizeof(double));
   f->survivor     = (uint8_t *)calloc((size_t)f->ring_symbols * STATES, 1);
   f->detected     = (int *)calloc((size_t)lanes, sizeof(int));
-  if (!f->window || !f->equalized || !f->survivor || !f->detected) {
+  f->gap          = (float *)calloc((size_t)f->ring_symbols * STATES, sizeof(float));
+  f->margin       = (double *)calloc((size_t)lanes, sizeof(double));
+  if (!f->window || !f->equalized || !f->survivor || !f->detected || !f->gap || !f->margin) {
     dm_float_free(f);
     return NULL;
   }
@@ -71,6 +75,8 @@ void dm_float_free(dm_float_t *f) {
   free(f->equalized);
   free(f->survivor);
   free(f->detected);
+  free(f->gap);
+  free(f->margin);
   free(f);
 }
 
@@ -199,21 +205,27 @@ int dm_float_train_apply(dm_float_t *f) {
 int dm_float_delay(const dm_float_t *f) { return f->delay; }
 
 static void add_compare_select(dm_float_t *f, int64_t symbol, double y) {
-  uint8_t *decision = f->survivor + (symbol % f->ring_symbols) * STATES;
+  int64_t  slot     = (symbol % f->ring_symbols) * STATES;
+  uint8_t *decision = f->survivor + slot;
   double   next[STATES];
   for (int a = 0; a < STATES; a++) {
     double best   = DBL_MAX;
+    double second = DBL_MAX;
     int    winner = 0;
     for (int from = 0; from < STATES; from++) {
       double error     = y - f->levels[4 * a + from];
       double candidate = f->metric[from] + error * error;
       if (candidate < best) {
+        second = best;
         best   = candidate;
         winner = from;
+      } else if (candidate < second) {
+        second = candidate;
       }
     }
-    next[a]     = best;
-    decision[a] = (uint8_t)winner;
+    next[a]          = best;
+    decision[a]      = (uint8_t)winner;
+    f->gap[slot + a] = (float)(second - best);
   }
 
   // Keep the metrics near zero so their precision does not drain away
@@ -229,9 +241,17 @@ static void trace_back(dm_float_t *f, int64_t newest, int64_t first, int count) 
     if (f->metric[a] < f->metric[state]) state = a;
 
   for (int64_t s = newest; s >= first; s--) {
-    if (s < first + count) f->detected[s - first] = state;
-    state = f->survivor[(s % f->ring_symbols) * STATES + state];
+    int64_t slot = (s % f->ring_symbols) * STATES + state;
+    if (s < first + count) {
+      f->detected[s - first] = state;
+      f->margin[s - first]   = f->gap[slot];
+    }
+    state = f->survivor[slot];
   }
+}
+
+void dm_float_margins(const dm_float_t *f, double *margin) {
+  memcpy(margin, f->margin, (size_t)f->lanes * sizeof(double));
 }
 
 int dm_float_mlse_step(dm_float_t *f, const double *x, double *y, int64_t *decided, int *level,

@@ -74,6 +74,11 @@ int         dm_float_delay(const dm_float_t *f);
 int         dm_float_mlse_step(dm_float_t *f, const double *x, double *y,
                                int64_t *decided, int *level, int *bits);
 
+// Margin of every decision of the vector last decided: the add-compare-select
+// difference between the survivor and the runner-up into the decided state,
+// in the units of y squared. A low-margin flag compares it with a threshold.
+void        dm_float_margins(const dm_float_t *f, double *margin);
+
 // -----------------------------------------------------------------------------
 // BER runs
 // -----------------------------------------------------------------------------

@@ -971,23 +971,33 @@ acq-model: $(BUILD)/model/run_loops
 	grep -h 'MISS' $(ACQ_DIR)/profile_*.log || true; \
 	[ $$rc -eq 0 ]
 
-# Where the BER of the adapted 1+alphaD target goes, bit-true model at width 32
-# with the preset scale at 64 on the long and jittery profiles. Each line holds
-# one part of the loops still and counts bits well after lock. Outside CI.
-ALPHA_RUN = $(BUILD)/model/run_loops --lanes 32 --scale-limit 64
-alpha-model: $(BUILD)/model/run_loops
-	@for profile in 1 2; do \
-	  echo "profile $$profile window 12,600 cycles after lock: $$($(ALPHA_RUN) --profile $$profile --skip 12600 --bits 4000000 --cycles 400000 | tail -n 1)"; \
-	  echo "profile $$profile settled, from 150,000:           $$($(ALPHA_RUN) --profile $$profile --skip 150000 --cycles 500000 | tail -n 1)"; \
-	  echo "profile $$profile level table frozen at 150,000:   $$($(ALPHA_RUN) --profile $$profile --at 150000:LEVEL_CTRL=0x51 --at 150001:UPDATE=1 --skip 160000 --cycles 500000 | tail -n 1)"; \
-	  echo "profile $$profile tap step MU 14 from 150,000:     $$($(ALPHA_RUN) --profile $$profile --at 150000:ADAPT_CTRL=0x86E2 --at 150001:UPDATE=1 --skip 160000 --cycles 650000 | tail -n 1)"; \
-	  echo "profile $$profile MU 12, same window:              $$($(ALPHA_RUN) --profile $$profile --skip 160000 --cycles 650000 | tail -n 1)"; \
-	  echo "profile $$profile taps and alpha frozen at 300,000: $$($(ALPHA_RUN) --profile $$profile --at 300000:ADAPT_CTRL=0x86C1 --at 300001:LEVEL_CTRL=0x50 --at 300002:UPDATE=1 --skip 310000 --cycles 650000 | tail -n 1)"; \
-	done
-	@for hold in 40000 55000 70000 90000; do \
-	  out=$$($(ALPHA_RUN) --profile 1 --at $$hold:ADAPT_CTRL=0x86C0 --at $$((hold + 1)):LEVEL_CTRL=0x50 --at $$((hold + 2)):UPDATE=1 --skip $$((hold + 60000)) --cycles $$((hold + 310000))); \
-	  echo "profile 1 alpha held from $$hold, $$(echo "$$out" | grep -o 'alpha [0-9]*' | tail -n 1): $$(echo "$$out" | tail -n 1)"; \
-	done
+# BER against alpha and sampling phase in the double-precision model, one
+# process per profile, with the rest points of the alpha and clock-recovery
+# criteria, then the long-profile own loops of the bit-true model at both
+# widths. alpha_table.py prints the tables and fails on any line it cannot
+# parse. Outside CI.
+$(BUILD)/model/alpha_model: dv/model/alpha_model.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+$(BUILD)/model/width_loops: dv/model/width_loops.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+ALPHA_DIR    ?= $(BUILD)/alpha
+WIDTH_RUNS   := 224:on:0 32:on:0 224:off:0 32:off:0 224:on:1 224:on:2
+
+alpha-model: $(BUILD)/model/alpha_model $(BUILD)/model/width_loops
+	@mkdir -p $(ALPHA_DIR)
+	@pids=""; for profile in 0 1 2; do \
+	  nice -n 10 $< dv/tests/cases/snr_points.txt $$profile > $(ALPHA_DIR)/profile_$$profile.log & \
+	  pids="$$pids $$!"; \
+	done; rc=0; \
+	for run in $(WIDTH_RUNS); do \
+	  set -- $$(echo $$run | tr : ' '); \
+	  nice -n 10 $(BUILD)/model/width_loops --lanes $$1 --jitter $$2 --track-shift $$3 || rc=1; \
+	done > $(ALPHA_DIR)/width.log; \
+	for pid in $$pids; do wait $$pid || rc=1; done; \
+	python3 dv/model/alpha_table.py $(ALPHA_DIR) || rc=1; \
+	[ $$rc -eq 0 ]
 
 # ---- Mutants -----------------------------------------------------------------
 

@@ -30,7 +30,7 @@ WIDTH_RE = re.compile(
     r"^width +(\d+) jitter (on|off) +track_shift (-?\d+) +lock +(\d+) +alpha ([0-9.]+) +L (\d+) +"
     r"phase ([-+0-9.]+) UI +phase_rms ([0-9.]+) UI +sj_fit ([0-9.]+) UI at +([-+0-9.]+) deg +"
     r"BER ([0-9.e+-]+) \((\d+) bits\)$")
-TAPS_RE = re.compile(r"^taps +(\d+) jitter (on|off) track_shift (-?\d+) +((?: -?\d+){32})$")
+TAPS_RE = re.compile(r"^taps +(\d+) jitter (on|off) +track_shift (-?\d+) +((?: -?\d+){32})$")
 
 
 def fail(message):
@@ -122,7 +122,8 @@ def read_width(path):
 # Tables
 # -----------------------------------------------------------------------------
 def show(value, form):
-    return "none" if math.isnan(value) else format(value, form)
+    width = int(re.match(r"[+]?(\d*)", form)[1] or 0)
+    return format("none", f">{width}") if math.isnan(value) else format(value, form)
 
 
 def print_profile(name, data):

@@ -135,8 +135,10 @@ flow's synthesis step on the lane at width 32 and runs the bit-exact test
 `make xcheck` synthesizes every unit of the layout list at its layout width,
 and the adaptation engine and the calibration whole, and simulates each
 netlist in Icarus from unknown values through reset. `make acq-model` sweeps
-the closed-loop acquisition of the bit-true model, `make alpha-model` breaks
-down the BER of the adapted 1+alphaD target, `make snr-points` reruns the
+the closed-loop acquisition of the bit-true model, `make alpha-model` gives, per
+profile in the double-precision model, the BER against alpha and against the
+sampling phase with the rest points of the loops, and runs the bit-true
+closed loop at both widths, `make snr-points` reruns the
 double-precision search for the alpha and SNR point of each profile
 (`dv/tests/cases/snr_points.txt`), and `make mlse-scale` checks the MLSE
 branch-metric clip at those points. `make octal` builds and runs only the
@@ -373,6 +375,32 @@ GB.
 
 ## Known issues
 
+- The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
+  its section of `dm_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
+  but it is not built. No transmit RTL, model or test is in this release.
+- `make alpha-model` shows in the double-precision model that the gap
+  between the BER-minimising alpha and the alpha that minimum-MSE
+  adaptation with the main and first precursor taps held settles at differs
+  between the profiles: +0.06 (short), +0.28 (long) and +0.13 (jittery).
+  One common bound or bias on alpha can therefore fit one profile at most.
+  The rate of MLSE decisions whose add-compare-select margin is below
+  0.125 L^2 is lowest within +0.02 to +0.05 of the BER minimum on every
+  profile, so a dither of alpha on that rate is the candidate criterion. It
+  is not built. The same target shows that the Mueller-Muller detector on
+  target levels moves the phase by about -0.06 UI per unit of alpha on the
+  long profile, while a detector on the learned level table stays within
+  0.016 UI over alpha 0 to 1 on every profile. The detector is not changed.
+- The difference between the full-width and width-32 own-loop BER of the
+  long profile was measured with the bit-true closed loop (`make
+  alpha-model`). With the sinusoidal jitter of the profile switched off the
+  full-width BER is 1.28e-4 against 1.49e-4 at width 32. With it on, the
+  full-width phase swings 0.059 UI at the jitter frequency (0.02 UI in the
+  channel), with 0.042 UI RMS against 0.017 UI at width 32. The jitter
+  period is 446 cycles at full width and 3,125 at width 32, near the
+  resonance of the tracking loop with its delay of about 53 cycles, because
+  the loop gains are set per cycle. Tracking gains lowered by 2 and 4 times
+  at full width give 2.3e-4 and 1.7e-4. Alpha (about 0.85) and the static
+  phase are the same at both widths. The gains are not changed.
 - With alpha adapting from 0, alpha needs about 100,000 cycles after lock
   to settle, so `ber_loops_p0..p2` measure from 120,000 cycles after lock.
   On the long profile alpha rests near 0.86 at full width (220/256), above

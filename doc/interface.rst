@@ -643,7 +643,8 @@ is set by small biases of the error-sign statistics and not by the BER. On
 the long profile it lies near 0.86 at full width, above the 0.625 of the
 double-precision design, and the bit-true model at width 32 shows about
 1.35 times the BER of ``alpha`` held near 0.64 with the taps and level
-table still adapting (``make alpha-model``).
+table still adapting (measured in release 1.0 with the earlier form of
+``make alpha-model``).
 
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles

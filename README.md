@@ -386,7 +386,11 @@ GB.
   The rate of MLSE decisions whose add-compare-select margin is below
   0.125 L^2 is lowest within +0.02 to +0.05 of the BER minimum on every
   profile, so a dither of alpha on that rate is the candidate criterion. It
-  is not built. The same target shows that the Mueller-Muller detector on
+  is not built. A double-precision simulation of such a dither rests at
+  0.144, 0.641 and 0.267 with BERs of 1.02e-4, 1.01e-4 and 9.97e-5, but at
+  a step of 1/64 per 2,000 cycles it needs about 74,000 cycles on the long
+  profile, beyond the acquisition budget, so it would need a larger first
+  step. That simulation is not part of the target. The same target shows that the Mueller-Muller detector on
   target levels moves the phase by about -0.06 UI per unit of alpha on the
   long profile, while a detector on the learned level table stays within
   0.016 UI over alpha 0 to 1 on every profile. The detector is not changed.
@@ -405,7 +409,8 @@ GB.
   to settle, so `ber_loops_p0..p2` measure from 120,000 cycles after lock.
   On the long profile alpha rests near 0.86 at full width (220/256), above
   the 0.625 of the double-precision design, and the bit-true model gives
-  about 1.35 times the BER of alpha held near 0.64 (`make alpha-model`).
+  about 1.35 times the BER of alpha held near 0.64 (measured in release
+  1.0 with the earlier form of `make alpha-model`).
   Two attempts were made on the self-adapted BER, the alpha rule and then a
   breakdown of the gap, and the rest point was not moved.
 - The self-adapted long profile misses the BER target in substance. In

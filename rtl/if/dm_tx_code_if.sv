@@ -8,7 +8,7 @@ interface dm_tx_code_if #(
 );
 
   logic                               valid;
-  logic [LANES-1:0][dm_pkg::DAC_W-1:0] code;  // signed
+  logic [LANES-1:0][dm_tx_pkg::DAC_W-1:0] code;  // signed
 
   modport src(output valid, output code);
   modport snk(input valid, input code);

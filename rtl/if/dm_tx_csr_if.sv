@@ -8,18 +8,18 @@ interface dm_tx_csr_if;
   logic                                   run;
 
   // Applied shadowed fields, taken by the stream input with each slot
-  dm_pkg::tx_source_e                     source;
+  dm_tx_pkg::tx_source_e                     source;
   logic                                   precode;
 
   // Taken by the encoder one cycle after the slot, so a write in cycle t
   // reaches slot t + 1 like every other field
-  logic [dm_pkg::TX_PATTERN_W-1:0]        pattern;
-  logic [dm_pkg::PRBS_ORDER-1:0]          seed;
+  logic [dm_tx_pkg::TX_PATTERN_W-1:0]        pattern;
+  logic [dm_tx_pkg::PRBS_ORDER-1:0]          seed;
 
   // Active banks, used by slot v in cycles v + TX_FFE_COMMIT_LAG and
   // v + TX_PD_COMMIT_LAG
-  dm_pkg::tx_ffe_set_t                    ffe_set;
-  dm_pkg::pd_table_t                      pd_table;
+  dm_tx_pkg::tx_ffe_set_t                    ffe_set;
+  dm_tx_pkg::pd_table_t                      pd_table;
 
   // Stream events of slot v, in cycle v + 1
   logic                                   underflow;

@@ -9,7 +9,7 @@ interface dm_tx_slot_if #(
 
   logic                  valid;    // carries a vector: beat, fill, PRBS or pattern
   logic                  fill;     // underflow, bits come from the pattern
-  dm_pkg::tx_source_e    source;
+  dm_tx_pkg::tx_source_e    source;
   logic                  precode;
   logic [2*LANES-1:0]    data;     // accepted beat, tdata order
 

@@ -8,7 +8,7 @@ interface dm_tx_sym_if #(
 );
 
   logic                              valid;
-  logic [LANES-1:0][dm_pkg::SYM_W-1:0] sym;  // level index after precoding
+  logic [LANES-1:0][dm_tx_pkg::SYM_W-1:0] sym;  // level index after precoding
 
   modport src(output valid, output sym);
   modport snk(input valid, input sym);

@@ -8,7 +8,7 @@ interface dm_tx_y_if #(
 );
 
   logic                                valid;
-  logic [LANES-1:0][dm_pkg::TX_Y_W-1:0] y;  // signed, quarter DAC codes
+  logic [LANES-1:0][dm_tx_pkg::TX_Y_W-1:0] y;  // signed, quarter DAC codes
 
   modport src(output valid, output y);
   modport snk(input valid, input y);

@@ -376,7 +376,7 @@ GB.
 ## Known issues
 
 - The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
-  its section of `dm_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
+  its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
   but it is not built. No transmit RTL, model or test is in this release.
 - `make alpha-model` shows in the double-precision model that the gap
   between the BER-minimising alpha and the alpha that minimum-MSE

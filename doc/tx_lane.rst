@@ -112,7 +112,15 @@ vector from the pattern source, ``UNDERFLOWS`` counts it and
 stream has started is not valid and leaves as code 0.
 
 For an underflow in slot ``v``, ``UNDERFLOWS`` and ``IRQ_STATUS.UNDERFLOW``
-show it from cycle ``v + 2``.
+show it from cycle ``v + 2``. The count is made at the end of cycle ``v + 1``
+whether or not the lane still runs then, so an underflow is counted even
+when ``rst_n`` falls or the lane stops in cycle ``v + 1``. ``presetn`` low in
+cycle ``v + 1`` resets the counter and the status bit instead.
+
+An ``UPDATE.APPLY`` that leaves the source at 0 is not a switch into data
+mode and keeps the started state. While the source is not the stream the
+started state keeps its value, and it has no effect until the next switch
+into data mode clears it.
 
 Sources
 -------
@@ -208,7 +216,8 @@ Predistortion      ``t+1`` to ``t+10``  From ``t+11``       ``t+1``             
 The commit timing is the same whether or not the lane runs. While a commit is
 pending, a write to that bank's shadow registers and another commit of that
 bank are refused with ``PSLVERR``. One write can commit both banks. A write
-that commits a bank and is refused for the other changes nothing.
+that commits both banks while either is pending is refused whole and
+changes nothing.
 
 A commit is refused with ``PSLVERR`` in a cycle in which ``rst_n`` is low. A
 commit that is pending when ``rst_n`` falls is not lost. Its copy is made at
@@ -248,6 +257,8 @@ The register file is an APB4 slave with zero wait states and the conventions
 of the receive lane. ``pready`` is high in every access phase while
 ``presetn`` is high. ``paddr[1:0]`` and ``pprot`` are ignored. Reads return
 data in the access phase. A write in cycle ``t`` acts from cycle ``t + 1``.
+Outside an access phase ``pready`` is high while ``presetn`` is high, and
+``prdata`` and ``pslverr`` are 0.
 
 The access types are as follows.
 
@@ -261,7 +272,9 @@ W1C     Writing 1 clears the bit. Only bytes whose strobe is set act.
 ======  ====================================================================
 
 A command bit acts only when its byte strobe is set. A write with no strobe
-set to a mapped address completes without error and changes nothing. An
+set to a mapped RW, WO or W1C address completes without error and changes
+nothing. A write to an RO register completes with ``PSLVERR`` whatever its
+strobes. An
 access to an address that is not in the map completes with ``PSLVERR`` and
 changes nothing, and reads return 0. A refused write changes nothing at all.
 A write that would set ``ENC_CTRL.SOURCE`` to 3 or ``PRBS_SEED`` to 0 is

@@ -16,6 +16,8 @@ module dm_tx_ffe
 
   localparam int MULT_W = TX_COEF_W + TX_LEVEL_W - 1;
   localparam int SPAN   = LANES + TX_TAPS - 1;
+  localparam int GROUP  = 32;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
 
   // Symbols of slot v arrive in v + 5 and y leaves in v + 10
   localparam int STAGES = TX_PD_COMMIT_LAG - TX_FFE_COMMIT_LAG + 1;
@@ -24,8 +26,7 @@ module dm_tx_ffe
   logic [   SPAN-1:0]                        nonzero;
   logic [   SPAN-1:0]                        negative;
   logic [   SPAN-1:0]                        triple;
-  logic [TX_TAPS-1:0][3:0][MULT_W-1:0]       multiple_next;
-  logic [TX_TAPS-1:0][3:0][MULT_W-1:0]       multiple_q;
+  logic [TX_TAPS-1:0][3:0][MULT_W-1:0]       multiple;
 
   // ---------------------------------------------------------------------------
   // Valid pipeline
@@ -70,29 +71,31 @@ module dm_tx_ffe
     assign single = MULT_W'(signed'(csr.ffe_set.coef[k]));
     assign three  = single + (single <<< 1);
 
-    assign multiple_next[k][0] = single;
-    assign multiple_next[k][1] = three;
-    assign multiple_next[k][2] = -single;
-    assign multiple_next[k][3] = -three;
-  end
-
-  always_ff @(posedge clk) begin
-    multiple_q <= multiple_next;
+    assign multiple[k][0] = single;
+    assign multiple[k][1] = three;
+    assign multiple[k][2] = -single;
+    assign multiple[k][3] = -three;
   end
 
   // ---------------------------------------------------------------------------
-  // Positions
+  // Position groups
   // ---------------------------------------------------------------------------
-  for (genvar p = 0; p < LANES; p++) begin : g_position
-    dm_tx_ffe_position #(
-        .MULT_W(MULT_W)
-    ) u_position (
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int FIRST = g * GROUP;
+    localparam int COUNT = LANES - FIRST < GROUP ? LANES - FIRST : GROUP;
+    localparam int ENTRIES = COUNT + TX_TAPS - 1;
+
+    dm_tx_ffe_group #(
+        .POSITIONS(COUNT),
+        .MULT_W   (MULT_W),
+        .ENTRIES  (ENTRIES)
+    ) u_group (
         .clk     (clk),
-        .nonzero (nonzero[p+:TX_TAPS]),
-        .negative(negative[p+:TX_TAPS]),
-        .triple  (triple[p+:TX_TAPS]),
-        .multiple(multiple_q),
-        .y       (y.y[p])
+        .nonzero (nonzero[FIRST+:ENTRIES]),
+        .negative(negative[FIRST+:ENTRIES]),
+        .triple  (triple[FIRST+:ENTRIES]),
+        .multiple(multiple),
+        .y       (y.y[FIRST+:COUNT])
     );
   end
 

@@ -15,6 +15,8 @@ module dm_tx_predist
 );
 
   localparam int STEP_W = PD_CODE_W + 1;
+  localparam int GROUP  = 32;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
 
   // y of slot v arrives in v + 10 and the code leaves in v + 13
   localparam int STAGES = TX_LATENCY - 1 - TX_PD_COMMIT_LAG;
@@ -40,24 +42,28 @@ module dm_tx_predist
   // Segment steps
   // ---------------------------------------------------------------------------
   // The steps are formed once from the active table in the cycle y arrives,
-  // so every position of the slot uses one table.
+  // and every position of the slot uses that table.
   for (genvar i = 0; i < PD_SEGMENTS; i++) begin : g_segment
     assign base[i] = csr.pd_table[i];
     assign step[i] = STEP_W'(signed'(csr.pd_table[i+1])) - STEP_W'(signed'(csr.pd_table[i]));
   end
 
   // ---------------------------------------------------------------------------
-  // Positions
+  // Position groups
   // ---------------------------------------------------------------------------
-  for (genvar p = 0; p < LANES; p++) begin : g_position
-    dm_tx_predist_position #(
-        .STEP_W(STEP_W)
-    ) u_position (
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int FIRST = g * GROUP;
+    localparam int COUNT = LANES - FIRST < GROUP ? LANES - FIRST : GROUP;
+
+    dm_tx_predist_group #(
+        .POSITIONS(COUNT),
+        .STEP_W   (STEP_W)
+    ) u_group (
         .clk (clk),
-        .y   (y.y[p]),
+        .y   (y.y[FIRST+:COUNT]),
         .base(base),
         .step(step),
-        .code(code.code[p])
+        .code(code.code[FIRST+:COUNT])
     );
   end
 

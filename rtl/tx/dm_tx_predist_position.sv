@@ -20,11 +20,9 @@ module dm_tx_predist_position
   localparam int EXCESS_W  = TOTAL_W - DAC_W + 1;
   localparam logic [PRODUCT_W-1:0] HALF = PRODUCT_W'(1 << (PD_FRAC_W - 1));
 
-  logic [PD_INDEX_W-1:0]  segment;
-  logic [ PD_CODE_W-1:0]  base_q;
-  logic [ PD_CODE_W-1:0]  base_qq;
-  logic [    STEP_W-1:0]  step_q;
+  logic [PD_INDEX_W-1:0]  segment_q;
   logic [ PD_FRAC_W-1:0]  fraction_q;
+  logic [ PD_CODE_W-1:0]  base_q;
   logic [ PRODUCT_W-1:0]  product_q;
   logic [  OFFSET_W-1:0]  offset;
   logic [   TOTAL_W-1:0]  total;
@@ -32,30 +30,27 @@ module dm_tx_predist_position
   logic [     DAC_W-1:0]  code_next;
 
   // ---------------------------------------------------------------------------
-  // Lookup
+  // Segment and offset
   // ---------------------------------------------------------------------------
   // Segment (y + 512) >> 6 is the top bits of y with the sign inverted.
-  assign segment = {!y[TX_Y_W-1], y[TX_Y_W-2-:PD_INDEX_W-1]};
-
   always_ff @(posedge clk) begin
-    base_q     <= base[segment];
-    step_q     <= step[segment];
+    segment_q  <= {!y[TX_Y_W-1], y[TX_Y_W-2-:PD_INDEX_W-1]};
     fraction_q <= y[PD_FRAC_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply
+  // Lookup and multiply
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    product_q <= PRODUCT_W'(signed'(step_q) * signed'({1'b0, fraction_q}));
-    base_qq   <= base_q;
+    base_q    <= base[segment_q];
+    product_q <= PRODUCT_W'(signed'(step[segment_q]) * signed'({1'b0, fraction_q}));
   end
 
   // ---------------------------------------------------------------------------
   // Round, add and saturate
   // ---------------------------------------------------------------------------
   assign offset = OFFSET_W'(signed'(product_q + HALF) >>> PD_FRAC_W);
-  assign total  = TOTAL_W'(signed'(offset)) + TOTAL_W'(signed'(base_qq));
+  assign total  = TOTAL_W'(signed'(offset)) + TOTAL_W'(signed'(base_q));
   assign excess = total[TOTAL_W-1-:EXCESS_W];
 
   always_comb begin

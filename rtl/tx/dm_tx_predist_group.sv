@@ -2,6 +2,10 @@
 // dm_tx_predist_group.sv : positions sharing one copy of the table
 // =============================================================================
 
+// The group is kept as a module of its own in synthesis. Flattened, its
+// copies of the table are identical flops that synthesis merges into one,
+// which then drives every position of the lane.
+(* keep_hierarchy *)
 module dm_tx_predist_group
   import dm_tx_pkg::*;
 #(

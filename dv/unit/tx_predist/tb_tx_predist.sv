@@ -40,8 +40,10 @@ module tb_tx_predist #(
   localparam int STOP_START[STOP_COUNT] = '{1500, 4100, 7000, 9300};
   localparam int STOP_LEN[STOP_COUNT] = '{1, 6, 2, 15};
 
-  // Phases of the bank changes: identity and reset set first, then a change
-  // in every cycle, then one in about every fifth cycle with short stops
+  // The banks hold the identity table and the reset set up to PLAIN_UNTIL,
+  // change in every cycle from EVERY_START to EVERY_STOP and in about one
+  // cycle in five otherwise. Single-cycle stops fall from DROP_START to
+  // DROP_STOP.
   localparam int PLAIN_UNTIL = 1000;
   localparam int EVERY_START = 3000;
   localparam int EVERY_STOP = 5000;

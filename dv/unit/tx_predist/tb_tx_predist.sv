@@ -235,7 +235,7 @@ module tb_tx_predist #(
     if (choice < 40) return TX_Y_W'(pick(Y_MIN, Y_MAX));
     if (choice < 55) return TX_Y_W'(Y_MIN + 64 * segment);
     if (choice < 70) return TX_Y_W'(Y_MIN + 64 * segment + 63);
-    if (choice < 80) return TX_Y_W'($urandom_range(0, 1) ? pick(Y_MIN, Y_MIN + 2) : pick(Y_MAX - 2, Y_MAX));
+    if (choice < 80) return TX_Y_W'($urandom_range(0, 1) == 1 ? pick(Y_MIN, Y_MIN + 2) : pick(Y_MAX - 2, Y_MAX));
     return TX_Y_W'(clip(Y_MIN + 64 * segment + pick(-1, 1), Y_MIN, Y_MAX));
   endfunction
 

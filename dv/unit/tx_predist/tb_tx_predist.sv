@@ -193,7 +193,7 @@ module tb_tx_predist #(
     for (int i = 0; i < PD_POINTS; i++) begin
       case (kind)
         0: value = pick(POINT_MIN, POINT_MAX);
-        1: value = $urandom_range(0, 2) == 0 ? pick(POINT_MIN, POINT_MAX) : ends[$urandom_range(0, 3)];
+        1: value = pick(0, 2) == 0 ? pick(POINT_MIN, POINT_MAX) : ends[pick(0, 3)];
         2: value = clip(value + pick(0, 40), POINT_MIN, POINT_MAX);
         default: value = clip(-128 + 16 * i + pick(-24, 24), POINT_MIN, POINT_MAX);
       endcase
@@ -219,7 +219,7 @@ module tb_tx_predist #(
       case (kind)
         0: set.coef[k] = TX_COEF_W'(pick(-256, 255));
         1: set.coef[k] = TX_COEF_W'(pick(-40, 40));
-        2: set.coef[k] = TX_COEF_W'(ends[$urandom_range(0, 2)]);
+        2: set.coef[k] = TX_COEF_W'(ends[pick(0, 2)]);
         default: set.coef[k] = '0;
       endcase
     end
@@ -235,7 +235,8 @@ module tb_tx_predist #(
     if (choice < 40) return TX_Y_W'(pick(Y_MIN, Y_MAX));
     if (choice < 55) return TX_Y_W'(Y_MIN + 64 * segment);
     if (choice < 70) return TX_Y_W'(Y_MIN + 64 * segment + 63);
-    if (choice < 80) return TX_Y_W'($urandom_range(0, 1) == 1 ? pick(Y_MIN, Y_MIN + 2) : pick(Y_MAX - 2, Y_MAX));
+    if (choice < 75) return TX_Y_W'(pick(Y_MIN, Y_MIN + 2));
+    if (choice < 80) return TX_Y_W'(pick(Y_MAX - 2, Y_MAX));
     return TX_Y_W'(clip(Y_MIN + 64 * segment + pick(-1, 1), Y_MIN, Y_MAX));
   endfunction
 
@@ -410,7 +411,9 @@ module tb_tx_predist #(
 
       // The identity table must give y in DAC codes, rounded
       if (identity_hist[slot]) begin
-        if (want != clip((y + 2) >>> 2, CODE_MIN, CODE_MAX)) $fatal(1, "model: identity table gives %0d for y %0d", want, y);
+        if (want != clip((y + 2) >>> 2, CODE_MIN, CODE_MAX)) begin
+          $fatal(1, "model: identity table gives %0d for y %0d", want, y);
+        end
         identity_checks++;
       end
       segment_hits[segment]++;

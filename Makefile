@@ -11,11 +11,14 @@ SHELL         := /bin/bash
 BUILD        ?= build
 RTL_F        := rtl/dm_lane.f
 SVA_F        := rtl/dm_lane_sva.f
+TX_RTL_F     := rtl/dm_tx_lane.f
+TX_SVA_F     := rtl/dm_tx_lane_sva.f
 TB_F         := dv/tb/tb_lane.f
 TESTS_LIST   := dv/tests/tests.list
 W32_LIST     := dv/tests/tests_w32.list
 KNOWN_LIST   := dv/tests/known_issues.list
 VLT_WAIVERS  := rtl/lint/waivers.vlt
+TX_WAIVERS   := rtl/lint/waivers_tx.vlt
 SLANG_FLAGS  := rtl/lint/slang.f
 WIDTHS       := 224 32
 SEED         ?= 1
@@ -37,6 +40,7 @@ f_all   = $(abspath $(addprefix $(call f_root,$(1)),$(shell sed -e 's://.*$$::' 
             2>/dev/null | tr -s ' \t' '\n' | grep -E '\.(sv|v|svh|vh|c|cc|cpp|h)$$')))
 
 RTL_SRCS   = $(call f_srcs,$(RTL_F))
+TX_SRCS    = $(call f_srcs,$(TX_RTL_F))
 SVA_SRCS   = $(call f_srcs,$(SVA_F))
 TB_SRCS    = $(call f_srcs,$(TB_F))
 UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
@@ -91,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint formal sims test coverage test-runs elab boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test xcheck xcheck-lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test xcheck xcheck-lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -109,7 +113,9 @@ clean:
 
 # ---- Lint --------------------------------------------------------------------
 
-lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w))
+lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w)) lint-tx
+
+lint-tx: $(foreach w,$(WIDTHS),lint-tx-verilator-$(w) lint-tx-slang-$(w))
 
 lint-verilator-%: FORCE
 	@mkdir -p $(BUILD)/lint
@@ -131,6 +137,30 @@ lint-slang-%: FORCE
 	else \
 	  cat $(BUILD)/lint/slang_$*.log; \
 	  echo "lint slang LANE_WIDTH=$*: FAILED"; exit 1; \
+	fi
+
+# The transmit lane is linted as its own top from its own lists, so the
+# receive lane's lists and waivers stay as they are.
+lint-tx-verilator-%: FORCE
+	@mkdir -p $(BUILD)/lint
+	@if verilator --lint-only -Wall --top-module dm_tx_lane -GLANE_WIDTH=$* \
+	    $(TX_WAIVERS) $(call f_opt,$(TX_RTL_F)) $(call f_opt,$(TX_SVA_F)) \
+	    > $(BUILD)/lint/tx_verilator_$*.log 2>&1; then \
+	  echo "lint verilator dm_tx_lane LANE_WIDTH=$*: clean"; \
+	else \
+	  cat $(BUILD)/lint/tx_verilator_$*.log; \
+	  echo "lint verilator dm_tx_lane LANE_WIDTH=$*: FAILED"; exit 1; \
+	fi
+
+lint-tx-slang-%: FORCE
+	@mkdir -p $(BUILD)/lint
+	@if slang --top dm_tx_lane -G LANE_WIDTH=$* -Wextra -Werror \
+	    -f $(SLANG_FLAGS) $(call f_opt,$(TX_RTL_F)) $(call f_opt,$(TX_SVA_F)) \
+	    > $(BUILD)/lint/tx_slang_$*.log 2>&1; then \
+	  echo "lint slang dm_tx_lane LANE_WIDTH=$*: clean"; \
+	else \
+	  cat $(BUILD)/lint/tx_slang_$*.log; \
+	  echo "lint slang dm_tx_lane LANE_WIDTH=$*: FAILED"; exit 1; \
 	fi
 
 # ---- Simulation builds -------------------------------------------------------
@@ -371,7 +401,9 @@ coverage: FORCE
 
 # ---- Elaboration -------------------------------------------------------------
 
-elab: $(foreach w,$(WIDTHS),elab-$(w)) boundary
+elab: $(foreach w,$(WIDTHS),elab-$(w)) boundary elab-tx
+
+elab-tx: $(foreach w,$(WIDTHS),elab-tx-$(w))
 
 # At LANE_WIDTH=32 the design is flattened, so a loop through several modules
 # is found too. At full width every module is checked once in its own
@@ -408,6 +440,30 @@ elab-%: FORCE
 	else \
 	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
 	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
+	fi
+
+# The transmit lane is small enough to be flattened at both widths, so a
+# loop through several of its units is found at full width too.
+TX_ELAB_SCRIPT = read_slang -D SYNTHESIS --top dm_tx_lane -G LANE_WIDTH=$* $(call f_opt,$(TX_RTL_F)); \
+                 write_rtlil $(BUILD)/elab/tx_read_$*.il; \
+                 hierarchy -check -top dm_tx_lane; \
+                 proc; \
+                 flatten; \
+                 opt_clean; \
+                 tee -o $(BUILD)/elab/tx_stat_$*.txt stat; \
+                 select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*; \
+                 check -assert
+
+elab-tx-%: FORCE
+	@mkdir -p $(BUILD)/elab
+	@if yosys -q -l $(BUILD)/elab/tx_elab_$*.log -p '$(TX_ELAB_SCRIPT)' > /dev/null 2>&1 \
+	    && ! $(UNDRIVEN) $(BUILD)/elab/tx_read_$*.il | tee -a $(BUILD)/elab/tx_elab_$*.log | grep -q .; then \
+	  echo "elab dm_tx_lane LANE_WIDTH=$*: $$(grep -c '^=== ' $(BUILD)/elab/tx_stat_$*.txt) modules," \
+	    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/tx_stat_$*.txt) cells," \
+	    "no latch, loop, undriven or multiply driven net"; \
+	else \
+	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/tx_elab_$*.log | head -n 40; \
+	  echo "elab dm_tx_lane LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/tx_elab_$*.log"; exit 1; \
 	fi
 
 # ---- Formal ------------------------------------------------------------------

@@ -52,11 +52,13 @@ module dm_tx_encoder
 
   assign prbs_slot = slot.valid && slot.source == TX_SOURCE_PRBS;
 
+  // A stop always leaves the next slot without a vector, and that slot ends
+  // the PRBS period, so csr.run is not needed here.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prbs_previous <= 1'b0;
     end else begin
-      prbs_previous <= prbs_slot && csr.run;
+      prbs_previous <= prbs_slot;
     end
   end
 

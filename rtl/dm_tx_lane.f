@@ -11,7 +11,10 @@ rtl/if/dm_tx_code_if.sv
 rtl/tx/dm_tx_stream_in.sv
 rtl/tx/dm_tx_prbs.sv
 rtl/tx/dm_tx_encoder.sv
+rtl/tx/dm_tx_ffe_window.sv
+rtl/tx/dm_tx_ffe_position.sv
 rtl/tx/dm_tx_ffe.sv
+rtl/tx/dm_tx_predist_position.sv
 rtl/tx/dm_tx_predist.sv
 rtl/tx/dm_tx_out.sv
 rtl/tx/dm_tx_regs_bank.sv

@@ -7,12 +7,12 @@ module dm_tx_out_wrap
 #(
     parameter int LANES = dm_pkg::LANE_WIDTH_DEFAULT
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               csr_run,
-    input  logic                               code_valid,
-    input  logic [      LANES-1:0][DAC_W-1:0]  code_code,
-    output logic [DAC_W*LANES-1:0]             dac_code
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              csr_run,
+    input  logic                              code_valid,
+    input  logic [      LANES-1:0][DAC_W-1:0] code_code,
+    output logic [DAC_W*LANES-1:0]            dac_code
 );
 
   dm_tx_csr_if csr ();

@@ -7,12 +7,12 @@ module dm_tx_squelch_checker
 #(
     parameter int LANES = dm_pkg::LANE_WIDTH_DEFAULT
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                run,
-    input logic                                code_valid,
-    input logic [LANES-1:0][        DAC_W-1:0] code,
-    input logic [            DAC_W*LANES-1:0]  dac_code
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             run,
+    input logic                             code_valid,
+    input logic [      LANES-1:0][DAC_W-1:0] code,
+    input logic [DAC_W*LANES-1:0]            dac_code
 );
 
   // Checks start after the first cycle with rst_n low, because the state

@@ -130,10 +130,10 @@ module dm_tx_regs
     return table_out;
   endfunction
 
-  localparam tx_ffe_set_t                    FFE_RESET     = ffe_reset_set();
-  localparam pd_table_t                      PD_RESET      = pd_identity();
-  localparam logic [PRBS_ORDER-1:0]          SEED_RESET    = '1;
-  localparam logic [TX_PATTERN_W-1:0]        PATTERN_RESET = {(TX_PATTERN_W / 8) {8'hE4}};
+  localparam tx_ffe_set_t             FFE_RESET     = ffe_reset_set();
+  localparam pd_table_t               PD_RESET      = pd_identity();
+  localparam logic [  PRBS_ORDER-1:0] SEED_RESET    = '1;
+  localparam logic [TX_PATTERN_W-1:0] PATTERN_RESET = {(TX_PATTERN_W / 8) {8'hE4}};
 
   // pprot and the byte address carry no meaning for this slave
   logic unused_inputs;
@@ -142,9 +142,9 @@ module dm_tx_regs
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  word_addr_t           word_addr;
-  reg_e                 register;
-  logic [INDEX_W-1:0]   index;
+  word_addr_t         word_addr;
+  reg_e               register;
+  logic [INDEX_W-1:0] index;
 
   assign word_addr = paddr[APB_ADDR_W-1:WORD_LSB];
 
@@ -198,26 +198,26 @@ module dm_tx_regs
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic                      lane_en_q;
-  tx_source_e                source_q;
-  logic                      precode_q;
-  tx_source_e                source_applied_q;
-  logic                      precode_applied_q;
-  logic                      running_q;
-  logic [IRQ_W-1:0]          irq_status_q;
-  logic [IRQ_W-1:0]          irq_enable_q;
-  logic [APB_DATA_W-1:0]     underflows_q;
-  logic [PRBS_ORDER-1:0]     seed_q;
-  logic [TX_PATTERN_W-1:0]   pattern_q;
-  tx_ffe_set_t               ffe_shadow_q;
-  pd_table_t                 pd_shadow_q;
+  logic                    lane_en_q;
+  tx_source_e              source_q;
+  logic                    precode_q;
+  tx_source_e              source_applied_q;
+  logic                    precode_applied_q;
+  logic                    running_q;
+  logic [IRQ_W-1:0]        irq_status_q;
+  logic [IRQ_W-1:0]        irq_enable_q;
+  logic [APB_DATA_W-1:0]   underflows_q;
+  logic [PRBS_ORDER-1:0]   seed_q;
+  logic [TX_PATTERN_W-1:0] pattern_q;
+  tx_ffe_set_t             ffe_shadow_q;
+  pd_table_t               pd_shadow_q;
 
-  tx_ffe_set_t               ffe_active;
-  pd_table_t                 pd_active;
-  logic                      ffe_pending;
-  logic                      pd_pending;
-  logic                      ffe_done;
-  logic                      pd_done;
+  tx_ffe_set_t             ffe_active;
+  pd_table_t               pd_active;
+  logic                    ffe_pending;
+  logic                    pd_pending;
+  logic                    ffe_done;
+  logic                    pd_done;
 
   // ---------------------------------------------------------------------------
   // Read words
@@ -227,39 +227,39 @@ module dm_tx_regs
   always_comb begin
     word = '0;
     case (register)
-      REG_ID: word = ID_VALUE;
-      REG_CTRL: word[0] = lane_en_q;
-      REG_ENC_CTRL: begin
+      REG_ID:                word = ID_VALUE;
+      REG_CTRL:              word[0] = lane_en_q;
+      REG_ENC_CTRL:          begin
         word[ENC_SOURCE_LSB+:2] = source_q;
         word[ENC_PRECODE]       = precode_q;
       end
-      REG_STATUS: begin
+      REG_STATUS:            begin
         word[STATUS_RUNNING]       = running_q;
         word[STATUS_STARTED]       = csr.started;
         word[STATUS_SOURCE_LSB+:2] = source_applied_q;
         word[STATUS_PRECODE]       = precode_applied_q;
       end
-      REG_IRQ_STATUS: word[IRQ_W-1:0] = irq_status_q;
-      REG_IRQ_ENABLE: word[IRQ_W-1:0] = irq_enable_q;
-      REG_INFO: begin
+      REG_IRQ_STATUS:        word[IRQ_W-1:0] = irq_status_q;
+      REG_IRQ_ENABLE:        word[IRQ_W-1:0] = irq_enable_q;
+      REG_INFO:              begin
         word[INFO_WIDTH_LSB+:INFO_WIDTH_W]     = INFO_WIDTH_W'(LANES);
         word[INFO_LATENCY_LSB+:INFO_LATENCY_W] = INFO_LATENCY_W'(TX_LATENCY);
       end
-      REG_UNDERFLOWS: word = underflows_q;
-      REG_PRBS_SEED: word[PRBS_ORDER-1:0] = seed_q;
-      REG_PATTERN_LO: word = pattern_q[0+:APB_DATA_W];
-      REG_PATTERN_HI: word = pattern_q[APB_DATA_W+:APB_DATA_W];
-      REG_COMMIT_STATUS: begin
+      REG_UNDERFLOWS:        word = underflows_q;
+      REG_PRBS_SEED:         word[PRBS_ORDER-1:0] = seed_q;
+      REG_PATTERN_LO:        word = pattern_q[0+:APB_DATA_W];
+      REG_PATTERN_HI:        word = pattern_q[APB_DATA_W+:APB_DATA_W];
+      REG_COMMIT_STATUS:     begin
         word[COMMIT_FFE] = ffe_pending;
         word[COMMIT_PD]  = pd_pending;
       end
       REG_FFE_SHADOW_CURSOR: word[TX_CURSOR_W-1:0] = ffe_shadow_q.cursor;
       REG_FFE_ACTIVE_CURSOR: word[TX_CURSOR_W-1:0] = ffe_active.cursor;
-      REG_FFE_SHADOW_COEF: word = APB_DATA_W'(signed'(ffe_shadow_q.coef[tap]));
-      REG_FFE_ACTIVE_COEF: word = APB_DATA_W'(signed'(ffe_active.coef[tap]));
-      REG_PD_SHADOW: word = APB_DATA_W'(signed'(pd_shadow_q[index]));
-      REG_PD_ACTIVE: word = APB_DATA_W'(signed'(pd_active[index]));
-      default: word = '0;
+      REG_FFE_SHADOW_COEF:   word = APB_DATA_W'(signed'(ffe_shadow_q.coef[tap]));
+      REG_FFE_ACTIVE_COEF:   word = APB_DATA_W'(signed'(ffe_active.coef[tap]));
+      REG_PD_SHADOW:         word = APB_DATA_W'(signed'(pd_shadow_q[index]));
+      REG_PD_ACTIVE:         word = APB_DATA_W'(signed'(pd_active[index]));
+      default:               word = '0;
     endcase
   end
 
@@ -310,9 +310,10 @@ module dm_tx_regs
       REG_FFE_SHADOW_CURSOR: refuse = ffe_pending;
       REG_FFE_SHADOW_COEF:   refuse = ffe_pending;
       REG_PD_SHADOW:         refuse = pd_pending;
-      REG_COMMIT:
-      refuse = (commit_ffe_request || commit_pd_request) &&
-               (!rst_n || (commit_ffe_request && ffe_pending) || (commit_pd_request && pd_pending));
+      REG_COMMIT: begin
+        refuse = (commit_ffe_request || commit_pd_request) &&
+                 (!rst_n || (commit_ffe_request && ffe_pending) || (commit_pd_request && pd_pending));
+      end
       default:               refuse = 1'b0;
     endcase
   end

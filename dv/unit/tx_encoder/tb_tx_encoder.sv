@@ -2,8 +2,37 @@
 // tb_tx_encoder.sv : transmit encoder against a serial model
 // =============================================================================
 
+// ---------------------------------------------------------------------------
+// Two widths
+// ---------------------------------------------------------------------------
+// The narrow bench takes LANES, which the reduced-width runs set. The full
+// width runs beside it in every build, because it takes under a second.
 module tb_tx_encoder #(
+    parameter int LANES = 32,
+    parameter int FULL_LANES = dm_pkg::LANE_WIDTH_DEFAULT
+);
+
+  logic narrow_done;
+  logic full_done;
+
+  tb_tx_encoder_bench #(.LANES(LANES)) u_narrow (.done(narrow_done));
+  tb_tx_encoder_bench #(.LANES(FULL_LANES)) u_full (.done(full_done));
+
+  initial begin
+    wait (narrow_done && full_done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+
+// ---------------------------------------------------------------------------
+// One width
+// ---------------------------------------------------------------------------
+module tb_tx_encoder_bench #(
     parameter int LANES = 32
+) (
+    output logic done
 );
 
   import dm_tx_pkg::*;
@@ -46,7 +75,7 @@ module tb_tx_encoder #(
 
   dm_tx_csr_if csr ();
   dm_tx_slot_if #(.LANES(LANES)) slot ();
-  dm_tx_sym_if #(.LANES(LANES)) sym ();
+  dm_tx_sym_if #(.LANES(LANES)) encoded ();
 
   dm_tx_encoder #(
       .LANES(LANES)
@@ -55,7 +84,7 @@ module tb_tx_encoder #(
       .rst_n(rst_n),
       .csr  (csr),
       .slot (slot),
-      .sym  (sym)
+      .sym  (encoded)
   );
 
   initial clk = 1'b0;
@@ -275,14 +304,14 @@ module tb_tx_encoder #(
     expected = slot_due[at] && ran;
     if (slot_due[at] && !ran) discards++;
 
-    if (sym.valid !== expected) begin
-      $fatal(1, "cycle %0d: valid expected %0b seen %0b", at, expected, sym.valid);
+    if (encoded.valid !== expected) begin
+      $fatal(1, "LANES=%0d cycle %0d: valid expected %0b seen %0b", LANES, at, expected, encoded.valid);
     end
     if (expected) begin
       checked++;
-      if (sym.sym !== slot_sym[at]) begin
+      if (encoded.sym !== slot_sym[at]) begin
         $display("precode %0b", slot_precode[at]);
-        $fatal(1, "cycle %0d: symbols expected %h seen %h", at, slot_sym[at], sym.sym);
+        $fatal(1, "LANES=%0d cycle %0d: symbols expected %h seen %h", LANES, at, slot_sym[at], encoded.sym);
       end
     end
   endtask
@@ -291,6 +320,7 @@ module tb_tx_encoder #(
   // Main loop
   // ---------------------------------------------------------------------------
   initial begin
+    done             = 1'b0;
     cycle            = 0;
     checked          = 0;
     prbs_loads       = 0;
@@ -335,16 +365,15 @@ module tb_tx_encoder #(
     if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || prbs_steps < MIN_PRBS_STEPS ||
         carries < MIN_CARRIES || held_carries < MIN_HELD || mixed_carries < MIN_MIXED ||
         fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS) begin
-      $fatal(1, "coverage below its floor");
+      $fatal(1, "coverage below its floor at LANES=%0d", LANES);
     end
-    $display("TEST PASSED");
-    $finish;
+    done = 1'b1;
   end
 
   // Watchdog
   initial begin
     repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: run did not finish in %0d cycles", WATCHDOG);
+    $fatal(1, "watchdog: LANES=%0d run did not finish in %0d cycles", LANES, WATCHDOG);
   end
 
 endmodule

@@ -345,7 +345,7 @@ test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_
 # lane tests, and reports them by unit. It runs no simulation. A run without
 # counts fails the report, unless the test is a listed known issue.
 COV_DIR     := $(BUILD)/coverage
-COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top
+COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top tx
 COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS)
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_PLAN    := doc/test_plan.rst

@@ -49,6 +49,9 @@ module tb_tx_encoder_bench #(
   localparam logic [PRBS_ORDER-1:0] SEED_RESET = 31'h7FFF_FFFF;
   localparam logic [TX_PATTERN_W-1:0] PATTERN_RESET = 64'hE4E4_E4E4_E4E4_E4E4;
 
+  // From the all-ones seed the recurrence gives 28 zeros and then three ones
+  localparam logic [PRBS_ORDER-1:0] FIRST_BITS_RESET = 31'h7000_0000;
+
   // Reset windows, first cycle and length
   localparam int RESET_COUNT = 4;
   localparam int RESET_START[RESET_COUNT] = '{0, 3100, 6400, 9700};
@@ -64,6 +67,7 @@ module tb_tx_encoder_bench #(
   localparam int MIN_FILLS = 200;
   localparam int MIN_DISCARDS = 10;
   localparam int MIN_GAPS = 20;
+  localparam int MIN_RESET_SEEDS = 1;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -131,7 +135,7 @@ module tb_tx_encoder_bench #(
   int                         fills;
   int                         discards;
   int                         gaps;
-  int                         seeds_taken;
+  int                         reset_seeds;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -189,7 +193,6 @@ module tb_tx_encoder_bench #(
         if (!prbs_before) begin
           lfsr = csr.seed;
           prbs_loads++;
-          if (csr.seed != SEED_RESET) seeds_taken++;
         end else begin
           prbs_steps++;
         end
@@ -197,6 +200,12 @@ module tb_tx_encoder_bench #(
           next_bit = lfsr[0] ^ lfsr[3];
           bits[i]  = next_bit;
           lfsr     = {next_bit, lfsr[PRBS_ORDER-1:1]};
+        end
+        if (!prbs_before && csr.seed == SEED_RESET) begin
+          if (bits[PRBS_ORDER-1:0] != FIRST_BITS_RESET) begin
+            $fatal(1, "model: first bits from the reset seed are %h", bits[PRBS_ORDER-1:0]);
+          end
+          reset_seeds++;
         end
       end
       default: begin
@@ -331,7 +340,7 @@ module tb_tx_encoder_bench #(
     fills            = 0;
     discards         = 0;
     gaps             = 0;
-    seeds_taken      = 0;
+    reset_seeds      = 0;
     lfsr             = '0;
     prbs_before      = 1'b0;
     carry            = '0;
@@ -357,14 +366,15 @@ module tb_tx_encoder_bench #(
     end
 
     // coverage floors
-    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d (%0d from a written seed), steps %0d",
-             LANES, checked, prbs_loads, seeds_taken, prbs_steps);
+    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d (%0d from the reset seed), steps %0d",
+             LANES, checked, prbs_loads, reset_seeds, prbs_steps);
     $display("tb_tx_encoder LANES=%0d: carries %0d, across a gap %0d, from unprecoded %0d, fills %0d",
              LANES, carries, held_carries, mixed_carries, fills);
     $display("tb_tx_encoder LANES=%0d: run gaps %0d, discarded slots %0d", LANES, gaps, discards);
     if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || prbs_steps < MIN_PRBS_STEPS ||
         carries < MIN_CARRIES || held_carries < MIN_HELD || mixed_carries < MIN_MIXED ||
-        fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS) begin
+        fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS ||
+        reset_seeds < MIN_RESET_SEEDS) begin
       $fatal(1, "coverage below its floor at LANES=%0d", LANES);
     end
     done = 1'b1;

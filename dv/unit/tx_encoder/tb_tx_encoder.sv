@@ -46,6 +46,7 @@ module tb_tx_encoder_bench #(
   localparam int HIST = CYCLES + 16;
   localparam int SYM_LAG = 4;  // slot on slot_if in v + 1, symbols in v + 5
   localparam int CHECK_FROM = 1;
+  localparam int SETTINGS_FROM = 50;  // PRBS from the reset seed until then
   localparam logic [PRBS_ORDER-1:0] SEED_RESET = 31'h7FFF_FFFF;
   localparam logic [TX_PATTERN_W-1:0] PATTERN_RESET = 64'hE4E4_E4E4_E4E4_E4E4;
 
@@ -273,7 +274,7 @@ module tb_tx_encoder_bench #(
     run_hist[at] = run;
 
     // source and precoding of the slot, applied as the register file would
-    if ($urandom_range(0, 59) == 0) begin
+    if (at >= SETTINGS_FROM && $urandom_range(0, 59) == 0) begin
       case ($urandom_range(0, 3))
         0:       source_now = TX_SOURCE_STREAM;
         1:       source_now = TX_SOURCE_PATTERN;
@@ -295,7 +296,7 @@ module tb_tx_encoder_bench #(
     slot.precode <= valid ? precode_now : 1'($urandom);
     slot.data    <= data;
     if ($urandom_range(0, 39) == 0) csr.pattern <= {$urandom, $urandom};
-    if ($urandom_range(0, 29) == 0) csr.seed <= random_seed();
+    if (at >= SETTINGS_FROM && $urandom_range(0, 29) == 0) csr.seed <= random_seed();
   endtask
 
   // ---------------------------------------------------------------------------

@@ -7,11 +7,11 @@ module dm_tx_encoder
 #(
     parameter int LANES = dm_pkg::LANE_WIDTH_DEFAULT
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-          dm_tx_csr_if.encoder  csr,
-          dm_tx_slot_if.snk     slot,
-          dm_tx_sym_if.src      sym
+    input logic                clk,
+    input logic                rst_n,
+          dm_tx_csr_if.encoder csr,
+          dm_tx_slot_if.snk    slot,
+          dm_tx_sym_if.src     sym
 );
 
   // ---------------------------------------------------------------------------
@@ -76,9 +76,9 @@ module dm_tx_encoder
   // ---------------------------------------------------------------------------
   // Stage 1: source select and Gray encode
   // ---------------------------------------------------------------------------
-  logic [BITS-1:0] pattern_bits;
-  logic [BITS-1:0] vector;
-  symbols_t        signed_levels;
+  logic     [BITS-1:0] pattern_bits;
+  logic     [BITS-1:0] vector;
+  symbols_t            signed_levels;
 
   assign pattern_bits = {(BITS / TX_PATTERN_W) {csr.pattern}};
 
@@ -158,8 +158,8 @@ module dm_tx_encoder
   // (-1)^n (Q[n] - carry). With precoding off the same form with Q[n-1] in
   // place of the carry returns s[n], so the unprecoded symbols need no
   // pipeline of their own.
-  logic [SYM_W-1:0] carry;
-  symbols_t         sent;
+  logic     [SYM_W-1:0] carry;
+  symbols_t             sent;
 
   always_comb begin
     logic [SYM_W-1:0] base;

@@ -7,12 +7,12 @@ module dm_tx_prbs
 #(
     parameter int LANES = LANE_WIDTH_DEFAULT
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    step,
-    input  logic                    load,
-    input  logic [  PRBS_ORDER-1:0] seed,
-    output logic [2*LANES-1:0]      bits
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  step,
+    input  logic                  load,
+    input  logic [PRBS_ORDER-1:0] seed,
+    output logic [   2*LANES-1:0] bits
 );
 
   // ---------------------------------------------------------------------------

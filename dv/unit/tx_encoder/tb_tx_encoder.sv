@@ -61,6 +61,7 @@ module tb_tx_encoder_bench #(
   // Coverage floors
   localparam int MIN_CHECKED = 5000;
   localparam int MIN_PRBS_LOADS = 40;
+  localparam int MIN_SWITCH_LOADS = 10;
   localparam int MIN_PRBS_STEPS = 1000;
   localparam int MIN_CARRIES = 1000;
   localparam int MIN_HELD = 30;
@@ -108,35 +109,36 @@ module tb_tx_encoder_bench #(
   // ---------------------------------------------------------------------------
   // History and expected symbols by cycle
   // ---------------------------------------------------------------------------
-  logic                       run_hist   [HIST];
-  logic                       slot_due   [HIST];
-  symbols_t                   slot_sym   [HIST];
-  logic                       slot_precode[HIST];
+  logic                        run_hist                    [HIST];
+  logic                        slot_due                    [HIST];
+  symbols_t                    slot_sym                    [HIST];
+  logic                        slot_precode                [HIST];
 
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
-  logic     [PRBS_ORDER-1:0]  lfsr;  // bit j is b[k-31+j]
-  logic                       prbs_before;
-  logic     [     SYM_W-1:0]  carry;
-  logic                       lane_enable;
-  int                         gap_left;
-  tx_source_e                 source_now;
-  logic                       precode_now;
-  logic                       skipped;
-  logic                       last_precode;
+  logic       [PRBS_ORDER-1:0] lfsr;  // bit j is b[k-31+j]
+  logic                        prbs_before;
+  logic       [     SYM_W-1:0] carry;
+  logic                        lane_enable;
+  int                          gap_left;
+  tx_source_e                  source_now;
+  logic                        precode_now;
+  logic                        skipped;
+  logic                        last_precode;
 
-  int                         cycle;
-  int                         checked;
-  int                         prbs_loads;
-  int                         prbs_steps;
-  int                         carries;
-  int                         held_carries;
-  int                         mixed_carries;
-  int                         fills;
-  int                         discards;
-  int                         gaps;
-  int                         reset_seeds;
+  int                          cycle;
+  int                          checked;
+  int                          prbs_loads;
+  int                          switch_loads;
+  int                          prbs_steps;
+  int                          carries;
+  int                          held_carries;
+  int                          mixed_carries;
+  int                          fills;
+  int                          discards;
+  int                          gaps;
+  int                          reset_seeds;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -173,10 +175,10 @@ module tb_tx_encoder_bench #(
   // ---------------------------------------------------------------------------
   // The generator runs bit by bit: the next bit is b[k-31] xor b[k-28].
   task automatic model_slot(input int at);
-    logic     [BITS-1:0] bits;
-    symbols_t            sent;
+    logic     [ BITS-1:0] bits;
+    symbols_t             sent;
     logic     [SYM_W-1:0] level;
-    logic                next_bit;
+    logic                 next_bit;
 
     slot_due[at+SYM_LAG] = slot.valid;
     if (!slot.valid) return;
@@ -194,6 +196,7 @@ module tb_tx_encoder_bench #(
         if (!prbs_before) begin
           lfsr = csr.seed;
           prbs_loads++;
+          if (!skipped) switch_loads++;
         end else begin
           prbs_steps++;
         end
@@ -254,10 +257,11 @@ module tb_tx_encoder_bench #(
   // Drive the inputs of one cycle
   // ---------------------------------------------------------------------------
   task automatic drive(input int at);
-    logic                  reset;
-    logic                  run;
-    logic                  valid;
-    logic [BITS-1:0]       data;
+    logic            reset;
+    logic            run;
+    logic            valid;
+    logic [BITS-1:0] data;
+    int              choice;
 
     reset = reset_low(at);
 
@@ -275,7 +279,8 @@ module tb_tx_encoder_bench #(
 
     // source and precoding of the slot, applied as the register file would
     if (at >= SETTINGS_FROM && $urandom_range(0, 59) == 0) begin
-      case ($urandom_range(0, 3))
+      choice = $urandom_range(0, 3);
+      case (choice)
         0:       source_now = TX_SOURCE_STREAM;
         1:       source_now = TX_SOURCE_PATTERN;
         default: source_now = TX_SOURCE_PRBS;
@@ -315,13 +320,15 @@ module tb_tx_encoder_bench #(
     if (slot_due[at] && !ran) discards++;
 
     if (encoded.valid !== expected) begin
-      $fatal(1, "LANES=%0d cycle %0d: valid expected %0b seen %0b", LANES, at, expected, encoded.valid);
+      $fatal(1, "LANES=%0d cycle %0d: valid expected %0b seen %0b", LANES, at, expected,
+             encoded.valid);
     end
     if (expected) begin
       checked++;
       if (encoded.sym !== slot_sym[at]) begin
         $display("precode %0b", slot_precode[at]);
-        $fatal(1, "LANES=%0d cycle %0d: symbols expected %h seen %h", LANES, at, slot_sym[at], encoded.sym);
+        $fatal(1, "LANES=%0d cycle %0d: symbols expected %h seen %h", LANES, at, slot_sym[at],
+               encoded.sym);
       end
     end
   endtask
@@ -330,29 +337,30 @@ module tb_tx_encoder_bench #(
   // Main loop
   // ---------------------------------------------------------------------------
   initial begin
-    done             = 1'b0;
-    cycle            = 0;
-    checked          = 0;
-    prbs_loads       = 0;
-    prbs_steps       = 0;
-    carries          = 0;
-    held_carries     = 0;
-    mixed_carries    = 0;
-    fills            = 0;
-    discards         = 0;
-    gaps             = 0;
-    reset_seeds      = 0;
-    lfsr             = '0;
-    prbs_before      = 1'b0;
-    carry            = '0;
-    lane_enable      = 1'b1;
-    gap_left         = 0;
-    source_now       = TX_SOURCE_PRBS;
-    precode_now      = 1'b0;
-    skipped          = 1'b0;
-    last_precode     = 1'b1;
-    csr.pattern      = PATTERN_RESET;
-    csr.seed         = SEED_RESET;
+    done          = 1'b0;
+    cycle         = 0;
+    checked       = 0;
+    prbs_loads    = 0;
+    switch_loads  = 0;
+    prbs_steps    = 0;
+    carries       = 0;
+    held_carries  = 0;
+    mixed_carries = 0;
+    fills         = 0;
+    discards      = 0;
+    gaps          = 0;
+    reset_seeds   = 0;
+    lfsr          = '0;
+    prbs_before   = 1'b0;
+    carry         = '0;
+    lane_enable   = 1'b1;
+    gap_left      = 0;
+    source_now    = TX_SOURCE_PRBS;
+    precode_now   = 1'b0;
+    skipped       = 1'b0;
+    last_precode  = 1'b1;
+    csr.pattern   = PATTERN_RESET;
+    csr.seed      = SEED_RESET;
     for (int k = 0; k < HIST; k++) begin
       run_hist[k] = 1'b0;
       slot_due[k] = 1'b0;
@@ -367,12 +375,16 @@ module tb_tx_encoder_bench #(
     end
 
     // coverage floors
-    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d (%0d from the reset seed), steps %0d",
-             LANES, checked, prbs_loads, reset_seeds, prbs_steps);
-    $display("tb_tx_encoder LANES=%0d: carries %0d, across a gap %0d, from unprecoded %0d, fills %0d",
-             LANES, carries, held_carries, mixed_carries, fills);
-    $display("tb_tx_encoder LANES=%0d: run gaps %0d, discarded slots %0d", LANES, gaps, discards);
-    if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || prbs_steps < MIN_PRBS_STEPS ||
+    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d, steps %0d", LANES, checked,
+             prbs_loads, prbs_steps);
+    $display("tb_tx_encoder LANES=%0d: PRBS loads on a source switch %0d, from the reset seed %0d",
+             LANES, switch_loads, reset_seeds);
+    $display("tb_tx_encoder LANES=%0d: carries %0d, across a gap %0d, from unprecoded %0d", LANES,
+             carries, held_carries, mixed_carries);
+    $display("tb_tx_encoder LANES=%0d: fills %0d, run gaps %0d, discarded slots %0d", LANES, fills,
+             gaps, discards);
+    if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || switch_loads < MIN_SWITCH_LOADS ||
+        prbs_steps < MIN_PRBS_STEPS ||
         carries < MIN_CARRIES || held_carries < MIN_HELD || mixed_carries < MIN_MIXED ||
         fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS ||
         reset_seeds < MIN_RESET_SEEDS) begin

@@ -175,8 +175,7 @@ module dm_tx_encoder
     end
   end
 
-  // The carry is the only loop of the precoder. It is cleared while the lane
-  // is not running and held across slots without a vector.
+  // Precoding carry
   always_ff @(posedge clk) begin
     if (!rst_n || !csr.run) begin
       carry <= '0;
@@ -185,6 +184,7 @@ module dm_tx_encoder
     end
   end
 
+  // Output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sym.valid <= 1'b0;

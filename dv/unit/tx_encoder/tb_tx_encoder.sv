@@ -2,8 +2,37 @@
 // tb_tx_encoder.sv : transmit encoder against a serial model
 // =============================================================================
 
+// ---------------------------------------------------------------------------
+// Two widths
+// ---------------------------------------------------------------------------
+// The narrow bench takes LANES, which the reduced-width runs set. The full
+// width runs beside it in every build, because it takes under a second.
 module tb_tx_encoder #(
+    parameter int LANES = 32,
+    parameter int FULL_LANES = dm_pkg::LANE_WIDTH_DEFAULT
+);
+
+  logic narrow_done;
+  logic full_done;
+
+  tb_tx_encoder_bench #(.LANES(LANES)) u_narrow (.done(narrow_done));
+  tb_tx_encoder_bench #(.LANES(FULL_LANES)) u_full (.done(full_done));
+
+  initial begin
+    wait (narrow_done && full_done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+
+// ---------------------------------------------------------------------------
+// One width
+// ---------------------------------------------------------------------------
+module tb_tx_encoder_bench #(
     parameter int LANES = 32
+) (
+    output logic done
 );
 
   import dm_tx_pkg::*;
@@ -17,8 +46,12 @@ module tb_tx_encoder #(
   localparam int HIST = CYCLES + 16;
   localparam int SYM_LAG = 4;  // slot on slot_if in v + 1, symbols in v + 5
   localparam int CHECK_FROM = 1;
+  localparam int SETTINGS_FROM = 50;  // PRBS from the reset seed until then
   localparam logic [PRBS_ORDER-1:0] SEED_RESET = 31'h7FFF_FFFF;
   localparam logic [TX_PATTERN_W-1:0] PATTERN_RESET = 64'hE4E4_E4E4_E4E4_E4E4;
+
+  // From the all-ones seed the recurrence gives 28 zeros and then three ones
+  localparam logic [PRBS_ORDER-1:0] FIRST_BITS_RESET = 31'h7000_0000;
 
   // Reset windows, first cycle and length
   localparam int RESET_COUNT = 4;
@@ -28,6 +61,7 @@ module tb_tx_encoder #(
   // Coverage floors
   localparam int MIN_CHECKED = 5000;
   localparam int MIN_PRBS_LOADS = 40;
+  localparam int MIN_SWITCH_LOADS = 10;
   localparam int MIN_PRBS_STEPS = 1000;
   localparam int MIN_CARRIES = 1000;
   localparam int MIN_HELD = 30;
@@ -35,6 +69,7 @@ module tb_tx_encoder #(
   localparam int MIN_FILLS = 200;
   localparam int MIN_DISCARDS = 10;
   localparam int MIN_GAPS = 20;
+  localparam int MIN_RESET_SEEDS = 1;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -46,7 +81,7 @@ module tb_tx_encoder #(
 
   dm_tx_csr_if csr ();
   dm_tx_slot_if #(.LANES(LANES)) slot ();
-  dm_tx_sym_if #(.LANES(LANES)) sym ();
+  dm_tx_sym_if #(.LANES(LANES)) encoded ();
 
   dm_tx_encoder #(
       .LANES(LANES)
@@ -55,7 +90,7 @@ module tb_tx_encoder #(
       .rst_n(rst_n),
       .csr  (csr),
       .slot (slot),
-      .sym  (sym)
+      .sym  (encoded)
   );
 
   initial clk = 1'b0;
@@ -74,35 +109,36 @@ module tb_tx_encoder #(
   // ---------------------------------------------------------------------------
   // History and expected symbols by cycle
   // ---------------------------------------------------------------------------
-  logic                       run_hist   [HIST];
-  logic                       slot_due   [HIST];
-  symbols_t                   slot_sym   [HIST];
-  logic                       slot_precode[HIST];
+  logic                        run_hist                    [HIST];
+  logic                        slot_due                    [HIST];
+  symbols_t                    slot_sym                    [HIST];
+  logic                        slot_precode                [HIST];
 
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
-  logic     [PRBS_ORDER-1:0]  lfsr;  // bit j is b[k-31+j]
-  logic                       prbs_before;
-  logic     [     SYM_W-1:0]  carry;
-  logic                       lane_enable;
-  int                         gap_left;
-  tx_source_e                 source_now;
-  logic                       precode_now;
-  logic                       skipped;
-  logic                       last_precode;
+  logic       [PRBS_ORDER-1:0] lfsr;  // bit j is b[k-31+j]
+  logic                        prbs_before;
+  logic       [     SYM_W-1:0] carry;
+  logic                        lane_enable;
+  int                          gap_left;
+  tx_source_e                  source_now;
+  logic                        precode_now;
+  logic                        skipped;
+  logic                        last_precode;
 
-  int                         cycle;
-  int                         checked;
-  int                         prbs_loads;
-  int                         prbs_steps;
-  int                         carries;
-  int                         held_carries;
-  int                         mixed_carries;
-  int                         fills;
-  int                         discards;
-  int                         gaps;
-  int                         seeds_taken;
+  int                          cycle;
+  int                          checked;
+  int                          prbs_loads;
+  int                          switch_loads;
+  int                          prbs_steps;
+  int                          carries;
+  int                          held_carries;
+  int                          mixed_carries;
+  int                          fills;
+  int                          discards;
+  int                          gaps;
+  int                          reset_seeds;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -139,10 +175,10 @@ module tb_tx_encoder #(
   // ---------------------------------------------------------------------------
   // The generator runs bit by bit: the next bit is b[k-31] xor b[k-28].
   task automatic model_slot(input int at);
-    logic     [BITS-1:0] bits;
-    symbols_t            sent;
+    logic     [ BITS-1:0] bits;
+    symbols_t             sent;
     logic     [SYM_W-1:0] level;
-    logic                next_bit;
+    logic                 next_bit;
 
     slot_due[at+SYM_LAG] = slot.valid;
     if (!slot.valid) return;
@@ -160,7 +196,7 @@ module tb_tx_encoder #(
         if (!prbs_before) begin
           lfsr = csr.seed;
           prbs_loads++;
-          if (csr.seed != SEED_RESET) seeds_taken++;
+          if (!skipped) switch_loads++;
         end else begin
           prbs_steps++;
         end
@@ -168,6 +204,12 @@ module tb_tx_encoder #(
           next_bit = lfsr[0] ^ lfsr[3];
           bits[i]  = next_bit;
           lfsr     = {next_bit, lfsr[PRBS_ORDER-1:1]};
+        end
+        if (!prbs_before && csr.seed == SEED_RESET) begin
+          if (bits[PRBS_ORDER-1:0] != FIRST_BITS_RESET) begin
+            $fatal(1, "model: first bits from the reset seed are %h", bits[PRBS_ORDER-1:0]);
+          end
+          reset_seeds++;
         end
       end
       default: begin
@@ -215,10 +257,11 @@ module tb_tx_encoder #(
   // Drive the inputs of one cycle
   // ---------------------------------------------------------------------------
   task automatic drive(input int at);
-    logic                  reset;
-    logic                  run;
-    logic                  valid;
-    logic [BITS-1:0]       data;
+    logic            reset;
+    logic            run;
+    logic            valid;
+    logic [BITS-1:0] data;
+    int              choice;
 
     reset = reset_low(at);
 
@@ -235,8 +278,9 @@ module tb_tx_encoder #(
     run_hist[at] = run;
 
     // source and precoding of the slot, applied as the register file would
-    if ($urandom_range(0, 59) == 0) begin
-      case ($urandom_range(0, 3))
+    if (at >= SETTINGS_FROM && $urandom_range(0, 59) == 0) begin
+      choice = $urandom_range(0, 3);
+      case (choice)
         0:       source_now = TX_SOURCE_STREAM;
         1:       source_now = TX_SOURCE_PATTERN;
         default: source_now = TX_SOURCE_PRBS;
@@ -257,7 +301,7 @@ module tb_tx_encoder #(
     slot.precode <= valid ? precode_now : 1'($urandom);
     slot.data    <= data;
     if ($urandom_range(0, 39) == 0) csr.pattern <= {$urandom, $urandom};
-    if ($urandom_range(0, 29) == 0) csr.seed <= random_seed();
+    if (at >= SETTINGS_FROM && $urandom_range(0, 29) == 0) csr.seed <= random_seed();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -275,14 +319,16 @@ module tb_tx_encoder #(
     expected = slot_due[at] && ran;
     if (slot_due[at] && !ran) discards++;
 
-    if (sym.valid !== expected) begin
-      $fatal(1, "cycle %0d: valid expected %0b seen %0b", at, expected, sym.valid);
+    if (encoded.valid !== expected) begin
+      $fatal(1, "LANES=%0d cycle %0d: valid expected %0b seen %0b", LANES, at, expected,
+             encoded.valid);
     end
     if (expected) begin
       checked++;
-      if (sym.sym !== slot_sym[at]) begin
+      if (encoded.sym !== slot_sym[at]) begin
         $display("precode %0b", slot_precode[at]);
-        $fatal(1, "cycle %0d: symbols expected %h seen %h", at, slot_sym[at], sym.sym);
+        $fatal(1, "LANES=%0d cycle %0d: symbols expected %h seen %h", LANES, at, slot_sym[at],
+               encoded.sym);
       end
     end
   endtask
@@ -291,28 +337,30 @@ module tb_tx_encoder #(
   // Main loop
   // ---------------------------------------------------------------------------
   initial begin
-    cycle            = 0;
-    checked          = 0;
-    prbs_loads       = 0;
-    prbs_steps       = 0;
-    carries          = 0;
-    held_carries     = 0;
-    mixed_carries    = 0;
-    fills            = 0;
-    discards         = 0;
-    gaps             = 0;
-    seeds_taken      = 0;
-    lfsr             = '0;
-    prbs_before      = 1'b0;
-    carry            = '0;
-    lane_enable      = 1'b1;
-    gap_left         = 0;
-    source_now       = TX_SOURCE_PRBS;
-    precode_now      = 1'b0;
-    skipped          = 1'b0;
-    last_precode     = 1'b1;
-    csr.pattern      = PATTERN_RESET;
-    csr.seed         = SEED_RESET;
+    done          = 1'b0;
+    cycle         = 0;
+    checked       = 0;
+    prbs_loads    = 0;
+    switch_loads  = 0;
+    prbs_steps    = 0;
+    carries       = 0;
+    held_carries  = 0;
+    mixed_carries = 0;
+    fills         = 0;
+    discards      = 0;
+    gaps          = 0;
+    reset_seeds   = 0;
+    lfsr          = '0;
+    prbs_before   = 1'b0;
+    carry         = '0;
+    lane_enable   = 1'b1;
+    gap_left      = 0;
+    source_now    = TX_SOURCE_PRBS;
+    precode_now   = 1'b0;
+    skipped       = 1'b0;
+    last_precode  = 1'b1;
+    csr.pattern   = PATTERN_RESET;
+    csr.seed      = SEED_RESET;
     for (int k = 0; k < HIST; k++) begin
       run_hist[k] = 1'b0;
       slot_due[k] = 1'b0;
@@ -327,24 +375,28 @@ module tb_tx_encoder #(
     end
 
     // coverage floors
-    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d (%0d from a written seed), steps %0d",
-             LANES, checked, prbs_loads, seeds_taken, prbs_steps);
-    $display("tb_tx_encoder LANES=%0d: carries %0d, across a gap %0d, from unprecoded %0d, fills %0d",
-             LANES, carries, held_carries, mixed_carries, fills);
-    $display("tb_tx_encoder LANES=%0d: run gaps %0d, discarded slots %0d", LANES, gaps, discards);
-    if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || prbs_steps < MIN_PRBS_STEPS ||
+    $display("tb_tx_encoder LANES=%0d: checked %0d, PRBS loads %0d, steps %0d", LANES, checked,
+             prbs_loads, prbs_steps);
+    $display("tb_tx_encoder LANES=%0d: PRBS loads on a source switch %0d, from the reset seed %0d",
+             LANES, switch_loads, reset_seeds);
+    $display("tb_tx_encoder LANES=%0d: carries %0d, across a gap %0d, from unprecoded %0d", LANES,
+             carries, held_carries, mixed_carries);
+    $display("tb_tx_encoder LANES=%0d: fills %0d, run gaps %0d, discarded slots %0d", LANES, fills,
+             gaps, discards);
+    if (checked < MIN_CHECKED || prbs_loads < MIN_PRBS_LOADS || switch_loads < MIN_SWITCH_LOADS ||
+        prbs_steps < MIN_PRBS_STEPS ||
         carries < MIN_CARRIES || held_carries < MIN_HELD || mixed_carries < MIN_MIXED ||
-        fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS) begin
-      $fatal(1, "coverage below its floor");
+        fills < MIN_FILLS || discards < MIN_DISCARDS || gaps < MIN_GAPS ||
+        reset_seeds < MIN_RESET_SEEDS) begin
+      $fatal(1, "coverage below its floor at LANES=%0d", LANES);
     end
-    $display("TEST PASSED");
-    $finish;
+    done = 1'b1;
   end
 
   // Watchdog
   initial begin
     repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: run did not finish in %0d cycles", WATCHDOG);
+    $fatal(1, "watchdog: LANES=%0d run did not finish in %0d cycles", LANES, WATCHDOG);
   end
 
 endmodule

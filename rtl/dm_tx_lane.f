@@ -13,8 +13,10 @@ rtl/tx/dm_tx_prbs.sv
 rtl/tx/dm_tx_encoder.sv
 rtl/tx/dm_tx_ffe_window.sv
 rtl/tx/dm_tx_ffe_position.sv
+rtl/tx/dm_tx_ffe_group.sv
 rtl/tx/dm_tx_ffe.sv
 rtl/tx/dm_tx_predist_position.sv
+rtl/tx/dm_tx_predist_group.sv
 rtl/tx/dm_tx_predist.sv
 rtl/tx/dm_tx_out.sv
 rtl/tx/dm_tx_regs_bank.sv

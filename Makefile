@@ -442,8 +442,9 @@ elab-%: FORCE
 	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
 	fi
 
-# The transmit lane is small enough to be flattened at both widths, so a
-# loop through several of its units is found at full width too.
+# The transmit lane is flattened at both widths. It takes seconds at full
+# width, and a loop that runs through several of its units is then found at
+# both widths.
 TX_ELAB_SCRIPT = read_slang -D SYNTHESIS --top dm_tx_lane -G LANE_WIDTH=$* $(call f_opt,$(TX_RTL_F)); \
                  write_rtlil $(BUILD)/elab/tx_read_$*.il; \
                  hierarchy -check -top dm_tx_lane; \

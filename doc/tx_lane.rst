@@ -214,8 +214,9 @@ Predistortion      ``t+1`` to ``t+10``  From ``t+11``       ``t+1``             
 =================  =================  =================  ==================  ====================
 
 The commit timing is the same whether or not the lane runs. While a commit is
-pending, a write to that bank's shadow registers and another commit of that
-bank are refused with ``PSLVERR``. One write can commit both banks. A write
+pending, a write to that bank's shadow registers with a byte strobe set and
+another commit of that bank are refused with ``PSLVERR``. A shadow write
+with no strobe set completes without error, as elsewhere. One write can commit both banks. A write
 that commits both banks while either is pending is refused whole and
 changes nothing.
 
@@ -284,7 +285,8 @@ An event and a clear in the same cycle leave the event: a W1C clear of an
 ``IRQ_STATUS`` bit whose event comes in the same cycle leaves the bit at 1,
 and ``UNDERFLOW_CTRL.CLEAR`` with an underflow counted in the same cycle
 leaves ``UNDERFLOWS`` at 1. ``irq`` is high in cycle ``c + 1`` when
-``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit in cycle ``c``.
+``IRQ_STATUS`` and ``IRQ_ENABLE`` share a set bit in cycle ``c`` and
+``presetn`` is high in cycle ``c``. ``prdata`` is 0 in a write access.
 
 Map
 ---

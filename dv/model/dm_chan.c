@@ -95,6 +95,11 @@ struct dm_chan {
   double   *analog;
   int       reference_on;
   double   *reference;
+
+  int       external;
+  double    external_mean;
+  double   *external_level;
+  int64_t   starved;
 };
 
 // -----------------------------------------------------------------------------
@@ -232,6 +237,10 @@ static int source_bit(dm_chan_t *c) {
 }
 
 static void generate_to(dm_chan_t *c, int64_t last) {
+  if (c->external) {
+    if (last >= c->generated) c->starved++;
+    return;
+  }
   while (c->generated <= last) {
     int lsb   = source_bit(c);
     int msb   = source_bit(c);
@@ -256,6 +265,10 @@ static int sent_level(const dm_chan_t *c, int64_t n) {
 
 static int in_history(const dm_chan_t *c, int64_t n) {
   return n >= 0 && n < c->generated && n >= c->generated - DM_CHAN_HISTORY;
+}
+
+static double symbol_level(const dm_chan_t *c, int64_t n) {
+  return c->external ? c->external_level[n & HISTORY_MASK] : c->level[sent_level(c, n)];
 }
 
 int dm_chan_tx_symbol(const dm_chan_t *c, int64_t n) {
@@ -336,6 +349,7 @@ void dm_chan_free(dm_chan_t *c) {
   free(c->bits);
   free(c->analog);
   free(c->reference);
+  free(c->external_level);
   free(c->pulse);
   free(c);
 }
@@ -458,6 +472,36 @@ int dm_chan_set_reference(dm_chan_t *c, int on) {
 }
 
 // -----------------------------------------------------------------------------
+// External transmitter
+// -----------------------------------------------------------------------------
+int dm_chan_set_external(dm_chan_t *c, const double *level) {
+  if (c->generated > 0 || c->started) return -1;
+  if (!c->external_level) {
+    c->external_level = (double *)calloc(DM_CHAN_HISTORY, sizeof(double));
+    if (!c->external_level) return -1;
+  }
+  c->external_mean = 0.25 * (level[0] + level[1] + level[2] + level[3]);
+  c->level_power   = 0.0;
+  for (int i = 0; i < 4; i++) {
+    c->level[i] = level[i] - c->external_mean;
+    c->level_power += 0.25 * c->level[i] * c->level[i];
+  }
+  c->external = 1;
+  update_noise(c);
+  return 0;
+}
+
+void dm_chan_push_level(dm_chan_t *c, double level, int symbol, int bits) {
+  int64_t slot = c->generated & HISTORY_MASK;
+  c->external_level[slot] = level - c->external_mean;
+  c->symbol[slot]         = (uint8_t)(symbol & 3);
+  c->bits[slot]           = (uint8_t)(bits & 3);
+  c->generated++;
+}
+
+int64_t dm_chan_external_starved(const dm_chan_t *c) { return c->starved; }
+
+// -----------------------------------------------------------------------------
 // Sampling
 // -----------------------------------------------------------------------------
 // Received signal in level units for sample n taken at time n + offset
@@ -469,7 +513,7 @@ static double received(dm_chan_t *c, int64_t n, double offset) {
   if (c->ideal) {
     int64_t k = centre + (fraction >= 0.5 ? 1 : 0);
     generate_to(c, k);
-    return in_history(c, k) ? c->level[sent_level(c, k)] : 0.0;
+    return in_history(c, k) ? symbol_level(c, k) : 0.0;
   }
 
   generate_to(c, centre + PULSE_PRE + 1);
@@ -485,7 +529,7 @@ static double received(dm_chan_t *c, int64_t n, double offset) {
     int64_t k = centre - (j - PULSE_PRE);
     if (!in_history(c, k)) continue;
     double h = lower[j] + weight * (upper[j] - lower[j]);
-    sum += h * c->level[sent_level(c, k)];
+    sum += h * symbol_level(c, k);
   }
   return sum;
 }

@@ -83,6 +83,17 @@ void        dm_chan_set_burst(dm_chan_t *c, int64_t start, int length);
 // every precoded symbol inside the burst decode wrongly as well.
 void        dm_chan_set_burst_shift(dm_chan_t *c, int shift);
 
+// External transmitter. The channel then sends the levels pushed to it instead
+// of its own symbols, and symbol n is the n-th level pushed. level[4] holds
+// the nominal level of each index, which replaces the profile's levels for
+// the SNR and the FFE design. Every level is AC-coupled by the mean of those
+// four. Returns -1 once the channel has stepped. A sample that reaches a
+// symbol not yet pushed takes level 0 there and counts as starved. Bursts
+// and the channel's own source and precoder have no effect.
+int         dm_chan_set_external(dm_chan_t *c, const double *level);
+void        dm_chan_push_level(dm_chan_t *c, double level, int symbol, int bits);
+int64_t     dm_chan_external_starved(const dm_chan_t *c);
+
 // -----------------------------------------------------------------------------
 // ADC slice settings
 // -----------------------------------------------------------------------------

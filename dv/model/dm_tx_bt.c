@@ -24,6 +24,7 @@
 typedef struct {
   int     has_vector;
   uint8_t symbol[DM_TX_BT_LANES_MAX];
+  uint8_t bits[DM_TX_BT_LANES_MAX];
   int16_t y[DM_TX_BT_LANES_MAX];
   int8_t  code[DM_TX_BT_LANES_MAX];
 } slot_t;
@@ -393,7 +394,9 @@ static int encode_slot(dm_tx_bt_t *m, const dm_tx_bt_in_t *in, int run, slot_t *
   // Gray encode and precoding
   if (slot->has_vector) {
     for (int p = 0; p < m->lanes; p++) {
-      int symbol = dm_tx_bt_gray(vector_bit(bits, 2 * p + 1) << 1 | vector_bit(bits, 2 * p));
+      int pair   = vector_bit(bits, 2 * p + 1) << 1 | vector_bit(bits, 2 * p);
+      int symbol = dm_tx_bt_gray(pair);
+      slot->bits[p] = (uint8_t)pair;
       if (m->precode) symbol = dm_tx_bt_precode(symbol, m->carry);
       slot->symbol[p] = (uint8_t)symbol;
       m->carry        = symbol;
@@ -539,4 +542,9 @@ int dm_tx_bt_y(const dm_tx_bt_t *m, int pos) {
 int dm_tx_bt_symbol(const dm_tx_bt_t *m, int pos) {
   if (!dm_tx_bt_out_valid(m) || pos < 0 || pos >= m->lanes) return -1;
   return m->slot[(m->cycle - 1 - DM_TX_BT_LATENCY) % RING].symbol[pos];
+}
+
+int dm_tx_bt_bits(const dm_tx_bt_t *m, int pos) {
+  if (!dm_tx_bt_out_valid(m) || pos < 0 || pos >= m->lanes) return -1;
+  return m->slot[(m->cycle - 1 - DM_TX_BT_LATENCY) % RING].bits[pos];
 }

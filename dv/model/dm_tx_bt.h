@@ -98,11 +98,13 @@ int64_t     dm_tx_bt_cycles(const dm_tx_bt_t *m);
 // dac. valid is 0 when it was squelched, and then y and symbol return 0 and
 // -1. y is the FFE output of position pos in quarter DAC codes, so the linear
 // target of the predistortion is y / 4. symbol is the level index sent (0
-// to 3) and slot the stream-input cycle of the vector.
+// to 3), bits the source bits (MSB << 1) | LSB before precoding, or -1, and
+// slot the stream-input cycle of the vector.
 int         dm_tx_bt_out_valid(const dm_tx_bt_t *m);
 int64_t     dm_tx_bt_out_slot(const dm_tx_bt_t *m);
 int         dm_tx_bt_y(const dm_tx_bt_t *m, int pos);
 int         dm_tx_bt_symbol(const dm_tx_bt_t *m, int pos);
+int         dm_tx_bt_bits(const dm_tx_bt_t *m, int pos);
 
 // Register value as a read in the next cycle would return it, without side
 // effects. Returns 0 for an unmapped address.

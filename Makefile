@@ -1062,3 +1062,46 @@ mutants: FORCE
 	dv/mutants/run.sh
 
 FORCE:
+
+# ---- Loopback ----------------------------------------------------------------
+
+# The transmit lane drives the receive lane through the DAC, channel and ADC
+# models, both at width 32. The two lanes share dm_pkg, so their file lists
+# are joined into one with every file once. Verilator also looks in rtl/tx for
+# a transmit module that the list does not name.
+LOOPBACK_F       := dv/loopback/tb_loopback.f
+LOOPBACK_LIST    := dv/tests/loopback.list
+LOOPBACK_SIM     := $(BUILD)/loopback/sim
+LOOPBACK_RTL_F   := $(BUILD)/loopback/rtl.f
+LOOPBACK_DIR     := $(BUILD)/test/loopback
+LOOPBACK_TIMEOUT ?= 3600
+LOOPBACK_LISTS   := rtl/dm_lane.f rtl/dm_tx_lane.f rtl/dm_lane_sva.f rtl/dm_tx_lane_sva.f
+LOOPBACK_SRCS     = $(foreach f,$(LOOPBACK_LISTS),$(call f_srcs,$(f)))
+LOOPBACK_TESTS   := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(LOOPBACK_LIST) 2>/dev/null)
+LOOPBACK_RESULTS := $(foreach t,$(LOOPBACK_TESTS),$(LOOPBACK_DIR)/$(t).res)
+
+$(LOOPBACK_RTL_F): $(LOOPBACK_LISTS)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(LOOPBACK_SRCS) | awk '!seen[$$0]++' > $@
+
+$(LOOPBACK_SIM): $(LOOPBACK_RTL_F) $(LOOPBACK_F) $(MODEL_OBJS) $(SIM_VLT) \
+                 $$(wildcard $$(LOOPBACK_SRCS) rtl/tx/*.sv $$(call f_all,$(LOOPBACK_F)))
+	$(call vl_build,tb_loopback,$@,+define+TB_LANES=32 -y $(CURDIR)/rtl/tx -f $(abspath $(LOOPBACK_RTL_F)) \
+	  $(call f_opt,$(LOOPBACK_F)) $(abspath $(MODEL_OBJS)),tb_loopback)
+
+$(LOOPBACK_RESULTS): $(LOOPBACK_DIR)/%.res: FORCE $(LOOPBACK_SIM)
+	@$(call run_sim,$(LOOPBACK_SIM),$(shell awk '$$1 == "$*" { $$1 = ""; print; exit }' $(LOOPBACK_LIST)),$(LOOPBACK_TIMEOUT))
+
+loopback: FORCE
+	@rm -rf $(LOOPBACK_DIR)
+	@$(MAKE) --no-print-directory -k -j2 $(LOOPBACK_RESULTS) || true
+	@fail=0; for name in $(LOOPBACK_TESTS); do \
+	  result=$$(cat $(LOOPBACK_DIR)/$$name.res 2>/dev/null || echo "FAIL no result"); \
+	  printf '%-5s loopback/%s\n' "$${result%% *}" "$$name"; \
+	  [ "$$result" = PASS ] || { fail=1; echo "      $${result#FAIL }, log $(LOOPBACK_DIR)/$$name.log"; }; \
+	  sed -n 's/^FIGURE  /      /p' $(LOOPBACK_DIR)/$$name.log 2>/dev/null; \
+	done; [ $$fail -eq 0 ]
+
+CHECK_NAMES += $(addprefix loopback/,$(LOOPBACK_TESTS))
+test-runs: $(LOOPBACK_RESULTS)
+sims: $(LOOPBACK_SIM)

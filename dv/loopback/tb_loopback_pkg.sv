@@ -1,0 +1,424 @@
+// =============================================================================
+// tb_loopback_pkg.sv : transmit agent and loopback tests
+// =============================================================================
+
+`timescale 1ns / 10ps
+
+package tb_loopback_pkg;
+
+  import dm_pkg::*;
+  import tb_lane_pkg::*;
+  import tb_ber_pkg::*;
+
+  typedef virtual tb_tx_if #(.LANES(LANES)) tx_vif_t;
+
+  // ---------------------------------------------------------------------------
+  // DPI: transmit model, DAC and channel hook
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function chandle dm_tx_dpi_new(input int lanes);
+  import "DPI-C" function void dm_tx_dpi_cycle(input chandle h, input int rst_n, input int presetn,
+                                               input int tvalid, input bit [447:0] tdata,
+                                               input int psel, input int penable, input int pwrite,
+                                               input int paddr, input int pwdata, input int pstrb,
+                                               output int tready, output bit [1791:0] dac,
+                                               output int prdata, output int pready,
+                                               output int pslverr, output int irq);
+  import "DPI-C" function int tb_lb_dac_open(input int nonlinear);
+  import "DPI-C" function int tb_lb_dac_fit(input int index);
+  import "DPI-C" function int tb_lb_chan_external(input int predist, input int lead);
+  import "DPI-C" function real tb_lb_level(input int index);
+  import "DPI-C" function real tb_lb_snr();
+  import "DPI-C" function longint tb_lb_starved();
+  import "DPI-C" function void tb_lb_push(input chandle tx, input bit [8*LANES-1:0] dac);
+
+  // ---------------------------------------------------------------------------
+  // Transmit registers
+  // ---------------------------------------------------------------------------
+  localparam int TX_CTRL       = 'h004;
+  localparam int TX_ENC_CTRL   = 'h008;
+  localparam int TX_UPDATE     = 'h00C;
+  localparam int TX_PRBS_SEED  = 'h030;
+  localparam int TX_COMMIT     = 'h040;
+  localparam int TX_PD_SHADOW  = 'h100;
+  localparam int TX_PD_ACTIVE  = 'h180;
+
+  localparam int MODEL_UNITS   = 'h60;  // calibration and monitor registers mapped
+  localparam int LEAD_VECTORS  = 4;
+
+  // ---------------------------------------------------------------------------
+  // Transmit agent
+  // ---------------------------------------------------------------------------
+  // Inputs change a quarter cycle after the rising edge and outputs are read
+  // half a cycle after it, so the DAC vector reaches the channel before the
+  // receive side steps it at the falling edge.
+  class tb_tx_agent;
+    typedef enum {
+      APB_IDLE,
+      APB_SETUP,
+      APB_ACCESS
+    } phase_e;
+
+    tx_vif_t      vif;
+    chandle       model;
+    bit           rst_n;
+    bit           presetn;
+    longint       cycle;
+    longint       compared;
+    longint       mismatches;
+
+    phase_e       phase;
+    bit           write;
+    int unsigned  addr;
+    int unsigned  wdata;
+    bit           done;
+    bit           err;
+    int unsigned  rdata;
+
+    function new(tx_vif_t vif);
+      this.vif = vif;
+      model    = dm_tx_dpi_new(LANES);
+      phase    = APB_IDLE;
+      drive();
+    endfunction
+
+    function void start(bit write, int unsigned addr, int unsigned wdata);
+      this.write = write;
+      this.addr  = addr;
+      this.wdata = wdata;
+      phase      = APB_SETUP;
+      done       = 0;
+    endfunction
+
+    function void drive();
+      vif.rst_n   = rst_n;
+      vif.presetn = presetn;
+      vif.tvalid  = 1'b0;
+      vif.tdata   = '0;
+      vif.psel    = phase != APB_IDLE;
+      vif.penable = phase == APB_ACCESS;
+      vif.pwrite  = phase != APB_IDLE && write;
+      vif.paddr   = phase != APB_IDLE ? 12'(addr) : '0;
+      vif.pwdata  = phase != APB_IDLE ? wdata : '0;
+      vif.pstrb   = 4'hf;
+      vif.pprot   = '0;
+    endfunction
+
+    function void fail(string what);
+      mismatches++;
+      tb_log::error($sformatf("transmit lane: %s", what));
+    endfunction
+
+    // Model cycle, comparison and the push into the channel
+    function void evaluate();
+      bit [447:0]  tdata = '0;
+      bit [1791:0] dac;
+      int          tready, prdata, pready, pslverr, irq;
+      bit          access = phase == APB_ACCESS;
+
+      dm_tx_dpi_cycle(model, rst_n, presetn, 0, tdata, int'(vif.psel), int'(vif.penable),
+                      int'(vif.pwrite), int'(vif.paddr), int'(vif.pwdata), int'(vif.pstrb), tready,
+                      dac, prdata, pready, pslverr, irq);
+
+      // The flip-flops hold their random start until the first edge
+      if (cycle >= 2) begin
+        compared++;
+        if (vif.dac_code !== dac[8*LANES-1:0])
+          fail($sformatf("dac_code differs from the model in cycle %0d", cycle));
+        if (vif.tready !== 1'(tready)) fail($sformatf("s_axis_tready %b, model %0d", vif.tready, tready));
+        if (vif.irq !== 1'(irq)) fail($sformatf("irq %b, model %0d", vif.irq, irq));
+        if (vif.pready !== 1'(pready)) fail($sformatf("pready %b, model %0d", vif.pready, pready));
+        if (access && vif.pslverr !== 1'(pslverr))
+          fail($sformatf("pslverr %b at 0x%03h, model %0d", vif.pslverr, addr, pslverr));
+        if (access && !write && vif.prdata !== prdata)
+          fail($sformatf("prdata 0x%08h at 0x%03h, model 0x%08h", vif.prdata, addr, prdata));
+      end
+
+      if (access && vif.pready) begin
+        done  = 1;
+        err   = vif.pslverr;
+        rdata = vif.prdata;
+        phase = APB_IDLE;
+      end else if (phase == APB_SETUP) phase = APB_ACCESS;
+
+      tb_lb_push(model, vif.dac_code);
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        #0.25;
+        drive();
+        #0.25;
+        evaluate();
+        cycle++;
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Loopback run
+  // ---------------------------------------------------------------------------
+  // The receive lane is brought up as in the BER tests, with the host-loaded
+  // design of the profile, and then decides on the MLSE path. The PRBS31
+  // checker of the receive lane gives the bit errors end to end.
+  class tb_loopback_test extends tb_ber_test;
+    tb_tx_agent  tx;
+
+    // Settings
+    bit          precode;
+    bit          nonlinear = 1;
+    bit          predist   = 1;
+    bit          at_point;
+    longint      vectors   = 20000;
+    int unsigned tx_seed   = 'h1234_5678;
+
+    // Results
+    longint      prbs_errors;
+    longint      prbs_beats;
+    bit          prbs_locked;
+    real         ber;
+
+    function new(tb_env env, tb_tx_agent tx);
+      super.new(env);
+      this.tx = tx;
+    endfunction
+
+    task tx_access(bit write, int addr, int unsigned data, output int unsigned rdata);
+      while (tx.phase != tb_tx_agent::APB_IDLE) env.step();
+      tx.start(write, addr, data);
+      while (!tx.done) env.step();
+      rdata = tx.rdata;
+      if (tx.err) tb_log::error($sformatf("transmit lane refused access to 0x%03h", addr));
+    endtask
+
+    task tx_write(int addr, int unsigned data);
+      int unsigned ignored;
+      tx_access(1, addr, data, ignored);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Bring-up of both lanes
+    // -------------------------------------------------------------------------
+    virtual task bring_up(int unsigned seed);
+      int          coef[TAPS];
+      int unsigned entry;
+      int unsigned dp_ctrl = THR_DERIVED | (precode ? tb_regs::field("DP_CTRL.PRECODE_EN") : 0);
+
+      if (tb_chan_open(profile, seed, LANES) != 0)
+        tb_log::error($sformatf("channel profile %0d did not open", profile));
+      void'(tb_lb_dac_open(nonlinear));
+      if (tb_lb_chan_external(predist, LEAD_VECTORS) != 0)
+        tb_log::error("channel did not take the transmit lane as its source");
+      if (at_point) tb_chan_set_snr(snr_db);
+      snr_db     = tb_lb_snr();
+      tx.rst_n   = 0;
+      tx.presetn = 0;
+      env.reset_both();
+      tx.rst_n   = 1;
+      tx.presetn = 1;
+
+      // Transmit lane: fitted table, PRBS31, precoding
+      if (predist) begin
+        for (int i = 0; i < 17; i++) tx_write(TX_PD_SHADOW + 4 * i, tb_lb_dac_fit(i) & 'h1ff);
+        tx_write(TX_COMMIT, 2);
+        env.run(12);
+        for (int i = 0; i < 17; i++) begin
+          tx_access(0, TX_PD_ACTIVE + 4 * i, 0, entry);
+          if (int'(entry) != tb_lb_dac_fit(i))
+            tb_log::error($sformatf("active breakpoint %0d reads %0d, written %0d", i, int'(entry),
+                                    tb_lb_dac_fit(i)));
+        end
+      end
+      tx_write(TX_PRBS_SEED, tx_seed & 'h7fff_ffff);
+      tx_write(TX_ENC_CTRL, 1 | (precode << 4));
+      tx_write(TX_UPDATE, 1);
+      tx_write(TX_CTRL, 1);
+
+      // Receive lane on the slicer path
+      if (tb_chan_design(cursor) != 0) tb_log::error("channel FFE design failed");
+      for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design_coef(k);
+      scale = tb_chan_design_scale();
+      for (int k = 0; k < TAPS; k++)
+        env.write(SHADOW_COEF + WORD_BYTES * k, coef[k] & COEF_MASK);
+      env.write(SHADOW_CURSOR, tb_regs::field("CURSOR.CURSOR", cursor));
+      env.write(COEF_CMD, tb_regs::field("COEF_CMD.COMMIT"));
+      env.write(SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
+                tb_regs::field("SLICER_CFG.MARGIN", slicer_margin));
+      env.write(DP_CTRL, dp_ctrl);
+      env.write(UPDATE, APPLY);
+      env.write(CTRL, tb_regs::field("CTRL.LANE_EN") | tb_regs::field("CTRL.OUT_EN") |
+                tb_regs::field("CTRL.PRBS_EN") | tb_regs::field("CTRL.HOST_LOCK"));
+
+      env.sb.check_data = 1;
+      for (int i = 0; i < 4 * LANE_LATENCY && !env.sb.data_aligned; i++) env.step();
+      if (!env.sb.data_aligned) tb_log::error("decoded data never aligned with the transmitter");
+      delta       = env.sb.data_delta;
+      host_target = 1;
+    endtask
+
+    // The parent's switch leaves precoding off, so the data path control is
+    // written here with the precoding of the run.
+    task switch_mlse();
+      int unsigned dp_ctrl = THR_DERIVED | PATH_MLSE |
+          (precode ? tb_regs::field("DP_CTRL.PRECODE_EN") : 0);
+      env.write(MLSE_CFG, tb_regs::field("MLSE_CFG.SHIFT", mlse_shift) |
+                tb_regs::field("MLSE_CFG.MARGIN", mlse_margin));
+      env.write(UPDATE, APPLY);
+      env.write(MLSE_CTRL, tb_regs::field("MLSE_CTRL.ENABLE"));
+      env.run(LANE_LATENCY + 1);
+      env.write(DP_CTRL, dp_ctrl);
+      env.write(UPDATE, APPLY);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // One run
+    // -------------------------------------------------------------------------
+    task run_once(int profile);
+      int unsigned seed = 1;
+      int unsigned value;
+      longint      data_errors;
+      longint      data_bits;
+
+      this.profile = profile;
+      void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("VECTORS=%d", vectors));
+      load_registers();
+      if (!read_point(profile, snr_db)) return;
+
+      bring_up(seed);
+      load_target();
+      switch_mlse();
+      env.run(2 * LANE_LATENCY);
+
+      // Counters cleared once the MLSE decides
+      env.write(tb_regs::PRBS_CTRL, tb_regs::field("PRBS_CTRL.CLEAR"));
+      env.sb.restart_data();
+      env.sb.check_data = 1;
+      env.run(vectors);
+      env.read(tb_regs::STATUS, value);
+      prbs_locked = (value & tb_regs::field("STATUS.PRBS_LOCK")) != 0;
+      env.read(tb_regs::PRBS_ERRORS, value);
+      prbs_errors = value;
+      env.read(tb_regs::PRBS_BEATS, value);
+      prbs_beats  = value;
+      data_errors = env.sb.data_errors;
+      data_bits   = env.sb.data_bits;
+      ber         = prbs_beats ? real'(prbs_errors) / real'(2 * LANES * prbs_beats) : 1.0;
+
+      tb_log::figure($sformatf("loopback profile %0d %s: %s DAC%s, precoding %s, SNR %.2f dB, levels %.3f %.3f %.3f %.3f",
+                               profile, tb_chan_name(profile), nonlinear ? "nonlinear" : "ideal",
+                               predist ? " with fitted predistortion" : "", precode ? "on" : "off",
+                               snr_db, tb_lb_level(0), tb_lb_level(1), tb_lb_level(2),
+                               tb_lb_level(3)));
+      tb_log::figure($sformatf("loopback profile %0d %s: PRBS31 checker %0d errors in %0d vectors, BER %.3e, lock %0d, scoreboard %0d errors in %0d bits",
+                               profile, tb_chan_name(profile), prbs_errors, prbs_beats, ber,
+                               prbs_locked, data_errors, data_bits));
+
+      // Checks of every run
+      if (!prbs_locked) tb_log::error("receive PRBS31 checker not locked at the end");
+      if (prbs_beats < vectors - 8)
+        tb_log::error($sformatf("only %0d vectors checked, %0d run", prbs_beats, vectors));
+      if (data_bits < 2 * LANES * (vectors - 2 * LANE_LATENCY))
+        tb_log::error($sformatf("scoreboard compared only %0d bits", data_bits));
+      if (tb_lb_starved() != 0)
+        tb_log::error($sformatf("channel reached %0d symbols the lane had not sent", tb_lb_starved()));
+      if (!at_point && (prbs_errors != 0 || data_errors != 0))
+        tb_log::error("bit errors at the profile's default SNR");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Runner
+  // ---------------------------------------------------------------------------
+  class tb_loopback_runner;
+    lane_vif_t    vif;
+    tb_env        env;
+    tb_tx_agent   tx;
+    string        test;
+
+    function new(lane_vif_t vif, tx_vif_t tx_vif);
+      longint limit = 400000;
+      this.vif = vif;
+      void'($value$plusargs("TIMEOUT=%d", limit));
+      env = new(vif, limit);
+      tx  = new(tx_vif);
+    endfunction
+
+    // Default SNR, error-free
+    task t_clean(int profile, bit precode);
+      tb_loopback_test run = new(env, tx);
+      run.precode = precode;
+      run.run_once(profile);
+    endtask
+
+    // BER point, nonlinear DAC with the fitted table beside the ideal DAC
+    task t_ber(int profile);
+      tb_loopback_test fitted = new(env, tx);
+      tb_loopback_test ideal  = new(env, tx);
+      fitted.at_point = 1;
+      fitted.vectors  = 62500;
+      fitted.run_once(profile);
+      ideal.at_point  = 1;
+      ideal.vectors   = fitted.vectors;
+      ideal.nonlinear = 0;
+      ideal.predist   = 0;
+      ideal.run_once(profile);
+      tb_log::figure($sformatf("loopback profile %0d %s at %.2f dB: BER %.3e nonlinear DAC with predistortion, %.3e ideal DAC, ratio %.3f",
+                               profile, tb_chan_name(profile), fitted.snr_db, fitted.ber, ideal.ber,
+                               ideal.ber > 0.0 ? fitted.ber / ideal.ber : 0.0));
+      if (fitted.ber > 1e-3 || ideal.ber > 1e-3)
+        tb_log::error("BER above 1e-3 at the profile's BER point");
+    endtask
+
+    task run();
+      int unsigned seed = 1;
+      if (!$value$plusargs("TEST=%s", test)) test = "";
+      void'($value$plusargs("SEED=%d", seed));
+      tb_rand_seed(seed);
+      tb_regs::load();
+      if (tb_bt_open(LANES) != 0) tb_log::error("bit-true model did not open");
+      tb_bt_set_options(MODEL_UNITS);
+      $display("INFO    test %s, seed %0d, lane width %0d", test, seed, LANES);
+
+      fork
+        env.dog.run();
+        tx.run();
+      join_none
+
+      case (test)
+        "loopback_p0":         t_clean(0, 0);
+        "loopback_p1":         t_clean(1, 0);
+        "loopback_p2":         t_clean(2, 0);
+        "loopback_precode_p0": t_clean(0, 1);
+        "loopback_precode_p1": t_clean(1, 1);
+        "loopback_precode_p2": t_clean(2, 1);
+        "loopback_ber_p0":     t_ber(0);
+        "loopback_ber_p1":     t_ber(1);
+        "loopback_ber_p2":     t_ber(2);
+        default:               tb_log::error($sformatf("unknown test '%s'", test));
+      endcase
+      finish();
+    endtask
+
+    task finish();
+      if (env.cycle == 0) begin
+        $display("TEST FAILED");
+        $fatal(1, "test '%s' ran no cycle", test);
+      end
+      env.run(4);
+      $display("SUMMARY receive lane: beats compared %0d, model mismatches %0d",
+               env.sb.beats_compared, env.sb.mismatches);
+      $display("SUMMARY transmit lane: %0d cycles compared, %0d mismatches", tx.compared,
+               tx.mismatches);
+      if (tx.compared == 0) tb_log::error("no transmit cycle was compared");
+      if (env.sb.vectors_ffe == 0) tb_log::error("no vector was compared at ffe_out");
+      if (tb_log::errors == 0) $display("TEST PASSED");
+      else begin
+        $display("TEST FAILED");
+        $fatal(1, "%0d errors", tb_log::errors);
+      end
+      $finish;
+    endtask
+  endclass
+
+endpackage

@@ -62,7 +62,7 @@ static uint32_t apb_read(driver_t *d, uint32_t addr) {
 }
 
 // -----------------------------------------------------------------------------
-// Independent references
+// Serial PRBS31 reference
 // -----------------------------------------------------------------------------
 typedef struct {
   int     bit[31];   // bit[j] = b[k - 31 + j]
@@ -263,6 +263,96 @@ static void test_commit(int pd) {
 }
 
 // -----------------------------------------------------------------------------
+// Stream input, underflow and stop
+// -----------------------------------------------------------------------------
+// Data mode from the start s: no beat in s..s+2, a beat of level +1 in s+3,
+// an underflow in s+4 and beats of level -3 from s+5. The lane stops in
+// s+30, so slot s+16 is the last valid one.
+static void test_stream(void) {
+  static const int fill[4] = {-48, -16, 48, 16};
+  driver_t d;
+  int      bad = 0;
+  char     detail[96];
+
+  driver_open(&d, LANES);
+  apb(&d, 1, DM_TX_REG_CTRL, 1);
+  int64_t s = d.cycle;
+
+  for (int64_t c = s; c < s + 50; c++) {
+    int64_t  v  = c - DM_TX_BT_LATENCY;
+    uint32_t st = dm_tx_bt_peek(d.model, DM_TX_REG_STATUS);
+    uint32_t uf = dm_tx_bt_peek(d.model, DM_TX_REG_UNDERFLOWS);
+    uint32_t irq = dm_tx_bt_peek(d.model, DM_TX_REG_IRQ_STATUS);
+
+    d.in.tvalid = c >= s + 3 && c != s + 4;
+    for (int w = 0; w < DM_TX_BT_TDATA_WORDS; w++) d.in.tdata[w] = c == s + 3 ? 0xFFFFFFFFu : 0;
+    if (c == s + 29) apb(&d, 1, DM_TX_REG_CTRL, 0);
+    else step(&d);
+
+    if (d.out.tready != (c < s + 30)) bad++;
+    if (((st >> 1) & 1) != (uint32_t)(c >= s + 4 && c <= s + 30)) bad++;
+    if (uf != (c >= s + 6) || (irq & 1) != (c >= s + 6)) bad++;
+    for (int p = 0; p < LANES; p++) {
+      int expect = 0;
+      if (v == s + 3) expect = 16;
+      else if (v == s + 4) expect = fill[p & 3];
+      else if (v >= s + 5 && v <= s + 16) expect = -48;
+      if (d.out.dac[p] != expect) bad++;
+    }
+  }
+  snprintf(detail, sizeof(detail), "50 cycles, %d mismatches", bad);
+  check(bad == 0, "start, underflow fill and count, stop", detail);
+  dm_tx_bt_free(d.model);
+}
+
+// -----------------------------------------------------------------------------
+// Resets
+// -----------------------------------------------------------------------------
+// A commit pending when rst_n falls is copied at the end of the first cycle
+// with rst_n low, a commit during rst_n is refused, and presetn clears irq,
+// LANE_EN and the banks.
+static void test_resets(void) {
+  driver_t d;
+  int      bad = 0;
+  char     detail[96];
+
+  driver_open(&d, LANES);
+  apb(&d, 1, DM_TX_REG_IRQ_ENABLE, 2);
+  apb(&d, 1, DM_TX_REG_CTRL, 1);
+  apb(&d, 1, DM_TX_REG_FFE_SHADOW_COEF, 100);
+  int64_t t = d.cycle;
+  apb(&d, 1, DM_TX_REG_COMMIT, 1);
+  step(&d);
+  step(&d);
+  d.in.rst_n = 0;
+  step(&d);                                 // cycle t + 3, rst_n low
+  if (dm_tx_bt_peek(d.model, DM_TX_REG_FFE_ACTIVE_COEF) != 100) bad++;
+  if (dm_tx_bt_peek(d.model, DM_TX_REG_COMMIT_STATUS) != 0) bad++;
+  if (dm_tx_bt_peek(d.model, DM_TX_REG_IRQ_STATUS) != 2) bad++;
+  if (d.out.irq) bad++;
+  if (!apb(&d, 1, DM_TX_REG_COMMIT, 2) || d.out.irq) bad++;
+  step(&d);                                 // cycle t + 5, irq from the status bit
+  if (!d.out.irq || d.cycle != t + 6) bad++;
+  if (dm_tx_bt_peek(d.model, DM_TX_REG_CTRL) != 1) bad++;
+  d.in.rst_n = 1;
+
+  d.in.presetn = 0;
+  step(&d);
+  if (d.out.pready || !d.out.irq) bad++;
+  step(&d);
+  if (d.out.irq) bad++;
+  d.in.presetn = 1;
+  if (dm_tx_bt_peek(d.model, DM_TX_REG_CTRL) != 0 || dm_tx_bt_peek(d.model, DM_TX_REG_IRQ_STATUS) != 0 ||
+      dm_tx_bt_peek(d.model, DM_TX_REG_FFE_ACTIVE_COEF) != 128 ||
+      dm_tx_bt_peek(d.model, DM_TX_REG_PRBS_SEED) != 0x7FFFFFFFu)
+    bad++;
+
+  snprintf(detail, sizeof(detail), "%d mismatches", bad);
+  check(bad == 0, "commit across rst_n, presetn reset", detail);
+  dm_tx_bt_free(d.model);
+}
+
+// -----------------------------------------------------------------------------
 // DAC model
 // -----------------------------------------------------------------------------
 // Levels of the reset FFE set (codes -48, -16, +16, +48), uncorrected and
@@ -297,7 +387,7 @@ static void test_dac(void) {
   // PRBS31 with a three-tap set, through the fitted table
   static const int coef[DM_TX_BT_TAPS] = {-24, 160, -32, 0, 0, 0, 0, 0};
   driver_t d;
-  double   sum = 0.0, peak = 0.0, raw_peak = 0.0;
+  double   sum = 0.0, peak = 0.0, raw_sum = 0.0, raw_peak = 0.0;
   long     count = 0;
   driver_open(&d, LANES);
   for (int k = 0; k < DM_TX_BT_TAPS; k++) apb(&d, 1, DM_TX_REG_FFE_SHADOW_COEF + 4 * k, (uint32_t)coef[k]);
@@ -315,14 +405,16 @@ static void test_dac(void) {
       double error = dm_dac_out_static(&dac, d.out.dac[p]) - y / 4.0;
       double plain = fabs(dm_dac_out_static(&dac, (y + 2) >> 2) - y / 4.0);
       sum += error * error;
+      raw_sum += plain * plain;
       count++;
       if (fabs(error) > peak) peak = fabs(error);
       if (plain > raw_peak) raw_peak = plain;
     }
   }
-  double rms = count ? sqrt(sum / count) : 1e9;
-  snprintf(detail, sizeof(detail), "%ld symbols, %.3f LSB rms, %.3f peak, %.2f peak uncorrected", count,
-           rms, peak, raw_peak);
+  double rms     = count ? sqrt(sum / count) : 1e9;
+  double raw_rms = count ? sqrt(raw_sum / count) : 0.0;
+  snprintf(detail, sizeof(detail), "%ld symbols, %.3f LSB rms, %.3f peak (identity %.2f, %.2f)",
+           count, rms, peak, raw_rms, raw_peak);
   check(count > 0 && rms <= 0.5 && peak <= 1.0 && raw_peak > 2.0, "fitted table against y / 4", detail);
   dm_tx_bt_free(d.model);
 }
@@ -337,6 +429,8 @@ int main(void) {
   test_ffe();
   test_commit(0);
   test_commit(1);
+  test_stream();
+  test_resets();
   test_dac();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);

@@ -297,8 +297,116 @@ taken out of the design (``L`` 117 and a step of 229 on the short profile),
 the same target gave 1.59e-4 at ``SHIFT`` 3 against 9.94e-5 unclipped on
 the short profile, and 1.13e-4 against 1.03e-4 on the jittery profile.
 
-9. Special Cases
-----------------
+9. DAC Model
+------------
+
+The transmit lane drives a DAC whose model (``dv/model/dm_dac.c``) maps a
+signed code ``c`` from -128 to 127 to an output in LSB, where an ideal DAC
+gives the code itself. With ``x = c / 128`` the output is
+
+.. code-block:: text
+
+   out(c) = c (1 - k x^2) - b x^2 + e(c)
+
+The first term is a cubic compression, which pulls the outer levels in more
+than the inner ones. The second is a quadratic INL bow of ``b`` LSB at code 0
+against the line through the end codes, with its offset removed so that code
+0 gives 0. It makes the upper and lower eyes unequal. The last term is a
+random error of each code, drawn once from a Gaussian with the seed. It has
+no structure that a segment table could follow, so it sets the floor of any
+correction. ``dm_dac_out_static`` gives the output without it, and
+``dm_dac_ideal`` sets every term to 0.
+
+The default figures are listed below. They are chosen so that the
+uncorrected DAC misses the ratio level mismatch target and a 16-segment table
+meets it.
+
+=========================  ======  ==============
+Parameter                  Symbol  Default
+=========================  ======  ==============
+Compression                k       0.20
+INL bow                    b       1.5 LSB
+Random error per code      r       0.15 LSB rms
+Seed                               0x0dac5eed
+=========================  ======  ==============
+
+At these figures the output reaches 100.5 LSB at code 127, so a linear
+target ``y / 4`` above about 400 ``y`` LSB cannot be reached.
+
+``dm_dac_fit`` returns the 17 breakpoint codes of the transmit
+predistortion. It starts from the inverse of the static transfer at every
+breakpoint and then moves one breakpoint at a time by one code while the
+squared error against ``y / 4`` falls, over every ``y`` whose target lies
+within the output range. The codes stay within the signed 9-bit range of the
+table.
+
+The results below are printed by the model self-test ``model/tx``
+(``make test``). The ratio level mismatch is taken on the four levels of the
+reset FFE set (codes -48, -16, +16 and +48 through the identity table). The
+deviation is that of the static output from ``y / 4`` over 24,704 symbols of
+a PRBS31 run of the transmit model, with the taps -24, 160 and -32 at cursor
+1 so that ``y`` takes many values. The targets are a mismatch of at least
+0.98, and a deviation of at most 0.5 LSB rms and 1 LSB peak.
+
+================================  ==============  ============
+Figure                            Identity table  Fitted table
+================================  ==============  ============
+Ratio level mismatch              0.962           0.981
+Deviation from ``y / 4``, rms     2.31 LSB        0.283 LSB
+Deviation from ``y / 4``, peak    7.09 LSB        0.636 LSB
+================================  ==============  ============
+
+10. Loopback
+------------
+
+In the loopback testbench (``dv/loopback``) the channel takes its levels from
+the transmit lane instead of its own source. ``dm_chan_set_external`` is
+called once before the first step with the nominal level of each symbol,
+which then serves for the SNR and the FFE design in place of the profile's
+levels. Each cycle ``dm_chan_push_level`` appends the DAC output of every
+position of the lane's vector, divided by 16 LSB per level unit, so code 48
+is level 3. Every level is AC-coupled by the mean of the nominal levels. Four
+vectors of silence are pushed first, because the pulse reaches 9 symbols
+ahead of the sample. A sample that would reach a symbol not yet pushed is
+counted (``dm_chan_external_starved``), and every loopback run requires that
+count to be 0.
+
+Both lanes run at width 32 with the transmit lane's reset FFE set and a
+PRBS31 source. The receive lane is brought up as in its BER tests, with the
+host-loaded design for the target ``1 + alpha D`` of the profile, and
+decides on the MLSE path. Its PRBS31 checker counts the bit errors, and the
+receive scoreboard compares the decoded bits with the source bits as well.
+The transmit lane's ports are compared with its bit-true model in every
+cycle. The runs at the default SNR measure 20,000 cycles, in which the
+checker counts 20,005 vectors, and must be error-free with precoding off and
+on at both ends. The results of ``make loopback`` are listed below.
+
+===========  =========  ==========================  =============================
+Profile      SNR        Precoding off               Precoding on
+===========  =========  ==========================  =============================
+short        26.0 dB    0 in 1,280,320 bits         0 in 1,280,320 bits
+long         33.0 dB    0 in 1,280,320 bits         0 in 1,280,320 bits
+jittery      28.0 dB    0 in 1,280,320 bits         0 in 1,280,320 bits
+===========  =========  ==========================  =============================
+
+At the SNR point of each profile from section 7, the same run over 62,500
+cycles (62,505 vectors, 4,000,320 bits) gives the bit error ratios below, with precoding
+off. The three runs of a profile use the same channel seed, so they draw the
+same noise sequence, scaled to the SNR of their own nominal levels. Each run
+designs the receive lane for its own nominal levels, so the level table
+follows the uncorrected DAC as well. The bit error ratio is reported and not
+held to a target, apart from a bound of 1e-3 that catches a broken link.
+
+========  ========  ======================  ==========  ======================
+Profile   SNR       Nonlinear, fitted       Ideal DAC   Nonlinear, identity
+========  ========  ======================  ==========  ======================
+short     19.21 dB  1.107e-4                1.077e-4    1.230e-4
+long      23.91 dB  8.52e-5                 8.37e-5     1.077e-4
+jittery   20.94 dB  8.27e-5                 7.97e-5     9.10e-5
+========  ========  ======================  ==========  ======================
+
+11. Special Cases
+-----------------
 
 Loss of signal scales the received signal by 0.01 and keeps the noise, so
 the samples carry noise only (about 4 LSB rms on the short profile).

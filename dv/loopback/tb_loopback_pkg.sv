@@ -278,6 +278,8 @@ package tb_loopback_pkg;
       int unsigned value;
       longint      data_errors;
       longint      data_bits;
+      string       dac_name;
+      string       precode_name;
 
       this.profile = profile;
       void'($value$plusargs("SEED=%d", seed));
@@ -305,11 +307,13 @@ package tb_loopback_pkg;
       data_bits   = env.sb.data_bits;
       ber         = prbs_beats ? real'(prbs_errors) / real'(2 * LANES * prbs_beats) : 1.0;
 
-      tb_log::figure($sformatf("loopback profile %0d %s: %s DAC%s, precoding %s, SNR %.2f dB, levels %.3f %.3f %.3f %.3f",
-                               profile, tb_chan_name(profile), nonlinear ? "nonlinear" : "ideal",
-                               predist ? " with fitted predistortion" : "", precode ? "on" : "off",
-                               snr_db, tb_lb_level(0), tb_lb_level(1), tb_lb_level(2),
-                               tb_lb_level(3)));
+      if (!nonlinear) dac_name = "ideal DAC";
+      else if (predist) dac_name = "nonlinear DAC with fitted table";
+      else dac_name = "nonlinear DAC, identity table";
+      precode_name = precode ? "on" : "off";
+      tb_log::figure($sformatf("loopback profile %0d %s: %s, precoding %s, SNR %.2f dB, levels %.3f %.3f %.3f %.3f",
+                               profile, tb_chan_name(profile), dac_name, precode_name, snr_db,
+                               tb_lb_level(0), tb_lb_level(1), tb_lb_level(2), tb_lb_level(3)));
       tb_log::figure($sformatf("loopback profile %0d %s: PRBS31 checker %0d errors in %0d vectors, BER %.3e, lock %0d, scoreboard %0d errors in %0d bits",
                                profile, tb_chan_name(profile), prbs_errors, prbs_beats, ber,
                                prbs_locked, data_errors, data_bits));
@@ -351,10 +355,12 @@ package tb_loopback_pkg;
       run.run_once(profile);
     endtask
 
-    // BER point, nonlinear DAC with the fitted table beside the ideal DAC
+    // BER point: the nonlinear DAC with the fitted table, the ideal DAC and
+    // the nonlinear DAC with the identity table, on the same noise
     task t_ber(int profile);
       tb_loopback_test fitted = new(env, tx);
       tb_loopback_test ideal  = new(env, tx);
+      tb_loopback_test plain  = new(env, tx);
       fitted.at_point = 1;
       fitted.vectors  = 62500;
       fitted.run_once(profile);
@@ -363,10 +369,14 @@ package tb_loopback_pkg;
       ideal.nonlinear = 0;
       ideal.predist   = 0;
       ideal.run_once(profile);
-      tb_log::figure($sformatf("loopback profile %0d %s at %.2f dB: BER %.3e nonlinear DAC with predistortion, %.3e ideal DAC, ratio %.3f",
+      plain.at_point  = 1;
+      plain.vectors   = fitted.vectors;
+      plain.predist   = 0;
+      plain.run_once(profile);
+      tb_log::figure($sformatf("loopback profile %0d %s at %.2f dB: BER %.3e fitted table, %.3e ideal DAC, %.3e identity table",
                                profile, tb_chan_name(profile), fitted.snr_db, fitted.ber, ideal.ber,
-                               ideal.ber > 0.0 ? fitted.ber / ideal.ber : 0.0));
-      if (fitted.ber > 1e-3 || ideal.ber > 1e-3)
+                               plain.ber));
+      if (fitted.ber > 1e-3 || ideal.ber > 1e-3 || plain.ber > 1e-3)
         tb_log::error("BER above 1e-3 at the profile's BER point");
     endtask
 

@@ -156,9 +156,7 @@ static void test_prbs(int precode) {
 // -----------------------------------------------------------------------------
 // FFE against a direct convolution
 // -----------------------------------------------------------------------------
-static void test_ffe(void) {
-  static const int coef[DM_TX_BT_TAPS] = {-20, 40, 200, -60, 15, -5, 3, 255};
-  const int        cursor = 2;
+static void test_ffe(int cursor, const int *coef) {
   driver_t         d;
   int              history = RUN_CYCLES * LANES;
   int8_t          *level   = calloc((size_t)history + 2 * LANES, 1);
@@ -198,9 +196,10 @@ static void test_ffe(void) {
     compared++;
   }
 
-  char detail[96];
+  char name[64], detail[96];
+  snprintf(name, sizeof(name), "FFE y equals direct convolution, cursor %d", cursor);
   snprintf(detail, sizeof(detail), "%d positions, %d mismatches", compared, bad);
-  check(compared > 0 && bad == 0, "FFE y equals direct convolution", detail);
+  check(compared > 0 && bad == 0, name, detail);
   free(level);
   free(y);
   dm_tx_bt_free(d.model);
@@ -426,7 +425,11 @@ int main(void) {
   test_coding();
   test_prbs(0);
   test_prbs(1);
-  test_ffe();
+  static const int middle[DM_TX_BT_TAPS] = {-20, 40, 200, -60, 15, -5, 3, 255};
+  static const int edges[DM_TX_BT_TAPS]  = {255, -256, 7, 0, 0, 0, -100, 180};
+  test_ffe(2, middle);
+  test_ffe(7, edges);
+  test_ffe(0, edges);
   test_commit(0);
   test_commit(1);
   test_stream();

@@ -1067,8 +1067,7 @@ FORCE:
 
 # The transmit lane drives the receive lane through the DAC, channel and ADC
 # models, both at width 32. The two lanes share dm_pkg, so their file lists
-# are joined into one with every file once. Verilator also looks in rtl/tx for
-# a transmit module that the list does not name.
+# are joined into one with every file once.
 LOOPBACK_F       := dv/loopback/tb_loopback.f
 LOOPBACK_LIST    := dv/tests/loopback.list
 LOOPBACK_SIM     := $(BUILD)/loopback/sim
@@ -1085,8 +1084,8 @@ $(LOOPBACK_RTL_F): $(LOOPBACK_LISTS)
 	@printf '%s\n' $(LOOPBACK_SRCS) | awk '!seen[$$0]++' > $@
 
 $(LOOPBACK_SIM): $(LOOPBACK_RTL_F) $(LOOPBACK_F) $(MODEL_OBJS) $(SIM_VLT) \
-                 $$(wildcard $$(LOOPBACK_SRCS) rtl/tx/*.sv $$(call f_all,$(LOOPBACK_F)))
-	$(call vl_build,tb_loopback,$@,+define+TB_LANES=32 -y $(CURDIR)/rtl/tx -f $(abspath $(LOOPBACK_RTL_F)) \
+                 $$(wildcard $$(LOOPBACK_SRCS) $$(call f_all,$(LOOPBACK_F)))
+	$(call vl_build,tb_loopback,$@,+define+TB_LANES=32 -f $(abspath $(LOOPBACK_RTL_F)) \
 	  $(call f_opt,$(LOOPBACK_F)) $(abspath $(MODEL_OBJS)),tb_loopback)
 
 $(LOOPBACK_RESULTS): $(LOOPBACK_DIR)/%.res: FORCE $(LOOPBACK_SIM)

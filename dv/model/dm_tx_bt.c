@@ -319,7 +319,7 @@ static void apply_write(dm_tx_bt_t *m, const write_t *w) {
     m->shadow_precode = (int)((w->value >> 4) & 1u);
   }
   if (w->apply) {
-    if (m->source != DM_TX_SOURCE_STREAM && m->shadow_source == DM_TX_SOURCE_STREAM) m->switch_pending = 1;
+    if (m->source != DM_TX_BT_SOURCE_STREAM && m->shadow_source == DM_TX_BT_SOURCE_STREAM) m->switch_pending = 1;
     m->source  = m->shadow_source;
     m->precode = m->shadow_precode;
   }
@@ -367,7 +367,7 @@ static int encode_slot(dm_tx_bt_t *m, const dm_tx_bt_in_t *in, int run, slot_t *
 
   // Source select
   switch (m->source) {
-    case DM_TX_SOURCE_STREAM:
+    case DM_TX_BT_SOURCE_STREAM:
       if (in->tvalid) {
         memcpy(bits, in->tdata, sizeof(bits));
         slot->has_vector = 1;
@@ -378,7 +378,7 @@ static int encode_slot(dm_tx_bt_t *m, const dm_tx_bt_in_t *in, int run, slot_t *
         underflow        = 1;
       }
       break;
-    case DM_TX_SOURCE_PRBS:
+    case DM_TX_BT_SOURCE_PRBS:
       if (!m->prbs_active) m->prbs_state = m->prbs_seed;
       prbs_vector(m, bits);
       slot->has_vector = 1;
@@ -388,7 +388,7 @@ static int encode_slot(dm_tx_bt_t *m, const dm_tx_bt_in_t *in, int run, slot_t *
       slot->has_vector = 1;
       break;
   }
-  m->prbs_active = m->source == DM_TX_SOURCE_PRBS;
+  m->prbs_active = m->source == DM_TX_BT_SOURCE_PRBS;
   m->started     = started;
 
   // Gray encode and precoding

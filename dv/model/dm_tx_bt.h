@@ -13,13 +13,13 @@ extern "C" {
 // -----------------------------------------------------------------------------
 // Constants
 // -----------------------------------------------------------------------------
-#define DM_TX_BT_LANES_MAX      224
-#define DM_TX_BT_TDATA_WORDS    14
-#define DM_TX_BT_LATENCY        14
-#define DM_TX_BT_FFE_LAG        6
-#define DM_TX_BT_PD_LAG         10
-#define DM_TX_BT_TAPS           8
-#define DM_TX_BT_PD_POINTS      17
+#define DM_TX_BT_LANES_MAX           224
+#define DM_TX_BT_TDATA_WORDS         14
+#define DM_TX_BT_LATENCY             14
+#define DM_TX_BT_FFE_LAG             6
+#define DM_TX_BT_PD_LAG              10
+#define DM_TX_BT_TAPS                8
+#define DM_TX_BT_PD_POINTS           17
 
 // Register offsets
 #define DM_TX_REG_ID                 0x000
@@ -44,9 +44,9 @@ extern "C" {
 #define DM_TX_REG_PD_SHADOW          0x100
 #define DM_TX_REG_PD_ACTIVE          0x180
 
-#define DM_TX_SOURCE_STREAM     0
-#define DM_TX_SOURCE_PRBS       1
-#define DM_TX_SOURCE_PATTERN    2
+#define DM_TX_BT_SOURCE_STREAM       0
+#define DM_TX_BT_SOURCE_PRBS         1
+#define DM_TX_BT_SOURCE_PATTERN      2
 
 typedef struct dm_tx_bt dm_tx_bt_t;
 

@@ -125,7 +125,7 @@ static void test_prbs(int precode) {
   driver_open(&d, LANES);
   lfsr_load(&lfsr, SEED);
   apb(&d, 1, DM_TX_REG_PRBS_SEED, SEED);
-  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_SOURCE_PRBS | precode << 4);
+  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_BT_SOURCE_PRBS | precode << 4);
   apb(&d, 1, DM_TX_REG_UPDATE, 1);
   apb(&d, 1, DM_TX_REG_CTRL, 1);
   int64_t start = d.cycle;
@@ -168,7 +168,7 @@ static void test_ffe(int cursor, const int *coef) {
   apb(&d, 1, DM_TX_REG_FFE_SHADOW_CURSOR, cursor);
   apb(&d, 1, DM_TX_REG_COMMIT, 1);
   for (int c = 0; c < 8; c++) step(&d);
-  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_SOURCE_PRBS);
+  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_BT_SOURCE_PRBS);
   apb(&d, 1, DM_TX_REG_UPDATE, 1);
   apb(&d, 1, DM_TX_REG_CTRL, 1);
 
@@ -225,7 +225,7 @@ static void test_commit(int pd) {
   char     name[64], detail[128];
 
   driver_open(&d, LANES);
-  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_SOURCE_PATTERN);
+  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_BT_SOURCE_PATTERN);
   apb(&d, 1, DM_TX_REG_PATTERN_LO, 0xFFFFFFFFu);
   apb(&d, 1, DM_TX_REG_PATTERN_HI, 0xFFFFFFFFu);
   apb(&d, 1, DM_TX_REG_UPDATE, 1);
@@ -393,7 +393,7 @@ static void test_dac(void) {
   apb(&d, 1, DM_TX_REG_FFE_SHADOW_CURSOR, 1);
   for (int i = 0; i < DM_DAC_POINTS; i++) apb(&d, 1, DM_TX_REG_PD_SHADOW + 4 * i, (uint32_t)table[i]);
   apb(&d, 1, DM_TX_REG_COMMIT, 3);
-  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_SOURCE_PRBS);
+  apb(&d, 1, DM_TX_REG_ENC_CTRL, DM_TX_BT_SOURCE_PRBS);
   apb(&d, 1, DM_TX_REG_UPDATE, 1);
   apb(&d, 1, DM_TX_REG_CTRL, 1);
   for (int c = 0; c < RUN_CYCLES; c++) {

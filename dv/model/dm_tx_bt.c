@@ -241,7 +241,7 @@ static int decode_write(const dm_tx_bt_t *m, uint32_t addr, uint32_t data, uint3
   // Shadow banks
   if (addr == DM_TX_REG_FFE_SHADOW_CURSOR ||
       (addr >= DM_TX_REG_FFE_SHADOW_COEF && addr < DM_TX_REG_FFE_SHADOW_COEF + 4 * DM_TX_BT_TAPS)) {
-    if (ffe_pending) return 1;
+    if (ffe_pending && mask) return 1;
     if (addr == DM_TX_REG_FFE_SHADOW_CURSOR) {
       w->cursor = 1;
       w->value  = merge((uint32_t)m->shadow_cursor, data, mask) & 7u;
@@ -253,7 +253,7 @@ static int decode_write(const dm_tx_bt_t *m, uint32_t addr, uint32_t data, uint3
     return 0;
   }
   if (addr >= DM_TX_REG_PD_SHADOW && addr < DM_TX_REG_PD_SHADOW + 4 * DM_TX_BT_PD_POINTS) {
-    if (pd_pending) return 1;
+    if (pd_pending && mask) return 1;
     w->pd    = 1;
     w->index = (int)(addr - DM_TX_REG_PD_SHADOW) / 4;
     w->value = merge((uint32_t)m->shadow_pd[w->index], data, mask);

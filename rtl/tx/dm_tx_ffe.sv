@@ -22,11 +22,11 @@ module dm_tx_ffe
   // Symbols of slot v arrive in v + 5 and y leaves in v + 10
   localparam int STAGES = TX_PD_COMMIT_LAG - TX_FFE_COMMIT_LAG + 1;
 
-  logic [ STAGES-1:0]                        valid_q;
-  logic [   SPAN-1:0]                        nonzero;
-  logic [   SPAN-1:0]                        negative;
-  logic [   SPAN-1:0]                        triple;
-  logic [TX_TAPS-1:0][3:0][MULT_W-1:0]       multiple;
+  logic [ STAGES-1:0]                  valid_q;
+  logic [   SPAN-1:0]                  nonzero;
+  logic [   SPAN-1:0]                  negative;
+  logic [   SPAN-1:0]                  triple;
+  logic [TX_TAPS-1:0][3:0][MULT_W-1:0] multiple;
 
   // ---------------------------------------------------------------------------
   // Valid pipeline
@@ -81,8 +81,8 @@ module dm_tx_ffe
   // Position groups
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    localparam int FIRST = g * GROUP;
-    localparam int COUNT = LANES - FIRST < GROUP ? LANES - FIRST : GROUP;
+    localparam int FIRST   = g * GROUP;
+    localparam int COUNT   = LANES - FIRST < GROUP ? LANES - FIRST : GROUP;
     localparam int ENTRIES = COUNT + TX_TAPS - 1;
 
     dm_tx_ffe_group #(

@@ -26,8 +26,6 @@ module dm_tx_ffe_group
   // ---------------------------------------------------------------------------
   // Multiples copy
   // ---------------------------------------------------------------------------
-  // Every group registers its own copy, so no multiple fans out to more than
-  // one group of positions.
   always_ff @(posedge clk) begin
     multiple_q <= multiple;
   end

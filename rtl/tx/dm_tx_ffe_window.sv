@@ -18,18 +18,18 @@ module dm_tx_ffe_window
     output logic [ SPAN-1:0]             triple
 );
 
-  localparam int REACH  = TX_TAPS - 1;
-  localparam int SOURCE = LANES + 2 * REACH;
+  localparam int REACH   = TX_TAPS - 1;
+  localparam int SOURCE  = LANES + 2 * REACH;
   localparam int ENTRY_W = SYM_W + 1;  // {present, symbol}
 
-  logic [LANES-1:0][SYM_W-1:0]   current_q;
-  logic                          current_valid_q;
-  logic [REACH-1:0][SYM_W-1:0]   previous_q;
-  logic                          previous_valid_q;
+  logic [ LANES-1:0][  SYM_W-1:0] current_q;
+  logic                           current_valid_q;
+  logic [ REACH-1:0][  SYM_W-1:0] previous_q;
+  logic                           previous_valid_q;
   logic [SOURCE-1:0][ENTRY_W-1:0] source;
-  logic [  SPAN-1:0]             nonzero_next;
-  logic [  SPAN-1:0]             negative_next;
-  logic [  SPAN-1:0]             triple_next;
+  logic [  SPAN-1:0]              nonzero_next;
+  logic [  SPAN-1:0]              negative_next;
+  logic [  SPAN-1:0]              triple_next;
 
   if (LANES < TX_TAPS) begin : g_width_check
     $error("the window assumes at least TX_TAPS positions per slot");
@@ -89,8 +89,8 @@ module dm_tx_ffe_window
   // ---------------------------------------------------------------------------
   // Index 0 to 3 gives -3, -1, +1, +3, and an absent slot gives level 0.
   for (genvar m = 0; m < SPAN; m++) begin : g_decode
-    logic               present;
-    logic [SYM_W-1:0]   index;
+    logic             present;
+    logic [SYM_W-1:0] index;
 
     assign {present, index} = g_shift[TX_CURSOR_W].level[m];
     assign nonzero_next[m]  = present;

@@ -25,8 +25,8 @@ module dm_tx_predist_group
   // ---------------------------------------------------------------------------
   // Table copy
   // ---------------------------------------------------------------------------
-  // Every group keeps its own copy, so no table net fans out to more than
-  // one group of positions. The copy is taken with y and used one cycle on.
+  // The copy is taken in the cycle y arrives, so the lookup is made one cycle
+  // later, together with the multiply.
   always_ff @(posedge clk) begin
     base_q <= base;
     step_q <= step;

@@ -328,6 +328,8 @@ module tb_tx_predist #(
       y[p]       = random_y();
     end
 
+    // No symbols are presented while rst_n is low. In the lane their levels
+    // would only reach slots that are discarded.
     run_hist[at]       = run;
     sym_valid_hist[at] = !reset && pick(0, 99) < 92;
     sym_hist[at]       = symbols;

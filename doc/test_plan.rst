@@ -468,6 +468,110 @@ Target              Content
                     inputs redrawn every cycle and about every 32 cycles
 ==================  ==========================================================
 
+Transmit lane tests
+===================
+
+The transmit testbench runs ``dm_tx_lane`` beside the bit-true transmit model
+in lockstep. Both take the same inputs in every cycle, and the testbench
+compares ``s_axis_tready``, every ``dac_code`` position, ``pready`` and
+``irq`` in every cycle. ``prdata`` and ``pslverr`` are compared outside an
+access phase and in every access phase that completes. A cycle watchdog ends
+every test (100,000 cycles unless the test list sets ``+TIMEOUT``). The
+stream source holds a beat until it is taken and drops ``tvalid`` only after
+a taken beat, and idle APB cycles carry random address, data and strobes.
+
+Widths
+------
+
+The tests that measure a target run on the lane at width 224
+(``dv/tests/tx_tests.list``). The rest check function and run at width 32
+(``dv/tests/tx_tests_w32.list``). ``make test`` runs both lists and reports
+them as ``tx/<test>`` and ``tx32/<test>``.
+
+Functional tests
+----------------
+
+The width-32 tests are listed below. Every test also writes random
+registers in mid-traffic, with random byte strobes and random low address
+bits, including unmapped words, read-only words and refused field values.
+
+=================  ==============================================================
+Test               Content
+=================  ==============================================================
+``tx_stream``      Stream source with random ``tvalid``, precoding switched by
+                   ``UPDATE.APPLY``, FFE and table commits in mid-traffic
+``tx_prbs``        PRBS31 source, new seeds, switches to the pattern and back,
+                   so the generator is reloaded, stop and start
+``tx_pattern``     Pattern source, both pattern words written in mid-traffic
+                   with random strobes
+``tx_cursor``      Every cursor position with random taps, then a saturating
+                   set, each committed in mid-traffic and read back
+``tx_commit``      A second commit and a shadow write refused while a bank is
+                   pending, the other bank open, a two-bank commit refused
+                   whole, a commit without strobe, a commit of a stopped
+                   lane, then random commits
+``tx_regs``        Reset value of every mapped word, every word written three
+                   times with random data and strobes, unmapped reads and
+                   writes, read-only writes, source 3 and seed 0 refused, W1C
+                   with and without strobe, ``irq`` from ``FFE_DONE``
+``tx_underflow``   ``tvalid`` low before the first beat is no underflow after
+                   a switch into data mode, a stop and an ``rst_n`` pulse,
+                   gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
+                   ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
+                   the source at 0
+``tx_source``      Source and precoding changed every few cycles under random
+                   ``tvalid``
+``tx_enable``      ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
+``tx_reset_lane``  ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
+                   in the cycle before it falls, a commit refused while it is
+                   low, an APB access whose set-up or access phase falls in
+                   the first cycle after it
+``tx_reset_regs``  ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
+                   access whose set-up or access phase falls in the first
+                   cycle after it
+``tx_mixed``       All of the above actions drawn at random over 1,500 actions
+=================  ==============================================================
+
+Measured targets
+----------------
+
+The full-width tests measure the transmit targets of the requirements and
+print one ``FIGURE`` line per figure. They are listed below.
+
+====================  ============================================================
+Test                  Content
+====================  ============================================================
+``tx_throughput``     3,000 cycles with ``tvalid`` always high, FFE and table
+                      commits, source and precoding changes and register writes.
+                      Every cycle must show a DAC vector that is not squelched
+                      and equals the model's. Target 224 symbols per cycle
+``tx_latency``        Cycles from each accepted beat to the first DAC vector
+                      equal to its codes, worked out in the testbench from the
+                      reset FFE set and the identity table (code ``16 l`` for
+                      level ``l``). Target at most 16 cycles
+``tx_dac_linearity``  PRBS31 through the DAC model's static transfer, once with
+                      the identity table and once with the table that the DAC
+                      model fits. Targets 0.5 LSB RMS and 1 LSB peak deviation
+                      and an RLM of at least 0.98, all with the fitted table
+====================  ============================================================
+
+``tx_dac_linearity`` takes the DAC model's default figures from the test
+list. Each table runs twice for 1,000 cycles. The first run uses an FFE set
+with a pre-cursor and two post-cursor taps, so that ``y`` covers most of its
+range, and the second a single main tap of 254, which gives four levels.
+The deviation of position ``p`` is the static DAC output of its code minus
+``y/4``, where ``y`` is the model's FFE output of that position, and the RMS
+and peak are taken over every position of both runs. The random per-code
+error of the DAC model is left out.
+
+The ratio level mismatch is taken from the run with the single tap. With
+``V0`` to ``V3`` the mean DAC outputs of the four levels, lowest first, and
+``S`` the smallest of ``V1 - V0``, ``V2 - V1`` and ``V3 - V2``, it is::
+
+    RLM = 3 S / (V3 - V0)
+
+An ideal DAC gives 1.
+
 Planned tests
 =============
 

@@ -47,6 +47,7 @@ package tb_tx_pkg;
                                                output int prdata, output int pready,
                                                output int pslverr, output int irq);
   import "DPI-C" function int dm_tx_dpi_y(input chandle h, input int pos);
+  import "DPI-C" function int dm_tx_dpi_valid(input chandle h);
 
   import "DPI-C" function chandle dm_dac_dpi_new(input real compression, input real bow,
                                                  input real random_lsb, input int seed);
@@ -430,12 +431,12 @@ package tb_tx_pkg;
           end
         end
       end
-      if (exp_dac[DAC_BITS-1:0] != '0) vectors_live++;
+      if (dm_tx_dpi_valid(model) != 0) vectors_live++;
     endfunction
 
-    // The model's vector is live when any code is not 0
+    // The model's vector of the cycle is not squelched
     function bit live();
-      return exp_dac[DAC_BITS-1:0] != '0;
+      return dm_tx_dpi_valid(model) != 0;
     endfunction
 
     // -------------------------------------------------------------------------

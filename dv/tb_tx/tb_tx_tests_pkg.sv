@@ -266,6 +266,7 @@ package tb_tx_tests_pkg;
       int unsigned second;
       int          shadow;
 
+      wait_commits();
       env.write_check(REG_COMMIT, first, 0, "first commit");
       commits++;
       env.run(tb_rand_range(0, 2));

@@ -869,27 +869,39 @@ package tb_tx_tests_pkg;
     // -------------------------------------------------------------------------
     // Each table runs PRBS31 twice: with a spreading FFE set for the
     // deviation from y/4, and with a single main tap for the four levels.
+    // Both sets keep y/4 inside the static output of codes -128 and 127,
+    // because no table can reach a target beyond it.
     real    deviation_square;
     real    deviation_peak;
     longint deviation_count;
+    longint out_of_reach;
+    // Keyed by y + 512, because Verilator orders int keys and sorts int
+    // queues as unsigned values
     real    level_sum[int];
     longint level_count[int];
 
     task measure(chandle dac, longint cycles, bit levels);
+      real reach_low  = dm_dac_dpi_static(dac, -128);
+      real reach_high = dm_dac_dpi_static(dac, 127);
       for (longint cycle = 0; cycle < cycles; cycle++) begin
         env.step();
+        if (!env.live()) begin
+          tb_log::error("squelched vector in the DAC run");
+          continue;
+        end
         for (int position = 0; position < LANES; position++) begin
           int  code = int'($signed(vif.dac_code[8*position+:8]));
           int  y    = dm_tx_dpi_y(env.model, position);
           real out  = dm_dac_dpi_static(dac, code);
           real deviation = out - real'(y) / 4.0;
+          if (real'(y) / 4.0 > reach_high || real'(y) / 4.0 < reach_low) out_of_reach++;
           deviation_square += deviation * deviation;
           if (deviation > deviation_peak) deviation_peak = deviation;
           if (-deviation > deviation_peak) deviation_peak = -deviation;
           deviation_count++;
           if (levels) begin
-            level_sum[y]   = (level_sum.exists(y) ? level_sum[y] : 0.0) + out;
-            level_count[y] = (level_count.exists(y) ? level_count[y] : 0) + 1;
+            level_sum[y + 512]   = (level_sum.exists(y + 512) ? level_sum[y + 512] : 0.0) + out;
+            level_count[y + 512] = (level_count.exists(y + 512) ? level_count[y + 512] : 0) + 1;
           end
         end
       end
@@ -897,14 +909,16 @@ package tb_tx_tests_pkg;
 
     task dac_run(chandle dac, int table_codes[PD_POINTS], string name, longint cycles,
                  output real rms, output real peak, output real rlm);
-      int  spread[TAPS] = '{-24, 250, -40, 16, 0, 0, 0, 0};
+      int  spread[TAPS] = '{-16, 200, -32, 16, 0, 0, 0, 0};
       int  main[TAPS]   = '{254, 0, 0, 0, 0, 0, 0, 0};
-      real means[$];
+      int  ys[$];
+      real means[4];
       real spacing;
 
       deviation_square = 0.0;
       deviation_peak   = 0.0;
       deviation_count  = 0;
+      out_of_reach     = 0;
       level_sum.delete();
       level_count.delete();
 
@@ -924,21 +938,26 @@ package tb_tx_tests_pkg;
       env.run(LATENCY + 2);
       measure(dac, cycles, 1);
 
-      rms = deviation_count > 0 ? $sqrt(deviation_square / real'(deviation_count)) : 1.0e9;
+      rms  = deviation_count > 0 ? $sqrt(deviation_square / real'(deviation_count)) : 1.0e9;
       peak = deviation_peak;
-      foreach (level_sum[y]) means.push_back(level_sum[y] / real'(level_count[y]));
-      if (means.size() != 4) begin
+      if (out_of_reach > 0)
+        tb_log::error($sformatf("%s: %0d targets y/4 beyond the DAC's reach", name, out_of_reach));
+
+      foreach (level_sum[key]) ys.push_back(key);
+      if (ys.size() != 4) begin
         tb_log::error($sformatf("%s: %0d distinct y values in the level run, 4 expected", name,
-                                means.size()));
+                                ys.size()));
         rlm = 0.0;
         return;
       end
+      foreach (ys[level]) means[level] = level_sum[ys[level]] / real'(level_count[ys[level]]);
       spacing = means[1] - means[0];
       for (int level = 2; level < 4; level++)
         if (means[level] - means[level-1] < spacing) spacing = means[level] - means[level-1];
       rlm = 3.0 * spacing / (means[3] - means[0]);
-      tb_log::info($sformatf("%s levels %.3f %.3f %.3f %.3f LSB", name, means[0], means[1],
-                             means[2], means[3]));
+      tb_log::info($sformatf("%s: levels %.3f %.3f %.3f %.3f LSB for y %0d %0d %0d %0d", name,
+                             means[0], means[1], means[2], means[3], ys[0] - 512, ys[1] - 512,
+                             ys[2] - 512, ys[3] - 512));
     endtask
 
     task t_dac_linearity();
@@ -961,7 +980,10 @@ package tb_tx_tests_pkg;
       dac = dm_dac_dpi_new(compression, bow, random_lsb, dac_seed);
       for (int point = 0; point < PD_POINTS; point++) fitted[point] = dm_dac_dpi_fit(dac, point);
       identity_pd(identity);
-      tb_log::info($sformatf("fitted table %p", fitted));
+      tb_log::info($sformatf("fitted table %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                             fitted[0], fitted[1], fitted[2], fitted[3], fitted[4], fitted[5],
+                             fitted[6], fitted[7], fitted[8], fitted[9], fitted[10], fitted[11],
+                             fitted[12], fitted[13], fitted[14], fitted[15], fitted[16]));
 
       start(SOURCE_PRBS, 0);
       dac_run(dac, identity, "identity", cycles, rms_id, peak_id, rlm_id);

@@ -397,7 +397,8 @@ package tb_tx_pkg;
     endfunction
 
     function void compare();
-      bit access = vif.psel && vif.penable;
+      bit    access = vif.psel && vif.penable;
+      string what   = !access ? "no access" : vif.pwrite ? "write" : "read";
 
       cycles_compared++;
       if (vif.tready !== 1'(exp_tready))
@@ -412,10 +413,10 @@ package tb_tx_pkg;
       if (!access || exp_pready != 0) begin
         if (vif.prdata !== APB_DATA_W'(exp_prdata))
           mismatch($sformatf("prdata 0x%08h, model 0x%08h (%s 0x%03h)", vif.prdata, exp_prdata,
-                             access ? (vif.pwrite ? "write" : "read") : "no access", vif.paddr));
+                             what, vif.paddr));
         if (vif.pslverr !== 1'(exp_pslverr))
           mismatch($sformatf("pslverr %b, model %0d (%s 0x%03h)", vif.pslverr, exp_pslverr,
-                             access ? (vif.pwrite ? "write" : "read") : "no access", vif.paddr));
+                             what, vif.paddr));
         if (access) apb_compared++;
         if (access && exp_pslverr != 0) refused++;
       end
@@ -423,10 +424,11 @@ package tb_tx_pkg;
       if (vif.dac_code !== exp_dac[DAC_BITS-1:0]) begin
         int shown = 0;
         for (int position = 0; position < LANES && shown < 4; position++) begin
-          if (vif.dac_code[8*position+:8] !== exp_dac[8*position+:8]) begin
+          logic [7:0] seen     = vif.dac_code[8*position+:8];
+          logic [7:0] expected = exp_dac[8*position+:8];
+          if (seen !== expected) begin
             mismatch($sformatf("dac_code position %0d: %0d, model %0d", position,
-                               $signed(vif.dac_code[8*position+:8]),
-                               $signed(exp_dac[8*position+:8])));
+                               $signed(seen), $signed(expected)));
             shown++;
           end
         end

@@ -374,26 +374,23 @@ test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_
 # The transmit testbench runs the lane beside its bit-true model, at full width
 # for the tests that measure a target and at width 32 for the rest. Its runs
 # are checked by make test like the receive lane's.
-TX_RTL_F    := rtl/dm_tx_lane.f
-TX_SVA_F    := rtl/dm_tx_lane_sva.f
-TX_TB_F     := dv/tb_tx/tb_tx.f
-TX_LIST     := dv/tests/tx_tests.list
-TX_W32_LIST := dv/tests/tx_tests_w32.list
-TX_TIMEOUT  ?= 900
-TX_RTL_SRCS  = $(call f_srcs,$(TX_RTL_F))
-TX_SVA_SRCS  = $(call f_srcs,$(TX_SVA_F))
-TX_TB_SRCS   = $(call f_srcs,$(TX_TB_F))
-TX_TESTS    := $(addprefix tx/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TX_LIST) 2>/dev/null))
+TX_TB_F      := dv/tb_tx/tb_tx.f
+TX_LIST      := dv/tests/tx_tests.list
+TX_W32_LIST  := dv/tests/tx_tests_w32.list
+TX_TIMEOUT   ?= 900
+TX_SVA_SRCS   = $(call f_srcs,$(TX_SVA_F))
+TX_TB_SRCS    = $(call f_srcs,$(TX_TB_F))
+TX_TESTS     := $(addprefix tx/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TX_LIST) 2>/dev/null))
 TX_W32_TESTS := $(addprefix tx32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TX_W32_LIST) 2>/dev/null))
-TX_SOURCES   = $(call f_opt,$(TX_RTL_F)) $(call f_opt,$(TX_SVA_F)) $(call f_opt,$(TX_TB_F)) \
-               $(abspath $(MODEL_OBJS))
+TX_SOURCES    = $(call f_opt,$(TX_RTL_F)) $(call f_opt,$(TX_SVA_F)) $(call f_opt,$(TX_TB_F)) \
+                $(abspath $(MODEL_OBJS))
 
 $(BUILD)/tx/sim: $(TX_RTL_F) $(TX_SVA_F) $(TX_TB_F) $(MODEL_OBJS) $(SIM_VLT) \
-                 $$(wildcard $$(TX_RTL_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
+                 $$(wildcard $$(TX_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
 	$(call vl_build,tb_tx_lane,$@,$(TX_SOURCES),tb_tx_lane)
 
 $(BUILD)/tx32/sim: $(TX_RTL_F) $(TX_SVA_F) $(TX_TB_F) $(MODEL_OBJS) $(SIM_VLT) \
-                   $$(wildcard $$(TX_RTL_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
+                   $$(wildcard $$(TX_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
 	$(call vl_build,tb_tx_lane,$@,+define+TB_LANES=32 $(TX_SOURCES),tb_tx_lane at width 32)
 
 tx_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(TX_LIST) $(TX_W32_LIST))
@@ -404,8 +401,8 @@ $(BUILD)/test/tx/%.res: FORCE $(BUILD)/tx/sim
 $(BUILD)/test/tx32/%.res: FORCE $(BUILD)/tx32/sim
 	@$(call run_sim,$(BUILD)/tx32/sim,$(call tx_test_args,$*),$(TX_TIMEOUT))
 
-TX_RESULTS  := $(foreach t,$(TX_TESTS) $(TX_W32_TESTS),$(BUILD)/test/$(t).res)
-CHECK_NAMES += $(TX_TESTS) $(TX_W32_TESTS)
+TX_RESULTS   := $(foreach t,$(TX_TESTS) $(TX_W32_TESTS),$(BUILD)/test/$(t).res)
+CHECK_NAMES  += $(TX_TESTS) $(TX_W32_TESTS)
 
 sims: $(BUILD)/tx/sim $(BUILD)/tx32/sim
 test-runs: $(TX_RESULTS)

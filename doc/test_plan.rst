@@ -532,6 +532,14 @@ Test               Content
 ``tx_mixed``       All of the above actions drawn at random over 1,500 actions
 =================  ==============================================================
 
+``tx_source_codes`` checks the encoder without the model. With the reset FFE
+set and the identity table a level index ``p`` leaves as code
+``16 (2p - 3)``, so the testbench works out every DAC vector of a running
+period from the accepted beats, from its own serial PRBS31 generator loaded
+from ``PRBS_SEED`` and from the pattern, with precoding off and on. It runs
+every source in both precoding modes, and PRBS31 once more from the reset
+seed.
+
 Measured targets
 ----------------
 

@@ -328,6 +328,11 @@ package tb_tx_pkg;
     bit [DAC_BITS-1:0]       dac_history[longint];
     bit [TDATA_W-1:0]        beat_history[longint];
 
+    // Live DAC vectors and accepted beats in order, kept while collect is set
+    bit                      collect;
+    bit [DAC_BITS-1:0]       live_vectors[$];
+    bit [TDATA_W-1:0]        beats_taken[$];
+
     function new(tx_vif_t vif, longint limit);
       this.vif = vif;
       apb      = new(vif);
@@ -382,6 +387,10 @@ package tb_tx_pkg;
       if (record) begin
         dac_history[cycle] = vif.dac_code;
         if (stream.accepted) beat_history[cycle] = stream.tdata;
+      end
+      if (collect) begin
+        if (live()) live_vectors.push_back(vif.dac_code);
+        if (stream.accepted) beats_taken.push_back(stream.tdata);
       end
       apb.advance();
       cycle++;

@@ -76,6 +76,7 @@ package tb_tx_tests_pkg;
         "tx_reset_lane":    t_reset_lane();
         "tx_reset_regs":    t_reset_regs();
         "tx_mixed":         t_mixed();
+        "tx_source_codes":  t_source_codes();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -747,6 +748,94 @@ package tb_tx_tests_pkg;
       env.stream.valid_percent = 90;
       weights(20, 12, 8, 3, 6, 6, 4, 6, 4, 4, 3, 3);
       traffic(1500);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Source codes without the model
+    // -------------------------------------------------------------------------
+    // With the reset FFE set and the identity table, level index p leaves as
+    // code 16 (2p - 3). Each source is worked out here from the datasheet and
+    // checked vector by vector over one running period.
+    bit prbs_history[31];
+
+    function void prbs_load(int unsigned prbs_seed);
+      for (int bit_index = 0; bit_index < 31; bit_index++)
+        prbs_history[bit_index] = prbs_seed[bit_index];
+    endfunction
+
+    function bit prbs_next();
+      bit next = prbs_history[0] ^ prbs_history[3];
+      for (int bit_index = 0; bit_index < 30; bit_index++)
+        prbs_history[bit_index] = prbs_history[bit_index+1];
+      prbs_history[30] = next;
+      return next;
+    endfunction
+
+    function bit [DAC_BITS-1:0] encode(bit [TDATA_W-1:0] bits, bit precoding,
+                                       inout int previous);
+      bit [DAC_BITS-1:0] codes;
+      int                gray[4] = '{0, 1, 3, 2};
+      for (int position = 0; position < LANES; position++) begin
+        int symbol = gray[bits[2*position+:2]];
+        if (precoding) symbol = (symbol - previous + 4) % 4;
+        previous = symbol;
+        codes[8*position+:8] = 8'(16 * (2 * symbol - 3));
+      end
+      return codes;
+    endfunction
+
+    task t_source_codes();
+      bit [63:0] pattern_bits;
+
+      start(SOURCE_STREAM, 0);
+      for (int round = 0; round < 9; round++) begin
+        int                   round_source = round % 3;
+        int                   round_precode = (round / 3) % 2;
+        int unsigned          prbs_seed = tb_rand_u32() & 'h7FFF_FFFF;
+        int                   previous = 0;
+        bit [TDATA_W-1:0]     bits;
+        bit [DAC_BITS-1:0]    expected;
+        int                   wrong = 0;
+
+        if (round == 8) prbs_seed = 'h7FFF_FFFF;
+        if (prbs_seed == 0) prbs_seed = 1;
+        pattern_bits = {tb_rand_u32(), tb_rand_u32()};
+        enable(0);
+        env.stream.valid_percent = 100;
+        env.write(REG_PRBS_SEED, prbs_seed);
+        env.write(REG_PATTERN_LO, pattern_bits[31:0]);
+        env.write(REG_PATTERN_HI, pattern_bits[63:32]);
+        set_source(round == 8 ? SOURCE_PRBS : round_source, round_precode);
+        env.run(2);
+        env.live_vectors.delete();
+        env.beats_taken.delete();
+        env.collect = 1;
+        enable(1);
+        env.run(tb_rand_range(40, 80));
+        enable(0);
+        env.run(LATENCY + 2);
+        env.collect = 0;
+
+        prbs_load(prbs_seed);
+        if (env.live_vectors.size() < 30)
+          tb_log::error($sformatf("source %0d: %0d live vectors, at least 30 expected", source,
+                                  env.live_vectors.size()));
+        foreach (env.live_vectors[index]) begin
+          case (source)
+            SOURCE_STREAM:  bits = index < env.beats_taken.size() ? env.beats_taken[index] : '0;
+            SOURCE_PRBS:    for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+                              bits[bit_index] = prbs_next();
+            default:        for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+                              bits[bit_index] = pattern_bits[bit_index % 64];
+          endcase
+          expected = encode(bits, precode != 0, previous);
+          if (env.live_vectors[index] !== expected && wrong++ < 3)
+            tb_log::error($sformatf("source %0d, precoding %0d, seed 0x%08h: vector %0d of the period differs from the datasheet's codes",
+                                    source, precode, prbs_seed, index));
+        end
+        tb_log::info($sformatf("source %0d, precoding %0d: %0d vectors checked, %0d differ",
+                               source, precode, env.live_vectors.size(), wrong));
+      end
     endtask
 
     // -------------------------------------------------------------------------

@@ -306,6 +306,7 @@ package tb_tx_pkg;
     bit                      rst_n;
     bit                      presetn;
     longint                  cycle;
+    bit                      trace;
 
     // Model outputs of the cycle
     int                      exp_tready;
@@ -383,6 +384,10 @@ package tb_tx_pkg;
 
       compare();
       apb.sample(cycle);
+      if (trace && apb.phase == tb_tx_apb::APB_ACCESS && apb.done)
+        tb_log::info($sformatf("APB %s 0x%03h data 0x%08h strobes %b pslverr %b, rst_n %b presetn %b",
+                               apb.write ? "write" : "read", apb.addr,
+                               apb.write ? apb.wdata : apb.rdata, apb.strb, apb.err, rst_n, presetn));
       stream.sample();
       if (record) begin
         dac_history[cycle] = vif.dac_code;

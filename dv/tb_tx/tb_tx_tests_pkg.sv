@@ -33,6 +33,7 @@ package tb_tx_tests_pkg;
     int           weight_presetn;
     int           weight_clear;
     int           sources_allowed[$];
+    bit           quiet_access;
 
     // Events seen by the test
     int           commits_refused;
@@ -41,12 +42,14 @@ package tb_tx_tests_pkg;
     int           presetn_pulses;
     int           source_changes;
     int           commits;
+    int           commits_before_reset;
 
     function new(tx_vif_t vif);
       longint limit = 100000;
       this.vif = vif;
       void'($value$plusargs("TIMEOUT=%d", limit));
       env = new(vif, limit);
+      env.trace = $test$plusargs("TRACE");
     endfunction
 
     // -------------------------------------------------------------------------
@@ -77,6 +80,7 @@ package tb_tx_tests_pkg;
         "tx_reset_regs":    t_reset_regs();
         "tx_mixed":         t_mixed();
         "tx_source_codes":  t_source_codes();
+        "tx_pending_strobes": t_pending_strobes();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -97,7 +101,8 @@ package tb_tx_tests_pkg;
                env.apb_compared, env.refused, env.irq_cycles);
       $display("SUMMARY commits %0d, refused commits %0d, refused shadow writes %0d, source changes %0d",
                commits, commits_refused, shadow_refused, source_changes);
-      $display("SUMMARY rst_n pulses %0d, presetn pulses %0d", rst_n_pulses, presetn_pulses);
+      $display("SUMMARY rst_n pulses %0d, presetn pulses %0d, commits just before rst_n %0d",
+               rst_n_pulses, presetn_pulses, commits_before_reset);
       $display("SUMMARY model mismatches %0d, errors %0d", env.mismatches, tb_log::errors);
       if (env.vectors_live == 0 && test != "tx_regs") tb_log::error("no live DAC vector was compared");
       if (tb_log::errors == 0) $display("TEST PASSED");
@@ -333,13 +338,17 @@ package tb_tx_tests_pkg;
         int cursor;
         int taps[TAPS];
         random_ffe(cursor, taps);
+        wait_commits();
         load_ffe(cursor, taps);
         env.apb.start(1, REG_COMMIT, tb_rand_range(1, 3), 4'hf);
         env.step();
         env.step();
         if (!env.apb.done) tb_log::error("commit before rst_n did not complete in its access phase");
         else if (env.apb.err) commits_refused++;
-        else commits++;
+        else begin
+          commits++;
+          commits_before_reset++;
+        end
       end
       env.rst_n = 0;
       rst_n_pulses++;
@@ -376,7 +385,7 @@ package tb_tx_tests_pkg;
       for (int action = 0; action < actions; action++) begin
         int pick = tb_rand_range(0, total - 1);
         if ((pick -= weight_idle) < 0) env.run(tb_rand_range(1, 24));
-        else if ((pick -= weight_access) < 0) random_access();
+        else if ((pick -= weight_access) < 0) random_access(quiet_access);
         else if ((pick -= weight_source) < 0) action_source();
         else if ((pick -= weight_apply) < 0) env.write(REG_UPDATE, UPDATE_APPLY);
         else if ((pick -= weight_ffe) < 0) action_ffe();
@@ -549,6 +558,26 @@ package tb_tx_tests_pkg;
       traffic(200);
     endtask
 
+    // Writes to a pending bank with every strobe pattern, and commit writes
+    // whose command byte has no strobe. The model's PSLVERR is the reference.
+    task t_pending_strobes();
+      sources_allowed = '{SOURCE_PRBS};
+      start(SOURCE_PRBS, 0);
+      for (int round = 0; round < 32; round++) begin
+        int       bank   = round % 2;
+        bit [3:0] strb   = 4'((round / 2) % 16);
+        int       shadow = bank == 0 ? (round % 4 == 0 ? REG_FFE_SHADOW_CURSOR
+                                                      : REG_FFE_SHADOW_COEF + 4 * tb_rand_range(0, TAPS - 1))
+                                     : REG_PD_SHADOW + 4 * tb_rand_range(0, PD_POINTS - 1);
+        wait_commits();
+        commit(bank == 0 ? COMMIT_FFE : COMMIT_PD);
+        env.write(shadow | tb_rand_range(0, 3), tb_rand_u32(), strb);
+        if (env.apb.err) shadow_refused++;
+        env.write(REG_COMMIT, bank == 0 ? COMMIT_FFE : COMMIT_PD, strb & 4'b1110);
+        env.run(tb_rand_range(0, 4));
+      end
+    endtask
+
     // -------------------------------------------------------------------------
     // Registers
     // -------------------------------------------------------------------------
@@ -700,9 +729,12 @@ package tb_tx_tests_pkg;
       end
     endtask
 
+    // The accesses leave source, enable and banks alone
     task traffic_clear_only(int actions);
       weights(10, 4, 0, 0, 0, 0, 0, 2, 0, 0, 0, 4);
+      quiet_access = 1;
       traffic(actions);
+      quiet_access = 0;
     endtask
 
     // -------------------------------------------------------------------------
@@ -731,6 +763,7 @@ package tb_tx_tests_pkg;
       weights(16, 6, 6, 2, 4, 4, 2, 4, 2, 24, 0, 2);
       traffic(400);
       tb_log::check(rst_n_pulses > 10, "fewer than 10 rst_n pulses");
+      tb_log::check(commits_before_reset > 5, "fewer than 5 commits in the cycle before rst_n fell");
     endtask
 
     task t_reset_regs();
@@ -811,7 +844,7 @@ package tb_tx_tests_pkg;
         env.beats_taken.delete();
         env.collect = 1;
         enable(1);
-        env.run(tb_rand_range(40, 80));
+        env.run(tb_rand_range(50, 90));
         enable(0);
         env.run(LATENCY + 2);
         env.collect = 0;

@@ -532,6 +532,9 @@ Test               Content
 ``tx_mixed``       All of the above actions drawn at random over 1,500 actions
 =================  ==============================================================
 
+``tx_pending_strobes`` writes a pending bank's shadow registers with every
+strobe pattern and sends commit writes without the command strobe.
+
 ``tx_source_codes`` checks the encoder without the model. With the reset FFE
 set and the identity table a level index ``p`` leaves as code
 ``16 (2p - 3)``, so the testbench works out every DAC vector of a running
@@ -565,12 +568,15 @@ Test                  Content
 
 ``tx_dac_linearity`` takes the DAC model's default figures from the test
 list. Each table runs twice for 1,000 cycles. The first run uses an FFE set
-with a pre-cursor and two post-cursor taps, so that ``y`` covers most of its
-range, and the second a single main tap of 254, which gives four levels.
-The deviation of position ``p`` is the static DAC output of its code minus
-``y/4``, where ``y`` is the model's FFE output of that position, and the RMS
-and peak are taken over every position of both runs. The random per-code
-error of the DAC model is left out.
+with a pre-cursor and two post-cursor taps (cursor 1, taps -16, 200, -32 and
+16), so that ``y`` reaches 396, and the second a single main tap of 254,
+which gives the four levels at ``y`` of -381, -127, +127 and +381. Both runs
+keep every target ``y/4`` within the static output of codes -128 and 127,
+because no table can reach a target beyond it, and the test fails if one is
+outside. The deviation of a position is the static DAC output of its code
+minus ``y/4``, where ``y`` is the model's FFE output of that position, and
+the RMS and peak are taken over every position of both runs. The random
+per-code error of the DAC model is left out.
 
 The ratio level mismatch is taken from the run with the single tap. With
 ``V0`` to ``V3`` the mean DAC outputs of the four levels, lowest first, and
@@ -579,6 +585,42 @@ The ratio level mismatch is taken from the run with the single tap. With
     RLM = 3 S / (V3 - V0)
 
 An ideal DAC gives 1.
+
+Results
+-------
+
+The figures below were measured by ``make test`` (runs ``tx/tx_throughput``
+and ``tx/tx_latency`` at their listed seeds, with the reset table).
+
+============================  ==========  ========
+Figure                        Target      Measured
+============================  ==========  ========
+Throughput (symbols/cycle)    224         224.000
+Latency (cycles)              <= 16       14
+============================  ==========  ========
+
+The latency was 14 cycles for each of the 430 beats. The DAC figures below
+were measured by ``make test`` (run ``tx/tx_dac_linearity`` at its listed
+seed).
+
+============================  ==========  ============  ==============
+Figure                        Target      Fitted table  Identity table
+============================  ==========  ============  ==============
+Deviation RMS (LSB)           <= 0.5      0.247         6.154
+Deviation peak (LSB)          <= 1        0.721         12.742
+RLM                           >= 0.98     0.9969        0.9263
+============================  ==========  ============  ==============
+
+Known issue
+-----------
+
+``tx32/tx_pending_strobes`` fails and is listed in
+``dv/tests/known_issues.list``. A write with no byte strobe set to a shadow
+register of a bank whose commit is pending is refused with ``PSLVERR`` by the
+model and completes without error in the lane. The datasheet states both the
+rule for pending banks and the rule for writes without strobes, and does not
+say which one applies. The other functional tests can meet the case at other
+seeds than their listed ones.
 
 Planned tests
 =============

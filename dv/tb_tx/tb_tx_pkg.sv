@@ -12,15 +12,17 @@ package tb_tx_pkg;
 
   // A reduced width (+define+TB_LANES=32) builds the functional testbench
 `ifdef TB_LANES
-  localparam int LANES     = `TB_LANES;
+  localparam int LANES         = `TB_LANES;
 `else
-  localparam int LANES     = dm_pkg::LANE_WIDTH_DEFAULT;
+  localparam int LANES         = dm_pkg::LANE_WIDTH_DEFAULT;
 `endif
-  localparam int TDATA_W   = 2 * LANES;
-  localparam int DAC_BITS  = 8 * LANES;
+  localparam int TDATA_W       = 2 * LANES;
+  localparam int DAC_BITS      = 8 * LANES;
+  localparam int LATENCY       = 14;
+
+  // The model's ports are sized for the full width at every width
   localparam int MODEL_TDATA_W = 448;
   localparam int MODEL_DAC_W   = 1792;
-  localparam int LATENCY   = 14;
 
   typedef virtual tb_tx_if #(.LANES(LANES)) tx_vif_t;
 

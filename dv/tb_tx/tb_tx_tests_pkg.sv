@@ -17,7 +17,6 @@ package tb_tx_tests_pkg;
     // Lane state as the test set it
     int           source;
     int           precode;
-    bit           enabled;
 
     // Actions of the random traffic, by weight
     int           weight_idle;
@@ -126,7 +125,6 @@ package tb_tx_tests_pkg;
 
     task enable(bit on);
       env.write(REG_CTRL, on ? CTRL_LANE_EN : 0);
-      enabled = on;
     endtask
 
     task set_source(int new_source, int new_precode);
@@ -373,7 +371,6 @@ package tb_tx_tests_pkg;
       env.run(tb_rand_range(0, 4));
       source  = 0;
       precode = 0;
-      enabled = 0;
       set_source(sources_allowed[tb_rand_range(0, sources_allowed.size() - 1)], tb_rand_range(0, 1));
       enable(1);
     endtask

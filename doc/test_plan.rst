@@ -543,6 +543,14 @@ from ``PRBS_SEED`` and from the pattern, with precoding off and on. It runs
 every source in both precoding modes, and PRBS31 once more from the reset
 seed.
 
+``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
+running period uses a random set at a random cursor, a saturating set in one
+period of four, and the identity table, a table near the identity or a table
+of random breakpoints. The testbench filters the levels with the sums,
+rounding and saturation of the datasheet and maps ``y`` through the table.
+Symbols before the period count as level 0, and the last vector of the period
+is left out because its window reaches into a slot that the stop discarded.
+
 Measured targets
 ----------------
 

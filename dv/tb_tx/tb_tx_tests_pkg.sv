@@ -80,6 +80,7 @@ package tb_tx_tests_pkg;
         "tx_mixed":         t_mixed();
         "tx_source_codes":  t_source_codes();
         "tx_pending_strobes": t_pending_strobes();
+        "tx_ffe_codes":     t_ffe_codes();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -804,14 +805,18 @@ package tb_tx_tests_pkg;
     function bit [DAC_BITS-1:0] encode(bit [TDATA_W-1:0] bits, bit precoding,
                                        inout int previous);
       bit [DAC_BITS-1:0] codes;
-      int                gray[4] = '{0, 1, 3, 2};
-      for (int position = 0; position < LANES; position++) begin
-        int symbol = gray[bits[2*position+:2]];
-        if (precoding) symbol = (symbol - previous + 4) % 4;
-        previous = symbol;
-        codes[8*position+:8] = 8'(16 * (2 * symbol - 3));
-      end
+      for (int position = 0; position < LANES; position++)
+        codes[8*position+:8] = 8'(16 * (2 * symbol_of(bits, position, precoding, previous) - 3));
       return codes;
+    endfunction
+
+    function int symbol_of(bit [TDATA_W-1:0] bits, int position, bit precoding,
+                           inout int previous);
+      int gray[4] = '{0, 1, 3, 2};
+      int symbol  = gray[bits[2*position+:2]];
+      if (precoding) symbol = (symbol - previous + 4) % 4;
+      previous = symbol;
+      return symbol;
     endfunction
 
     task t_source_codes();
@@ -865,6 +870,95 @@ package tb_tx_tests_pkg;
         end
         tb_log::info($sformatf("source %0d, precoding %0d: %0d vectors checked, %0d differ",
                                source, precode, env.live_vectors.size(), wrong));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // FFE and predistortion without the model
+    // -------------------------------------------------------------------------
+    // Random sets and tables, committed while the lane is stopped, then one
+    // running period worked out here. Symbols before the period count as
+    // level 0. The last vector is left out, because its window reaches into
+    // a slot that the stop discarded.
+    function int predistort(int table_codes[PD_POINTS], int y);
+      int segment  = (y + 512) >>> 6;
+      int fraction = (y + 512) & 63;
+      int code     = table_codes[segment] +
+                     (((table_codes[segment+1] - table_codes[segment]) * fraction + 32) >>> 6);
+      return code > 127 ? 127 : code < -128 ? -128 : code;
+    endfunction
+
+    task t_ffe_codes();
+      start(SOURCE_PRBS, 0);
+      for (int round = 0; round < 12; round++) begin
+        int                cursor;
+        int                taps[TAPS];
+        int                table_codes[PD_POINTS];
+        int                levels[$];
+        int                previous = 0;
+        int                wrong = 0;
+        int unsigned       prbs_seed = (tb_rand_u32() & 'h7FFF_FFFF) | 1;
+        bit [63:0]         pattern_bits = {tb_rand_u32(), tb_rand_u32()};
+        bit [TDATA_W-1:0]  bits;
+        int                round_source = round % 3;
+
+        random_ffe(cursor, taps, round % 4 == 3);
+        if (round % 2 == 1) random_pd(table_codes, round % 4 == 1);
+        else identity_pd(table_codes);
+        enable(0);
+        env.stream.valid_percent = 100;
+        load_ffe(cursor, taps);
+        load_pd(table_codes);
+        commit(COMMIT_FFE | COMMIT_PD);
+        wait_commits();
+        env.write(REG_PRBS_SEED, prbs_seed);
+        env.write(REG_PATTERN_LO, pattern_bits[31:0]);
+        env.write(REG_PATTERN_HI, pattern_bits[63:32]);
+        set_source(round_source, tb_rand_range(0, 1));
+        env.run(2);
+        env.live_vectors.delete();
+        env.beats_taken.delete();
+        env.collect = 1;
+        enable(1);
+        env.run(tb_rand_range(50, 90));
+        enable(0);
+        env.run(LATENCY + 2);
+        env.collect = 0;
+
+        prbs_load(prbs_seed);
+        foreach (env.live_vectors[index]) begin
+          case (source)
+            SOURCE_STREAM:  bits = index < env.beats_taken.size() ? env.beats_taken[index] : '0;
+            SOURCE_PRBS:    for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+                              bits[bit_index] = prbs_next();
+            default:        for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+                              bits[bit_index] = pattern_bits[bit_index % 64];
+          endcase
+          for (int position = 0; position < LANES; position++)
+            levels.push_back(2 * symbol_of(bits, position, precode != 0, previous) - 3);
+        end
+
+        for (int index = 0; index + 1 < env.live_vectors.size(); index++) begin
+          for (int position = 0; position < LANES; position++) begin
+            int n   = index * LANES + position;
+            int sum = 0;
+            int y;
+            int code;
+            for (int tap = 0; tap < TAPS; tap++)
+              if (n + cursor - tap >= 0) sum += taps[tap] * levels[n + cursor - tap];
+            y    = (sum + 1) >>> 1;
+            y    = y > 511 ? 511 : y < -512 ? -512 : y;
+            code = predistort(table_codes, y);
+            if (int'($signed(env.live_vectors[index][8*position+:8])) != code && wrong++ < 3)
+              tb_log::error($sformatf("source %0d, cursor %0d: vector %0d position %0d code %0d, datasheet %0d (y %0d)",
+                                      source, cursor, index, position,
+                                      $signed(env.live_vectors[index][8*position+:8]), code, y));
+          end
+        end
+        if (env.live_vectors.size() < 30)
+          tb_log::error($sformatf("%0d live vectors, at least 30 expected", env.live_vectors.size()));
+        tb_log::info($sformatf("source %0d, precoding %0d, cursor %0d: %0d vectors checked, %0d codes differ",
+                               source, precode, cursor, env.live_vectors.size() - 1, wrong));
       end
     endtask
 

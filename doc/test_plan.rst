@@ -543,6 +543,15 @@ from ``PRBS_SEED`` and from the pattern, with precoding off and on. It runs
 every source in both precoding modes, and PRBS31 once more from the reset
 seed.
 
+``tx_commit_timing`` checks the commit timing of the datasheet without the
+model. The pattern source repeats one vector, so each bank state shows one
+known DAC vector. For each bank it reads ``COMMIT_STATUS`` in the last
+pending cycle, the active bank and ``IRQ_STATUS`` after the copy, and checks
+that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
+the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
+commit, and checks that the copy and the status bit are made in that cycle
+and that the vectors after the reset use the new bank.
+
 ``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
 running period uses a random set at a random cursor, a saturating set in one
 period of four, and the identity table, a table near the identity or a table

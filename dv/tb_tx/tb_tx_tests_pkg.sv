@@ -81,6 +81,7 @@ package tb_tx_tests_pkg;
         "tx_source_codes":  t_source_codes();
         "tx_pending_strobes": t_pending_strobes();
         "tx_ffe_codes":     t_ffe_codes();
+        "tx_commit_timing": t_commit_timing();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -573,6 +574,114 @@ package tb_tx_tests_pkg;
         if (env.apb.err) shadow_refused++;
         env.write(REG_COMMIT, bank == 0 ? COMMIT_FFE : COMMIT_PD, strb & 4'b1110);
         env.run(tb_rand_range(0, 4));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Commit timing without the model
+    // -------------------------------------------------------------------------
+    // The pattern source repeats one vector, so the DAC shows one vector per
+    // bank state: the reset set and identity give 16 l, a main tap of 64
+    // gives 8 l, and the half table (-64 + 8i) gives 8 l as well.
+    task read_at(int addr, longint access, output int unsigned data);
+      while (env.cycle < access - 1) env.step();
+      if (env.cycle != access - 1) tb_log::error($sformatf("read of 0x%03h planned for a past cycle", addr));
+      env.apb.start(0, addr, 0, 0);
+      env.wait_apb();
+      data = env.apb.rdata;
+    endtask
+
+    function bit [DAC_BITS-1:0] pattern_codes(bit [63:0] pattern_bits, int scale);
+      int previous = 0;
+      bit [TDATA_W-1:0] bits;
+      for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+        bits[bit_index] = pattern_bits[bit_index % 64];
+      pattern_codes = encode(bits, 0, previous);
+      for (int position = 0; position < LANES; position++)
+        pattern_codes[8*position+:8] = 8'(int'($signed(pattern_codes[8*position+:8])) * scale / 16);
+    endfunction
+
+    task expect_vector(longint cycle, bit [DAC_BITS-1:0] codes, string what);
+      while (env.cycle <= cycle) env.step();
+      if (!env.dac_history.exists(cycle) || env.dac_history[cycle] !== codes)
+        tb_log::error($sformatf("%s: DAC vector of cycle %0d differs from the datasheet's", what, cycle));
+    endtask
+
+    task t_commit_timing();
+      bit [63:0]   pattern_bits = 64'hE4E4_E4E4_E4E4_E4E4;
+      int          half_tap[TAPS] = '{64, 0, 0, 0, 0, 0, 0, 0};
+      int          reset_tap[TAPS] = '{128, 0, 0, 0, 0, 0, 0, 0};
+      int          half_table[PD_POINTS];
+      int          identity[PD_POINTS];
+      int unsigned data;
+      longint      t;
+
+      for (int point = 0; point < PD_POINTS; point++) half_table[point] = -64 + 8 * point;
+      identity_pd(identity);
+      start(SOURCE_PATTERN, 0);
+      env.record = 1;
+      env.run(LATENCY + 4);
+      expect_vector(env.cycle - 1, pattern_codes(pattern_bits, 16), "reset set and identity");
+
+      for (int round = 0; round < 4; round++) begin
+        bit ffe_bank   = round % 2 == 0;
+        int lag        = ffe_bank ? 6 : 10;
+        bit to_half    = round < 2;
+        int scales[5]  = '{16, 8, 4, 8, 16};
+
+        // Commit in cycle t, then read the bank just before and at its copy
+        if (ffe_bank && to_half) load_ffe(0, half_tap);
+        else if (ffe_bank) load_ffe(0, reset_tap);
+        else if (to_half) load_pd(half_table);
+        else load_pd(identity);
+        env.write(REG_IRQ_STATUS, 7);
+        env.write(REG_COMMIT, ffe_bank ? COMMIT_FFE : COMMIT_PD);
+        t = env.apb.access_cycle;
+        read_at(REG_COMMIT_STATUS, t + lag, data);
+        tb_log::check((data & 3) == (ffe_bank ? 1 : 2), $sformatf("round %0d: not pending in t + %0d", round, lag));
+        read_at(ffe_bank ? REG_FFE_ACTIVE_COEF : REG_PD_ACTIVE, t + lag + 2, data);
+        tb_log::check(data == (ffe_bank ? (to_half ? 64 : 128) : (to_half ? -64 : -128)),
+                      $sformatf("round %0d: active bank 0x%08h in t + %0d", round, data, lag + 2));
+        read_at(REG_IRQ_STATUS, t + lag + 4, data);
+        tb_log::check(data == (ffe_bank ? IRQ_FFE_DONE : IRQ_PD_DONE),
+                      $sformatf("round %0d: IRQ_STATUS 0x%08h in t + %0d", round, data, lag + 4));
+
+        // The first slot with the new bank is t + 1, on the DAC in t + 15
+        expect_vector(t + LATENCY, pattern_codes(pattern_bits, scales[round]), "last vector before the commit");
+        expect_vector(t + LATENCY + 1, pattern_codes(pattern_bits, scales[round+1]), "first vector after the commit");
+        env.run(4);
+      end
+
+      // A commit pending when rst_n falls in t + 3 is copied at the end of
+      // that cycle, and its bit is set then
+      for (int round = 0; round < 2; round++) begin
+        bit ffe_bank = round == 0;
+        if (ffe_bank) load_ffe(0, half_tap);
+        else load_pd(half_table);
+        env.write(REG_IRQ_STATUS, 7);
+        env.write(REG_COMMIT, ffe_bank ? COMMIT_FFE : COMMIT_PD);
+        t = env.apb.access_cycle;
+        while (env.cycle < t + 2) env.step();
+        env.apb.start(0, REG_COMMIT_STATUS, 0, 0);
+        env.step();
+        env.rst_n = 0;
+        rst_n_pulses++;
+        env.wait_apb();
+        tb_log::check((env.apb.rdata & 3) == (ffe_bank ? 1 : 2),
+                      $sformatf("reset round %0d: not pending in the first reset cycle", round));
+        read_at(REG_IRQ_STATUS, t + 5, data);
+        tb_log::check(data == (ffe_bank ? IRQ_FFE_DONE : IRQ_PD_DONE),
+                      $sformatf("reset round %0d: IRQ_STATUS 0x%08h after the first reset cycle", round, data));
+        read_at(ffe_bank ? REG_FFE_ACTIVE_COEF : REG_PD_ACTIVE, t + 7, data);
+        tb_log::check(data == (ffe_bank ? 64 : -64), $sformatf("reset round %0d: active bank 0x%08h", round, data));
+        env.rst_n = 1;
+        env.run(LATENCY + 4);
+        expect_vector(env.cycle - 1, pattern_codes(pattern_bits, ffe_bank ? 8 : 4), "vector after the reset");
+        if (ffe_bank) continue;
+        load_ffe(0, reset_tap);
+        load_pd(identity);
+        commit(COMMIT_FFE | COMMIT_PD);
+        env.run(LATENCY + 12);
       end
     endtask
 

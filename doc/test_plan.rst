@@ -552,6 +552,13 @@ the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
 commit, and checks that the copy and the status bit are made in that cycle
 and that the vectors after the reset use the new bank.
 
+``tx_underflow_timing`` checks the underflow count the same way, with a
+single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read
+the old count in ``v + 1`` and the new one in ``v + 2``, also with ``rst_n``
+low from ``v + 1``. A counter clear and a W1C of ``IRQ_STATUS.UNDERFLOW`` in
+``v + 1`` must leave the new event, and ``presetn`` low from ``v + 1`` must
+leave both at 0.
+
 ``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
 running period uses a random set at a random cursor, a saturating set in one
 period of four, and the identity table, a table near the identity or a table

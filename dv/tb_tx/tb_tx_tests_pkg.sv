@@ -82,6 +82,7 @@ package tb_tx_tests_pkg;
         "tx_pending_strobes": t_pending_strobes();
         "tx_ffe_codes":     t_ffe_codes();
         "tx_commit_timing": t_commit_timing();
+        "tx_underflow_timing": t_underflow_timing();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -837,6 +838,71 @@ package tb_tx_tests_pkg;
     endtask
 
     // The accesses leave source, enable and banks alone
+    // One slot v without a beat, then an APB access whose access phase falls
+    // in cycle v + offset. rst_n low from v + 1 is optional.
+    task gap_with_access(int offset, bit write, int addr, int unsigned data, bit reset_after,
+                         output int unsigned read_data);
+      longint gap = env.cycle + 1;
+      env.step();
+      env.stream.hold_low = 1;
+      if (offset == 1) env.apb.start(write, addr, data, 4'hf);
+      env.step();
+      env.stream.hold_low = 0;
+      if (reset_after) env.rst_n = 0;
+      if (offset == 2) env.apb.start(write, addr, data, 4'hf);
+      env.wait_apb();
+      if (env.apb.access_cycle != gap + offset) tb_log::error("access not in the planned cycle");
+      read_data = env.apb.rdata;
+      if (reset_after) begin
+        env.run(4);
+        env.rst_n = 1;
+      end
+      env.run(LATENCY + 4);
+    endtask
+
+    task t_underflow_timing();
+      int unsigned count;
+      int unsigned data;
+
+      start(SOURCE_STREAM, 0);
+      env.write(REG_IRQ_ENABLE, IRQ_UNDERFLOW);
+      env.run(LATENCY + 4);
+      check_read(REG_UNDERFLOWS, "no underflow with tvalid high", 0, 0);
+
+      // Visible from v + 2
+      gap_with_access(1, 0, REG_UNDERFLOWS, 0, 0, data);
+      tb_log::check(data == 0, $sformatf("UNDERFLOWS %0d in v + 1, 0 expected", data));
+      check_read(REG_UNDERFLOWS, "underflow after v + 1", 0, 1);
+      gap_with_access(2, 0, REG_UNDERFLOWS, 0, 0, data);
+      tb_log::check(data == 2, $sformatf("UNDERFLOWS %0d in v + 2, 2 expected", data));
+
+      // Counted when rst_n falls in v + 1, and the bit is set
+      env.write(REG_IRQ_STATUS, IRQ_UNDERFLOW);
+      gap_with_access(2, 0, REG_UNDERFLOWS, 0, 1, data);
+      tb_log::check(data == 3, $sformatf("UNDERFLOWS %0d in v + 2 with rst_n low from v + 1, 3 expected", data));
+      check_read(REG_IRQ_STATUS, "UNDERFLOW bit with rst_n low from v + 1", 0, IRQ_UNDERFLOW, IRQ_UNDERFLOW);
+
+      // A clear with the count in the same cycle leaves 1
+      gap_with_access(1, 1, REG_UNDERFLOW_CTRL, 1, 0, data);
+      check_read(REG_UNDERFLOWS, "clear in the cycle of the count", 0, 1);
+      gap_with_access(1, 1, REG_IRQ_STATUS, IRQ_UNDERFLOW, 0, data);
+      check_read(REG_IRQ_STATUS, "W1C in the cycle of the event", 0, IRQ_UNDERFLOW, IRQ_UNDERFLOW);
+      check_read(REG_UNDERFLOWS, "count after the W1C", 0, 2);
+
+      // presetn low in v + 1 resets the counter instead
+      env.step();
+      env.stream.hold_low = 1;
+      env.step();
+      env.stream.hold_low = 0;
+      env.presetn = 0;
+      presetn_pulses++;
+      env.run(4);
+      env.presetn = 1;
+      env.run(2);
+      check_read(REG_UNDERFLOWS, "count after presetn in v + 1", 0, 0);
+      check_read(REG_IRQ_STATUS, "status after presetn in v + 1", 0, 0);
+    endtask
+
     task traffic_clear_only(int actions);
       weights(10, 4, 0, 0, 0, 0, 0, 2, 0, 0, 0, 4);
       quiet_access = 1;

@@ -491,49 +491,57 @@ them as ``tx/<test>`` and ``tx32/<test>``.
 Functional tests
 ----------------
 
-The width-32 tests are listed below. Every test also writes random
+The width-32 tests that rely on the lockstep comparison are listed below.
+All but ``tx_cursor`` and ``tx_pending_strobes`` also access random
 registers in mid-traffic, with random byte strobes and random low address
 bits, including unmapped words, read-only words and refused field values.
 
-=================  ==============================================================
-Test               Content
-=================  ==============================================================
-``tx_stream``      Stream source with random ``tvalid``, precoding switched by
-                   ``UPDATE.APPLY``, FFE and table commits in mid-traffic
-``tx_prbs``        PRBS31 source, new seeds, switches to the pattern and back,
-                   so the generator is reloaded, stop and start
-``tx_pattern``     Pattern source, both pattern words written in mid-traffic
-                   with random strobes
-``tx_cursor``      Every cursor position with random taps, then a saturating
-                   set, each committed in mid-traffic and read back
-``tx_commit``      A second commit and a shadow write refused while a bank is
-                   pending, the other bank open, a two-bank commit refused
-                   whole, a commit without strobe, a commit of a stopped
-                   lane, then random commits
-``tx_regs``        Reset value of every mapped word, every word written three
-                   times with random data and strobes, unmapped reads and
-                   writes, read-only writes, source 3 and seed 0 refused, W1C
-                   with and without strobe, ``irq`` from ``FFE_DONE``
-``tx_underflow``   ``tvalid`` low before the first beat is no underflow after
-                   a switch into data mode, a stop and an ``rst_n`` pulse,
-                   gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
-                   ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
-                   the source at 0
-``tx_source``      Source and precoding changed every few cycles under random
-                   ``tvalid``
-``tx_enable``      ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
-``tx_reset_lane``  ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
-                   in the cycle before it falls, a commit refused while it is
-                   low, an APB access whose set-up or access phase falls in
-                   the first cycle after it
-``tx_reset_regs``  ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
-                   access whose set-up or access phase falls in the first
-                   cycle after it
-``tx_mixed``       All of the above actions drawn at random over 1,500 actions
-=================  ==============================================================
+======================  ==============================================================
+Test                    Content
+======================  ==============================================================
+``tx_stream``           Stream source with random ``tvalid``, precoding switched by
+                        ``UPDATE.APPLY``, FFE and table commits in mid-traffic
+``tx_prbs``             PRBS31 source, new seeds, switches to the pattern and back,
+                        so the generator is reloaded, stop and start
+``tx_pattern``          Pattern source, both pattern words written in mid-traffic
+                        with random strobes
+``tx_cursor``           Every cursor position with random taps, then a saturating
+                        set, each committed in mid-traffic and read back
+``tx_commit``           A second commit and a shadow write refused while a bank is
+                        pending, the other bank open, a two-bank commit refused
+                        whole, a commit without strobe, a commit of a stopped
+                        lane, then random commits
+``tx_regs``             Reset value of every mapped word, every word written three
+                        times with random data and strobes, unmapped reads and
+                        writes, read-only writes, source 3 and seed 0 refused, W1C
+                        with and without strobe, ``irq`` from ``FFE_DONE``
+``tx_underflow``        ``tvalid`` low before the first beat is no underflow after
+                        a switch into data mode, a stop and an ``rst_n`` pulse,
+                        gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
+                        ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
+                        the source at 0
+``tx_source``           Source and precoding changed every few cycles under random
+                        ``tvalid``
+``tx_enable``           ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
+``tx_reset_lane``       ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
+                        in the cycle before it falls, a commit refused while it is
+                        low, an APB access whose set-up or access phase falls in
+                        the first cycle after it
+``tx_reset_regs``       ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
+                        access whose set-up or access phase falls in the first
+                        cycle after it
+``tx_mixed``            All of the above actions drawn at random over 1,500 actions
+``tx_pending_strobes``  A pending bank's shadow registers written with every strobe
+                        pattern, commit writes without the command strobe
+======================  ==============================================================
 
-``tx_pending_strobes`` writes a pending bank's shadow registers with every
-strobe pattern and sends commit writes without the command strobe.
+Checks without the model
+------------------------
+
+Four more width-32 tests work out the expected DAC vectors and register
+values from the datasheet in the testbench, so that a reading shared by the
+model and the lane is checked as well. The lockstep comparison runs in them
+too.
 
 ``tx_source_codes`` checks the encoder without the model. With the reset FFE
 set and the identity table a level index ``p`` leaves as code

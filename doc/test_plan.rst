@@ -532,7 +532,9 @@ Test                    Content
                         cycle after it
 ``tx_mixed``            All of the above actions drawn at random over 1,500 actions
 ``tx_pending_strobes``  A pending bank's shadow registers written with every strobe
-                        pattern, commit writes without the command strobe
+                        pattern, where a write without strobes completes without
+                        error and any strobe is refused, and commit writes
+                        without the command strobe
 ======================  ==============================================================
 
 Checks without the model
@@ -642,17 +644,6 @@ Deviation RMS (LSB)           <= 0.5      0.247         6.154
 Deviation peak (LSB)          <= 1        0.721         12.742
 RLM                           >= 0.98     0.9969        0.9263
 ============================  ==========  ============  ==============
-
-Known issue
------------
-
-``tx32/tx_pending_strobes`` fails and is listed in
-``dv/tests/known_issues.list``. A write with no byte strobe set to a shadow
-register of a bank whose commit is pending is refused with ``PSLVERR`` by the
-model and completes without error in the lane. The datasheet states both the
-rule for pending banks and the rule for writes without strobes, and does not
-say which one applies. The other functional tests can meet the case at other
-seeds than their listed ones.
 
 Planned tests
 =============

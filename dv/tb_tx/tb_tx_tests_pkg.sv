@@ -211,7 +211,8 @@ package tb_tx_tests_pkg;
     endfunction
 
     // Field values are drawn near their edges, so that refused writes (source
-    // 3, seed 0) come up. A quiet access leaves the lane running as it is.
+    // 3, seed 0) come up. A quiet access only reads the control, commit and
+    // FFE shadow registers.
     task random_access(bit quiet = 0);
       int          addr;
       int unsigned data;
@@ -582,8 +583,8 @@ package tb_tx_tests_pkg;
     // Commit timing without the model
     // -------------------------------------------------------------------------
     // The pattern source repeats one vector, so the DAC shows one vector per
-    // bank state: the reset set and identity give 16 l, a main tap of 64
-    // gives 8 l, and the half table (-64 + 8i) gives 8 l as well.
+    // bank state. The reset set and the identity give 16 l, and the half set
+    // (main tap 64) and the half table (-64 + 8i) each halve it.
     task read_at(int addr, longint access, output int unsigned data);
       while (env.cycle < access - 1) env.step();
       if (env.cycle != access - 1) tb_log::error($sformatf("read of 0x%03h planned for a past cycle", addr));
@@ -837,7 +838,6 @@ package tb_tx_tests_pkg;
       end
     endtask
 
-    // The accesses leave source, enable and banks alone
     // One slot v without a beat, then an APB access whose access phase falls
     // in cycle v + offset. rst_n low from v + 1 is optional.
     task gap_with_access(int offset, bit write, int addr, int unsigned data, bit reset_after,
@@ -903,6 +903,7 @@ package tb_tx_tests_pkg;
       check_read(REG_IRQ_STATUS, "status after presetn in v + 1", 0, 0);
     endtask
 
+    // The accesses leave source, enable and banks alone
     task traffic_clear_only(int actions);
       weights(10, 4, 0, 0, 0, 0, 0, 2, 0, 0, 0, 4);
       quiet_access = 1;

@@ -540,7 +540,7 @@ Test                    Content
 Checks without the model
 ------------------------
 
-Four more width-32 tests work out the expected DAC vectors and register
+Five more width-32 tests work out the expected DAC vectors and register
 values from the datasheet in the testbench, so that a reading shared by the
 model and the lane is checked as well. The lockstep comparison runs in them
 too.
@@ -561,6 +561,13 @@ that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
 the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
 commit, and checks that the copy and the status bit are made in that cycle
 and that the vectors after the reset use the new bank.
+
+``tx_apply_timing`` checks that a ``PATTERN_LO`` write and an
+``UPDATE.APPLY`` in cycle ``t`` reach the vector of cycle ``t + 15`` and not
+that of ``t + 14``. The applied changes are precoding on, whose carry into
+the first precoded vector is the last symbol sent without it, and a switch
+to the stream with ``tvalid`` high, whose first vector is the beat taken in
+``t + 1``.
 
 ``tx_underflow_timing`` checks the underflow count the same way, with a
 single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read

@@ -83,6 +83,7 @@ package tb_tx_tests_pkg;
         "tx_ffe_codes":     t_ffe_codes();
         "tx_commit_timing": t_commit_timing();
         "tx_underflow_timing": t_underflow_timing();
+        "tx_apply_timing":  t_apply_timing();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -684,6 +685,68 @@ package tb_tx_tests_pkg;
         load_pd(identity);
         commit(COMMIT_FFE | COMMIT_PD);
         env.run(LATENCY + 12);
+      end
+    endtask
+
+    // A pattern write, an UPDATE.APPLY of precoding and of the stream source
+    // in cycle t each reach slot t + 1, on the DAC in t + 15
+    function bit [DAC_BITS-1:0] bits_codes(bit [TDATA_W-1:0] bits, bit precoding, int previous);
+      return encode(bits, precoding, previous);
+    endfunction
+
+    function bit [TDATA_W-1:0] pattern_vector(bit [63:0] pattern_bits);
+      for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+        pattern_vector[bit_index] = pattern_bits[bit_index % 64];
+    endfunction
+
+    task t_apply_timing();
+      bit [63:0]        old_bits;
+      bit [63:0]        new_bits;
+      bit [TDATA_W-1:0] bits;
+      int               gray[4] = '{0, 1, 3, 2};
+      int               last;
+      int unsigned      data;
+      longint           t;
+
+      start(SOURCE_PATTERN, 0);
+      env.record = 1;
+      for (int round = 0; round < 6; round++) begin
+        old_bits = {tb_rand_u32(), tb_rand_u32()};
+        new_bits = {tb_rand_u32(), tb_rand_u32()};
+        env.write(REG_PATTERN_HI, old_bits[63:32]);
+        env.write(REG_PATTERN_LO, old_bits[31:0]);
+        env.run(LATENCY + 4);
+
+        // Pattern word
+        env.write(REG_PATTERN_LO, new_bits[31:0]);
+        t = env.apb.access_cycle;
+        expect_vector(t + LATENCY, bits_codes(pattern_vector(old_bits), 0, 0), "pattern before its write");
+        expect_vector(t + LATENCY + 1,
+                      bits_codes(pattern_vector({old_bits[63:32], new_bits[31:0]}), 0, 0),
+                      "pattern after its write");
+        env.write(REG_PATTERN_LO, old_bits[31:0]);
+        env.run(LATENCY + 4);
+
+        // Precoding on, whose carry is the last symbol sent without it
+        env.write(REG_ENC_CTRL, SOURCE_PATTERN | ENC_PRECODE);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        read_at(REG_STATUS, t + 2, data);
+        tb_log::check(data[8] && data[5:4] == 2, $sformatf("STATUS 0x%08h after APPLY", data));
+        bits = pattern_vector(old_bits);
+        last = gray[bits[TDATA_W-2+:2]];
+        expect_vector(t + LATENCY, bits_codes(bits, 0, 0), "last vector without precoding");
+        expect_vector(t + LATENCY + 1, bits_codes(bits, 1, last), "first precoded vector");
+
+        // Back to the stream, off precoding, with tvalid high
+        env.write(REG_ENC_CTRL, SOURCE_STREAM);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        env.run(LATENCY + 2);
+        expect_vector(t + LATENCY + 1, bits_codes(env.beat_history[t + 1], 0, 0),
+                      "first stream vector");
+        set_source(SOURCE_PATTERN, 0);
+        env.run(LATENCY + 4);
       end
     endtask
 

@@ -567,7 +567,8 @@ and that the vectors after the reset use the new bank.
 that of ``t + 14``. The applied changes are precoding on, whose carry into
 the first precoded vector is the last symbol sent without it, and a switch
 to the stream with ``tvalid`` high, whose first vector is the beat taken in
-``t + 1``.
+``t + 1``, and a switch to PRBS31, whose first vector starts from
+``PRBS_SEED``.
 
 ``tx_underflow_timing`` checks the underflow count the same way, with a
 single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read

@@ -745,6 +745,15 @@ package tb_tx_tests_pkg;
         env.run(LATENCY + 2);
         expect_vector(t + LATENCY + 1, bits_codes(env.beat_history[t + 1], 0, 0),
                       "first stream vector");
+
+        // PRBS31 after another source starts from the seed
+        env.write(REG_PRBS_SEED, (tb_rand_u32() & 'h7FFF_FFFF) | 2);
+        prbs_load(env.apb.wdata);
+        env.write(REG_ENC_CTRL, SOURCE_PRBS);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        for (int bit_index = 0; bit_index < TDATA_W; bit_index++) bits[bit_index] = prbs_next();
+        expect_vector(t + LATENCY + 1, bits_codes(bits, 0, 0), "first PRBS vector after a switch");
         set_source(SOURCE_PATTERN, 0);
         env.run(LATENCY + 4);
       end

@@ -553,14 +553,13 @@ from ``PRBS_SEED`` and from the pattern, with precoding off and on. It runs
 every source in both precoding modes, and PRBS31 once more from the reset
 seed.
 
-``tx_commit_timing`` checks the commit timing of the datasheet without the
-model. The pattern source repeats one vector, so each bank state shows one
-known DAC vector. For each bank it reads ``COMMIT_STATUS`` in the last
-pending cycle, the active bank and ``IRQ_STATUS`` after the copy, and checks
-that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
-the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
-commit, and checks that the copy and the status bit are made in that cycle
-and that the vectors after the reset use the new bank.
+``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
+running period uses a random set at a random cursor, a saturating set in one
+period of four, and the identity table, a table near the identity or a table
+of random breakpoints. The testbench filters the levels with the sums,
+rounding and saturation of the datasheet and maps ``y`` through the table.
+Symbols before the period count as level 0, and the last vector of the period
+is left out because its window reaches into a slot that the stop discarded.
 
 ``tx_apply_timing`` checks that a ``PATTERN_LO`` write and an
 ``UPDATE.APPLY`` in cycle ``t`` reach the vector of cycle ``t + 15`` and not
@@ -570,20 +569,21 @@ to the stream with ``tvalid`` high, whose first vector is the beat taken in
 ``t + 1``, and a switch to PRBS31, whose first vector starts from
 ``PRBS_SEED``.
 
+``tx_commit_timing`` checks the commit timing of the datasheet without the
+model. The pattern source repeats one vector, so each bank state shows one
+known DAC vector. For each bank it reads ``COMMIT_STATUS`` in the last
+pending cycle, the active bank and ``IRQ_STATUS`` after the copy, and checks
+that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
+the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
+commit, and checks that the copy and the status bit are made in that cycle
+and that the vectors after the reset use the new bank.
+
 ``tx_underflow_timing`` checks the underflow count the same way, with a
 single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read
 the old count in ``v + 1`` and the new one in ``v + 2``, also with ``rst_n``
 low from ``v + 1``. A counter clear and a W1C of ``IRQ_STATUS.UNDERFLOW`` in
 ``v + 1`` must leave the new event, and ``presetn`` low from ``v + 1`` must
 leave both at 0.
-
-``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
-running period uses a random set at a random cursor, a saturating set in one
-period of four, and the identity table, a table near the identity or a table
-of random breakpoints. The testbench filters the levels with the sums,
-rounding and saturation of the datasheet and maps ``y`` through the table.
-Symbols before the period count as level 0, and the last vector of the period
-is left out because its window reaches into a slot that the stop discarded.
 
 Measured targets
 ----------------
@@ -632,7 +632,7 @@ Results
 -------
 
 The figures below were measured by ``make test`` (runs ``tx/tx_throughput``
-and ``tx/tx_latency`` at their listed seeds, with the reset table).
+and ``tx/tx_latency`` at their listed seeds).
 
 ============================  ==========  ========
 Figure                        Target      Measured

@@ -60,6 +60,11 @@ package tb_tx_tests_pkg;
       void'($value$plusargs("SEED=%d", seed));
       tb_rand_seed(seed);
       $display("INFO    test %s, seed %0d, lane width %0d", test, seed, LANES);
+      if (env.model == null) begin
+        $display("ERROR   the transmit model did not open at width %0d", LANES);
+        $display("TEST FAILED");
+        $fatal(1, "no model");
+      end
 
       fork
         env.dog.run();

@@ -514,7 +514,9 @@ Test                    Content
 ``tx_regs``             Reset value of every mapped word, every word written three
                         times with random data and strobes, unmapped reads and
                         writes, read-only writes, source 3 and seed 0 refused, W1C
-                        with and without strobe, ``irq`` from ``FFE_DONE``
+                        with and without strobe, ``irq`` from ``FFE_DONE``. Field
+                        widths, sign extension and single-byte writes are also
+                        checked against the datasheet
 ``tx_underflow``        ``tvalid`` low before the first beat is no underflow after
                         a switch into data mode, a stop and an ``rst_n`` pulse,
                         gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,

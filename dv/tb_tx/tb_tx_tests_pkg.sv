@@ -824,6 +824,27 @@ package tb_tx_tests_pkg;
         else env.write_check(addr, tb_rand_u32(), 1, "unmapped write", 4'(tb_rand_u32()));
       end
 
+      // Field widths, sign extension and byte strobes
+      env.write(REG_IRQ_ENABLE, 'hFFFF_FFFF);
+      env.read_check(REG_IRQ_ENABLE, 7, "IRQ_ENABLE width");
+      env.write(REG_ENC_CTRL, 'hFFFF_FFF2);
+      env.read_check(REG_ENC_CTRL, 'h12, "ENC_CTRL fields");
+      env.write(REG_PRBS_SEED, 'hFFFF_FFFF);
+      env.read_check(REG_PRBS_SEED, 'h7FFF_FFFF, "PRBS_SEED width");
+      env.write(REG_FFE_SHADOW_CURSOR, 'hFFFF_FFFF);
+      env.read_check(REG_FFE_SHADOW_CURSOR, 7, "shadow cursor width");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'h0000_0100);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FF00, "tap -256 sign-extended");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FFFF, 4'b0001);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FFFF, "tap low byte written alone");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'h0000_0000, 4'b0010);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'h0000_00FF, "tap bit 8 written alone");
+      env.write(REG_PD_SHADOW + 8, 'h0000_01FF);
+      env.read_check(REG_PD_SHADOW + 8, 'hFFFF_FFFF, "breakpoint -1 sign-extended");
+      env.write(REG_PATTERN_HI, 'h1234_5678);
+      env.write(REG_PATTERN_HI, 'hABCD_EF01, 4'b1010);
+      env.read_check(REG_PATTERN_HI, 'hAB34_EF78, "pattern bytes by strobe");
+
       // Refused field values
       env.write_check(REG_ENC_CTRL, 3, 1, "source 3");
       env.write_check(REG_ENC_CTRL, 'h13, 1, "source 3 with precoding");

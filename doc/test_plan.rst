@@ -468,6 +468,193 @@ Target              Content
                     inputs redrawn every cycle and about every 32 cycles
 ==================  ==========================================================
 
+Transmit lane tests
+===================
+
+The transmit testbench runs ``dm_tx_lane`` beside the bit-true transmit model
+in lockstep. Both take the same inputs in every cycle, and the testbench
+compares ``s_axis_tready``, every ``dac_code`` position, ``pready`` and
+``irq`` in every cycle. ``prdata`` and ``pslverr`` are compared outside an
+access phase and in every access phase that completes. A cycle watchdog ends
+every test (100,000 cycles unless the test list sets ``+TIMEOUT``). The
+stream source holds a beat until it is taken and drops ``tvalid`` only after
+a taken beat, and idle APB cycles carry random address, data and strobes.
+
+Widths
+------
+
+The tests that measure a target run on the lane at width 224
+(``dv/tests/tx_tests.list``). The rest check function and run at width 32
+(``dv/tests/tx_tests_w32.list``). ``make test`` runs both lists and reports
+them as ``tx/<test>`` and ``tx32/<test>``.
+
+Functional tests
+----------------
+
+The width-32 tests that rely on the lockstep comparison are listed below.
+All but ``tx_cursor`` and ``tx_pending_strobes`` also access random
+registers in mid-traffic, with random byte strobes and random low address
+bits, including unmapped words, read-only words and refused field values.
+
+======================  ==============================================================
+Test                    Content
+======================  ==============================================================
+``tx_stream``           Stream source with random ``tvalid``, precoding switched by
+                        ``UPDATE.APPLY``, FFE and table commits in mid-traffic
+``tx_prbs``             PRBS31 source, new seeds, switches to the pattern and back,
+                        so the generator is reloaded, stop and start
+``tx_pattern``          Pattern source, both pattern words written in mid-traffic
+                        with random strobes
+``tx_cursor``           Every cursor position with random taps, then a saturating
+                        set, each committed in mid-traffic and read back
+``tx_commit``           A second commit and a shadow write refused while a bank is
+                        pending, the other bank open, a two-bank commit refused
+                        whole, a commit without strobe, a commit of a stopped
+                        lane, then random commits
+``tx_regs``             Reset value of every mapped word, every word written three
+                        times with random data and strobes, unmapped reads and
+                        writes, read-only writes, source 3 and seed 0 refused, W1C
+                        with and without strobe, ``irq`` from ``FFE_DONE``. Field
+                        widths, sign extension and single-byte writes are also
+                        checked against the datasheet
+``tx_underflow``        ``tvalid`` low before the first beat is no underflow after
+                        a switch into data mode, a stop and an ``rst_n`` pulse,
+                        gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
+                        ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
+                        the source at 0
+``tx_source``           Source and precoding changed every few cycles under random
+                        ``tvalid``
+``tx_enable``           ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
+``tx_reset_lane``       ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
+                        in the cycle before it falls, a commit refused while it is
+                        low, an APB access whose set-up or access phase falls in
+                        the first cycle after it
+``tx_reset_regs``       ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
+                        access whose set-up or access phase falls in the first
+                        cycle after it
+``tx_mixed``            All of the above actions drawn at random over 1,500 actions
+``tx_pending_strobes``  A pending bank's shadow registers written with every strobe
+                        pattern, where a write without strobes completes without
+                        error and any strobe is refused, and commit writes
+                        without the command strobe
+======================  ==============================================================
+
+Checks without the model
+------------------------
+
+Five more width-32 tests work out the expected DAC vectors and register
+values from the datasheet in the testbench, so that a reading shared by the
+model and the lane is checked as well. The lockstep comparison runs in them
+too.
+
+``tx_source_codes`` checks the encoder without the model. With the reset FFE
+set and the identity table a level index ``p`` leaves as code
+``16 (2p - 3)``, so the testbench works out every DAC vector of a running
+period from the accepted beats, from its own serial PRBS31 generator loaded
+from ``PRBS_SEED`` and from the pattern, with precoding off and on. It runs
+every source in both precoding modes, and PRBS31 once more from the reset
+seed.
+
+``tx_ffe_codes`` checks the FFE and the predistortion the same way. Each
+running period uses a random set at a random cursor, a saturating set in one
+period of four, and the identity table, a table near the identity or a table
+of random breakpoints. The testbench filters the levels with the sums,
+rounding and saturation of the datasheet and maps ``y`` through the table.
+Symbols before the period count as level 0, and the last vector of the period
+is left out because its window reaches into a slot that the stop discarded.
+
+``tx_apply_timing`` checks that a ``PATTERN_LO`` write and an
+``UPDATE.APPLY`` in cycle ``t`` reach the vector of cycle ``t + 15`` and not
+that of ``t + 14``. The applied changes are precoding on, whose carry into
+the first precoded vector is the last symbol sent without it, and a switch
+to the stream with ``tvalid`` high, whose first vector is the beat taken in
+``t + 1``, and a switch to PRBS31, whose first vector starts from
+``PRBS_SEED``.
+
+``tx_commit_timing`` checks the commit timing of the datasheet without the
+model. The pattern source repeats one vector, so each bank state shows one
+known DAC vector. For each bank it reads ``COMMIT_STATUS`` in the last
+pending cycle, the active bank and ``IRQ_STATUS`` after the copy, and checks
+that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
+the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
+commit, and checks that the copy and the status bit are made in that cycle
+and that the vectors after the reset use the new bank.
+
+``tx_underflow_timing`` checks the underflow count the same way, with a
+single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read
+the old count in ``v + 1`` and the new one in ``v + 2``, also with ``rst_n``
+low from ``v + 1``. A counter clear and a W1C of ``IRQ_STATUS.UNDERFLOW`` in
+``v + 1`` must leave the new event, and ``presetn`` low from ``v + 1`` must
+leave both at 0.
+
+Measured targets
+----------------
+
+The full-width tests measure the transmit targets of the requirements and
+print one ``FIGURE`` line per figure. They are listed below.
+
+====================  ============================================================
+Test                  Content
+====================  ============================================================
+``tx_throughput``     3,000 cycles with ``tvalid`` always high, FFE and table
+                      commits, source and precoding changes and register writes.
+                      Every cycle must show a DAC vector that is not squelched
+                      and equals the model's. Target 224 symbols per cycle
+``tx_latency``        Cycles from each accepted beat to the first DAC vector
+                      equal to its codes, worked out in the testbench from the
+                      reset FFE set and the identity table (code ``16 l`` for
+                      level ``l``). Target at most 16 cycles
+``tx_dac_linearity``  PRBS31 through the DAC model's static transfer, once with
+                      the identity table and once with the table that the DAC
+                      model fits. Targets 0.5 LSB RMS and 1 LSB peak deviation
+                      and an RLM of at least 0.98, all with the fitted table
+====================  ============================================================
+
+``tx_dac_linearity`` takes the DAC model's default figures from the test
+list. Each table runs twice for 1,000 cycles. The first run uses an FFE set
+with a pre-cursor and two post-cursor taps (cursor 1, taps -16, 200, -32 and
+16), so that ``y`` reaches 396, and the second a single main tap of 254,
+which gives the four levels at ``y`` of -381, -127, +127 and +381. Both runs
+keep every target ``y/4`` within the static output of codes -128 and 127,
+because no table can reach a target beyond it, and the test fails if one is
+outside. The deviation of a position is the static DAC output of its code
+minus ``y/4``, where ``y`` is the model's FFE output of that position, and
+the RMS and peak are taken over every position of both runs. The random
+per-code error of the DAC model is left out.
+
+The ratio level mismatch is taken from the run with the single tap. With
+``V0`` to ``V3`` the mean DAC outputs of the four levels, lowest first, and
+``S`` the smallest of ``V1 - V0``, ``V2 - V1`` and ``V3 - V2``, it is::
+
+    RLM = 3 S / (V3 - V0)
+
+An ideal DAC gives 1.
+
+Results
+-------
+
+The figures below were measured by ``make test`` (runs ``tx/tx_throughput``
+and ``tx/tx_latency`` at their listed seeds).
+
+============================  ==========  ========
+Figure                        Target      Measured
+============================  ==========  ========
+Throughput (symbols/cycle)    224         224.000
+Latency (cycles)              <= 16       14
+============================  ==========  ========
+
+The latency was 14 cycles for each of the 430 beats. The DAC figures below
+were measured by ``make test`` (run ``tx/tx_dac_linearity`` at its listed
+seed).
+
+============================  ==========  ============  ==============
+Figure                        Target      Fitted table  Identity table
+============================  ==========  ============  ==============
+Deviation RMS (LSB)           <= 0.5      0.247         6.154
+Deviation peak (LSB)          <= 1        0.721         12.742
+RLM                           >= 0.98     0.9969        0.9263
+============================  ==========  ============  ==============
+
 Planned tests
 =============
 

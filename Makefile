@@ -369,6 +369,44 @@ LONG_RUNS := $(OCTAL_DIR)/eight_lanes.res \
 test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
            $(UNIT_RESULTS) $(MODEL_RESULTS)
 
+# ---- Transmit lane -----------------------------------------------------------
+
+# The transmit testbench runs the lane beside its bit-true model, at full width
+# for the tests that measure a target and at width 32 for the rest. Its runs
+# are checked by make test like the receive lane's.
+TX_TB_F      := dv/tb_tx/tb_tx.f
+TX_LIST      := dv/tests/tx_tests.list
+TX_W32_LIST  := dv/tests/tx_tests_w32.list
+TX_TIMEOUT   ?= 900
+TX_SVA_SRCS   = $(call f_srcs,$(TX_SVA_F))
+TX_TB_SRCS    = $(call f_srcs,$(TX_TB_F))
+TX_TESTS     := $(addprefix tx/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TX_LIST) 2>/dev/null))
+TX_W32_TESTS := $(addprefix tx32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TX_W32_LIST) 2>/dev/null))
+TX_SOURCES    = $(call f_opt,$(TX_RTL_F)) $(call f_opt,$(TX_SVA_F)) $(call f_opt,$(TX_TB_F)) \
+                $(abspath $(MODEL_OBJS))
+
+$(BUILD)/tx/sim: $(TX_RTL_F) $(TX_SVA_F) $(TX_TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+                 $$(wildcard $$(TX_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
+	$(call vl_build,tb_tx_lane,$@,$(TX_SOURCES),tb_tx_lane)
+
+$(BUILD)/tx32/sim: $(TX_RTL_F) $(TX_SVA_F) $(TX_TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+                   $$(wildcard $$(TX_SRCS) $$(TX_SVA_SRCS) $$(TX_TB_SRCS))
+	$(call vl_build,tb_tx_lane,$@,+define+TB_LANES=32 $(TX_SOURCES),tb_tx_lane at width 32)
+
+tx_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(TX_LIST) $(TX_W32_LIST))
+
+$(BUILD)/test/tx/%.res: FORCE $(BUILD)/tx/sim
+	@$(call run_sim,$(BUILD)/tx/sim,$(call tx_test_args,$*),$(TX_TIMEOUT))
+
+$(BUILD)/test/tx32/%.res: FORCE $(BUILD)/tx32/sim
+	@$(call run_sim,$(BUILD)/tx32/sim,$(call tx_test_args,$*),$(TX_TIMEOUT))
+
+TX_RESULTS   := $(foreach t,$(TX_TESTS) $(TX_W32_TESTS),$(BUILD)/test/$(t).res)
+CHECK_NAMES  += $(TX_TESTS) $(TX_W32_TESTS)
+
+sims: $(BUILD)/tx/sim $(BUILD)/tx32/sim
+test-runs: $(TX_RESULTS)
+
 # ---- Coverage ----------------------------------------------------------------
 
 # Merges the counts that make test left from the unit tests and the width-32
@@ -1063,3 +1101,46 @@ mutants: FORCE
 	dv/mutants/run.sh
 
 FORCE:
+
+# ---- Loopback ----------------------------------------------------------------
+
+# The transmit lane drives the receive lane through the DAC, channel and ADC
+# models, both at width 32. The two lanes share dm_pkg, so their file lists
+# are joined into one with every file once. Verilator also looks in rtl/tx for
+# a transmit module that the list does not name.
+LOOPBACK_F       := dv/loopback/tb_loopback.f
+LOOPBACK_LIST    := dv/tests/loopback.list
+LOOPBACK_SIM     := $(BUILD)/loopback/sim
+LOOPBACK_RTL_F   := $(BUILD)/loopback/rtl.f
+LOOPBACK_DIR     := $(BUILD)/test/loopback
+LOOPBACK_TIMEOUT ?= 3600
+LOOPBACK_LISTS   := rtl/dm_lane.f rtl/dm_tx_lane.f rtl/dm_lane_sva.f rtl/dm_tx_lane_sva.f
+LOOPBACK_SRCS     = $(foreach f,$(LOOPBACK_LISTS),$(call f_srcs,$(f)))
+LOOPBACK_TESTS   := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(LOOPBACK_LIST) 2>/dev/null)
+LOOPBACK_RESULTS := $(foreach t,$(LOOPBACK_TESTS),$(LOOPBACK_DIR)/$(t).res)
+
+$(LOOPBACK_RTL_F): $(LOOPBACK_LISTS)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(LOOPBACK_SRCS) | awk '!seen[$$0]++' > $@
+
+$(LOOPBACK_SIM): $(LOOPBACK_RTL_F) $(LOOPBACK_F) $(MODEL_OBJS) $(SIM_VLT) \
+                 $$(wildcard $$(LOOPBACK_SRCS) rtl/tx/*.sv $$(call f_all,$(LOOPBACK_F)))
+	$(call vl_build,tb_loopback,$@,+define+TB_LANES=32 -y $(CURDIR)/rtl/tx -f $(abspath $(LOOPBACK_RTL_F)) \
+	  $(call f_opt,$(LOOPBACK_F)) $(abspath $(MODEL_OBJS)),tb_loopback)
+
+$(LOOPBACK_RESULTS): $(LOOPBACK_DIR)/%.res: FORCE $(LOOPBACK_SIM)
+	@$(call run_sim,$(LOOPBACK_SIM),$(shell awk '$$1 == "$*" { $$1 = ""; print; exit }' $(LOOPBACK_LIST)),$(LOOPBACK_TIMEOUT))
+
+loopback: FORCE
+	@rm -rf $(LOOPBACK_DIR)
+	@$(MAKE) --no-print-directory -k -j2 $(LOOPBACK_RESULTS) || true
+	@fail=0; for name in $(LOOPBACK_TESTS); do \
+	  result=$$(cat $(LOOPBACK_DIR)/$$name.res 2>/dev/null || echo "FAIL no result"); \
+	  printf '%-5s loopback/%s\n' "$${result%% *}" "$$name"; \
+	  [ "$$result" = PASS ] || { fail=1; echo "      $${result#FAIL }, log $(LOOPBACK_DIR)/$$name.log"; }; \
+	  sed -n 's/^FIGURE  /      /p' $(LOOPBACK_DIR)/$$name.log 2>/dev/null; \
+	done; [ $$fail -eq 0 ]
+
+CHECK_NAMES += $(addprefix loopback/,$(LOOPBACK_TESTS))
+test-runs: $(LOOPBACK_RESULTS)
+sims: $(LOOPBACK_SIM)

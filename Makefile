@@ -410,11 +410,18 @@ test-runs: $(TX_RESULTS)
 # ---- Coverage ----------------------------------------------------------------
 
 # Merges the counts that make test left from the unit tests and the width-32
-# lane tests, and reports them by unit. It runs no simulation. A run without
-# counts fails the report, unless the test is a listed known issue.
+# lane tests of both lanes, and reports them by unit. It runs no simulation. A
+# run without counts fails the report, unless the test is a listed known issue.
 COV_DIR     := $(BUILD)/coverage
 COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top tx
-COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS)
+COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS) $(TX_W32_TESTS)
+
+# Transmit lane counts
+# The width-32 transmit testbench and its runs are declared with the transmit
+# lane, so they take the count options here, by target. The full-width
+# transmit tests measure targets and count nothing.
+$(BUILD)/tx32/sim: TX_SOURCES += $(VL_COV_FLAGS)
+$(BUILD)/test/tx32/%.res: RUN_FLAGS += $(COV_RUN_FLAGS)
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_PLAN    := doc/test_plan.rst
 

@@ -17,7 +17,7 @@ build_timeout=${MUTANT_BUILD_TIMEOUT:-1800}
 # Wall-clock limits of the test runs, for a loaded machine
 run_limits=()
 if [[ -n ${MUTANT_TEST_TIMEOUT:-} ]]; then
-  run_limits=(TEST_TIMEOUT="$MUTANT_TEST_TIMEOUT" UNIT_TIMEOUT="$MUTANT_TEST_TIMEOUT")
+  run_limits=(TEST_TIMEOUT="$MUTANT_TEST_TIMEOUT" UNIT_TIMEOUT="$MUTANT_TEST_TIMEOUT" TX_TIMEOUT="$MUTANT_TEST_TIMEOUT")
 fi
 
 if [[ ! -f $table ]]; then
@@ -41,10 +41,19 @@ fi
 
 # ---- Copies ------------------------------------------------------------------
 
+# A transmit lane test, tx/<name>, runs on the transmit testbench at width 32.
 sim_of() {
   case $1 in
     unit/*) echo "build/unit/${1#unit/}/sim" ;;
+    tx/*)   echo "build/tx32/sim" ;;
     *)      echo "build/lane/sim" ;;
+  esac
+}
+
+result_file() {
+  case $1 in
+    tx/*) echo "build/test/tx32/${1#tx/}.res" ;;
+    *)    echo "build/test/$1.res" ;;
   esac
 }
 
@@ -66,7 +75,7 @@ build_sim() {
 
 # The builds are large, so only the logs and results of a copy are kept.
 trim_copy() {
-  rm -rf "$1"/build/lane/obj "$1"/build/unit/*/obj
+  rm -rf "$1"/build/lane/obj "$1"/build/tx32/obj "$1"/build/unit/*/obj
 }
 
 # ---- Reference runs ----------------------------------------------------------
@@ -88,11 +97,11 @@ run_reference() {
   shift
   make_copy "$copy"
   if build_sim "$copy" "$sim"; then
-    for test in "$@"; do targets+=("build/test/$test.res"); done
+    for test in "$@"; do targets+=("$(result_file "$test")"); done
     make -C "$copy" --no-print-directory -j 2 LANES=32 COVERAGE=no "${run_limits[@]}" "${targets[@]}" > "$copy/run.log" 2>&1
   fi
   for test in "$@"; do
-    cat "$copy/build/test/$test.res" > "$(result_of "$test")" 2> /dev/null \
+    cat "$copy/$(result_file "$test")" > "$(result_of "$test")" 2> /dev/null \
       || echo "FAIL no result" > "$(result_of "$test")"
   done
   trim_copy "$copy"
@@ -134,8 +143,8 @@ run_one() {
     echo "build error, no kill$moved"
     return
   fi
-  make -C "$copy" --no-print-directory LANES=32 COVERAGE=no "${run_limits[@]}" "build/test/$test.res" > "$copy/run.log" 2>&1
-  result=$(cat "$copy/build/test/$test.res" 2> /dev/null || echo "FAIL no result")
+  make -C "$copy" --no-print-directory LANES=32 COVERAGE=no "${run_limits[@]}" "$(result_file "$test")" > "$copy/run.log" 2>&1
+  result=$(cat "$copy/$(result_file "$test")" 2> /dev/null || echo "FAIL no result")
   trim_copy "$copy"
 
   case $result in

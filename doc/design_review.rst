@@ -1,6 +1,6 @@
-======================================
-Domaso-DSP Receive Lane: Design Review
-======================================
+===============================
+Domaso-DSP Lanes: Design Review
+===============================
 
 .. sectnum::
 
@@ -137,4 +137,34 @@ C5    ``CAL_SAT.LEVEL`` was compared with corrected samples. A    Medium    The 
 C6    The monitor's known-symbol error counters have no source    Low       Counters, inputs and registers removed (0xA50 and 0xA54     ``monitor`` unit test, model self-test ``bt``, and at width
       in the lane (``known_valid`` tied low)                                reserved), the PRBS31 checker counts errors on the          32 ``mon_counters``, ``mon_snapshot``, ``mon_saturation``,
                                                                             selected path                                               ``regs_reset``, ``regs_access``
+====  ==========================================================  ========  ==========================================================  ============================================================
+
+Transmit lane
+=============
+
+The cases of the transmit lane are listed in the following table, each with
+the rule of the design that handles it and the tests that show the rule.
+Every test named here compares every DAC code, ``s_axis_tready``, ``irq`` and every APB
+read with the bit-true model in every cycle at width 32, with the bound
+checkers of the transmit lane enabled.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+T1    ``rst_n`` alone resets the active FFE set and the active    High      The active banks are reset by ``presetn`` only. While       ``tx_reset_lane`` (``rst_n`` alone for 4 to 10 cycles under
+      predistortion table, so a lane reset under traffic drops              ``rst_n`` is low a commit is refused with ``PSLVERR``, and  traffic, more than 10 pulses, more than 5 commits written in
+      the committed equalization and the DAC sends the reset                a commit pending when it falls is copied at the end of its  the cycle before ``rst_n`` falls, commits refused while it
+      set through the identity table until the host commits                 first cycle, so every slot after the reset uses the         is low, an access in the first cycle after it),
+      again                                                                 committed set and table                                     ``tx_reset_regs`` (``presetn`` alone), ``tx_regs`` (reset
+                                                                                                                                        values of both banks)
+T2    After an enable or a reset the pipeline still holds         High      A valid bit travels with every slot. A slot is valid only   ``tx_enable`` (lane disabled for 0 to 20 cycles under
+      vectors from before the stop, or unknown values from                  if the lane runs in every cycle from its slot to the        traffic), ``tx_reset_lane``, ``tx_reset_regs``, each started
+      power-up, and the DAC sends them                                      output, and every other cycle shows code 0 (squelch), so    with every flip-flop at a random value
+                                                                            output starts and stops on vector boundaries
+T3    ``tvalid`` low while the host has not yet sent its first    Medium    The stream starts with the first beat accepted in data      ``tx_underflow`` (8 rounds, leaving the stream not started
+      beat is counted as an underflow, so ``UNDERFLOWS`` and                mode. An enable, ``rst_n`` and a switch into data mode      by the first enable, a disable, ``rst_n`` and a switch from
+      ``IRQ_STATUS.UNDERFLOW`` report gaps before the stream                clear the started state. Before the start a data-mode slot  PRBS31 or the pattern, no count and ``STATUS.STARTED`` low
+      started and fill vectors reach the DAC                                without a beat is not valid and leaves as code 0, and       over 1 to 30 cycles, then gaps after the first beat counted
+                                                                            underflows are counted only after it                        with ``UNDERFLOW`` set, and an ``UPDATE.APPLY`` that keeps
+                                                                                                                                        the stream keeping the started state), ``tx_stream``
 ====  ==========================================================  ========  ==========================================================  ============================================================

@@ -1,0 +1,29 @@
+# =============================================================================
+# m084.eqy : byte strobes in the transmit register write enable
+# =============================================================================
+# Both designs start from their reset state and are read through the flat
+# wrapper of the synthesis flow at width 32. Every register and output is
+# matched by name except the write enable net itself, which differs on a
+# write with no strobe set, so the proof shows that no register and no output
+# sees that difference.
+
+[gold]
+read_slang rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv rtl/if/dm_tx_csr_if.sv rtl/tx/dm_tx_regs_bank.sv rtl/tx/dm_tx_regs.sv syn/dm_tx_regs_wrap.sv --top dm_tx_regs_wrap -G LANES=32
+prep -top dm_tx_regs_wrap
+flatten
+opt_clean -purge
+sim -clock clk -resetn presetn -rstlen 1 -n 1 -w
+
+[gate]
+read_slang rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv rtl/if/dm_tx_csr_if.sv rtl/tx/dm_tx_regs_bank.sv build/mutants/m084/rtl/tx/dm_tx_regs.sv syn/dm_tx_regs_wrap.sv --top dm_tx_regs_wrap -G LANES=32
+prep -top dm_tx_regs_wrap
+flatten
+opt_clean -purge
+sim -clock clk -resetn presetn -rstlen 1 -n 1 -w
+
+[match *]
+gold-nomatch write_enable
+
+[strategy sby]
+use sby
+engine abc pdr

@@ -2,10 +2,10 @@
 # m084.eqy : byte strobes in the transmit register write enable
 # =============================================================================
 # Both designs start from their reset state and are read through the flat
-# wrapper of the synthesis flow at width 32. Every register and output is
-# matched by name except the write enable net itself, which differs on a
-# write with no strobe set, so the proof shows that no register and no output
-# sees that difference.
+# wrapper of the synthesis flow at width 32. Only the ports and the
+# registers are matched, because the write enable and the commit and write
+# strobes derived from it do differ on a write with no strobe set. The proof
+# shows that no register and no output sees that difference.
 
 [gold]
 read_slang rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv rtl/if/dm_tx_csr_if.sv rtl/tx/dm_tx_regs_bank.sv rtl/tx/dm_tx_regs.sv syn/dm_tx_regs_wrap.sv --top dm_tx_regs_wrap -G LANES=32
@@ -22,7 +22,10 @@ opt_clean -purge
 sim -clock clk -resetn presetn -rstlen 1 -n 1 -w
 
 [match *]
-gold-nomatch write_enable
+nodefault
+gold-match /^(clk|rst_n|presetn|psel|penable|pwrite|paddr|pwdata|pstrb|pprot)$/
+gold-match /^(prdata|pready|pslverr|irq|csr_.*)$/
+gold-match /_q$/
 
 [strategy sby]
 use sby

@@ -491,49 +491,61 @@ them as ``tx/<test>`` and ``tx32/<test>``.
 Functional tests
 ----------------
 
-The width-32 tests are listed below. Every test also writes random
+The width-32 tests that rely on the lockstep comparison are listed below.
+All but ``tx_cursor`` and ``tx_pending_strobes`` also access random
 registers in mid-traffic, with random byte strobes and random low address
 bits, including unmapped words, read-only words and refused field values.
 
-=================  ==============================================================
-Test               Content
-=================  ==============================================================
-``tx_stream``      Stream source with random ``tvalid``, precoding switched by
-                   ``UPDATE.APPLY``, FFE and table commits in mid-traffic
-``tx_prbs``        PRBS31 source, new seeds, switches to the pattern and back,
-                   so the generator is reloaded, stop and start
-``tx_pattern``     Pattern source, both pattern words written in mid-traffic
-                   with random strobes
-``tx_cursor``      Every cursor position with random taps, then a saturating
-                   set, each committed in mid-traffic and read back
-``tx_commit``      A second commit and a shadow write refused while a bank is
-                   pending, the other bank open, a two-bank commit refused
-                   whole, a commit without strobe, a commit of a stopped
-                   lane, then random commits
-``tx_regs``        Reset value of every mapped word, every word written three
-                   times with random data and strobes, unmapped reads and
-                   writes, read-only writes, source 3 and seed 0 refused, W1C
-                   with and without strobe, ``irq`` from ``FFE_DONE``
-``tx_underflow``   ``tvalid`` low before the first beat is no underflow after
-                   a switch into data mode, a stop and an ``rst_n`` pulse,
-                   gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
-                   ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
-                   the source at 0
-``tx_source``      Source and precoding changed every few cycles under random
-                   ``tvalid``
-``tx_enable``      ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
-``tx_reset_lane``  ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
-                   in the cycle before it falls, a commit refused while it is
-                   low, an APB access whose set-up or access phase falls in
-                   the first cycle after it
-``tx_reset_regs``  ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
-                   access whose set-up or access phase falls in the first
-                   cycle after it
-``tx_mixed``       All of the above actions drawn at random over 1,500 actions
-=================  ==============================================================
+======================  ==============================================================
+Test                    Content
+======================  ==============================================================
+``tx_stream``           Stream source with random ``tvalid``, precoding switched by
+                        ``UPDATE.APPLY``, FFE and table commits in mid-traffic
+``tx_prbs``             PRBS31 source, new seeds, switches to the pattern and back,
+                        so the generator is reloaded, stop and start
+``tx_pattern``          Pattern source, both pattern words written in mid-traffic
+                        with random strobes
+``tx_cursor``           Every cursor position with random taps, then a saturating
+                        set, each committed in mid-traffic and read back
+``tx_commit``           A second commit and a shadow write refused while a bank is
+                        pending, the other bank open, a two-bank commit refused
+                        whole, a commit without strobe, a commit of a stopped
+                        lane, then random commits
+``tx_regs``             Reset value of every mapped word, every word written three
+                        times with random data and strobes, unmapped reads and
+                        writes, read-only writes, source 3 and seed 0 refused, W1C
+                        with and without strobe, ``irq`` from ``FFE_DONE``. Field
+                        widths, sign extension and single-byte writes are also
+                        checked against the datasheet
+``tx_underflow``        ``tvalid`` low before the first beat is no underflow after
+                        a switch into data mode, a stop and an ``rst_n`` pulse,
+                        gaps after it are, counter clear, ``IRQ_STATUS.UNDERFLOW``,
+                        ``STATUS.STARTED`` kept by an ``UPDATE.APPLY`` that leaves
+                        the source at 0
+``tx_source``           Source and precoding changed every few cycles under random
+                        ``tvalid``
+``tx_enable``           ``CTRL.LANE_EN`` cleared and set again after 0 to 20 cycles
+``tx_reset_lane``       ``rst_n`` alone for 4 to 10 cycles in mid-traffic, a commit
+                        in the cycle before it falls, a commit refused while it is
+                        low, an APB access whose set-up or access phase falls in
+                        the first cycle after it
+``tx_reset_regs``       ``presetn`` alone for 4 to 10 cycles in mid-traffic, an APB
+                        access whose set-up or access phase falls in the first
+                        cycle after it
+``tx_mixed``            All of the above actions drawn at random over 1,500 actions
+``tx_pending_strobes``  A pending bank's shadow registers written with every strobe
+                        pattern, where a write without strobes completes without
+                        error and any strobe is refused, and commit writes
+                        without the command strobe
+======================  ==============================================================
 
-``tx_pending_strobes`` writes a pending bank's shadow registers with every
-strobe pattern and sends commit writes without the command strobe.
+Checks without the model
+------------------------
+
+Five more width-32 tests work out the expected DAC vectors and register
+values from the datasheet in the testbench, so that a reading shared by the
+model and the lane is checked as well. The lockstep comparison runs in them
+too.
 
 ``tx_source_codes`` checks the encoder without the model. With the reset FFE
 set and the identity table a level index ``p`` leaves as code
@@ -550,6 +562,30 @@ of random breakpoints. The testbench filters the levels with the sums,
 rounding and saturation of the datasheet and maps ``y`` through the table.
 Symbols before the period count as level 0, and the last vector of the period
 is left out because its window reaches into a slot that the stop discarded.
+
+``tx_apply_timing`` checks that a ``PATTERN_LO`` write and an
+``UPDATE.APPLY`` in cycle ``t`` reach the vector of cycle ``t + 15`` and not
+that of ``t + 14``. The applied changes are precoding on, whose carry into
+the first precoded vector is the last symbol sent without it, and a switch
+to the stream with ``tvalid`` high, whose first vector is the beat taken in
+``t + 1``, and a switch to PRBS31, whose first vector starts from
+``PRBS_SEED``.
+
+``tx_commit_timing`` checks the commit timing of the datasheet without the
+model. The pattern source repeats one vector, so each bank state shows one
+known DAC vector. For each bank it reads ``COMMIT_STATUS`` in the last
+pending cycle, the active bank and ``IRQ_STATUS`` after the copy, and checks
+that the vector of cycle ``t + 14`` uses the old bank and that of ``t + 15``
+the new one. It then lets ``rst_n`` fall in cycle ``t + 3`` of a pending
+commit, and checks that the copy and the status bit are made in that cycle
+and that the vectors after the reset use the new bank.
+
+``tx_underflow_timing`` checks the underflow count the same way, with a
+single slot ``v`` without a beat each time. ``UNDERFLOWS`` must still read
+the old count in ``v + 1`` and the new one in ``v + 2``, also with ``rst_n``
+low from ``v + 1``. A counter clear and a W1C of ``IRQ_STATUS.UNDERFLOW`` in
+``v + 1`` must leave the new event, and ``presetn`` low from ``v + 1`` must
+leave both at 0.
 
 Measured targets
 ----------------
@@ -598,7 +634,7 @@ Results
 -------
 
 The figures below were measured by ``make test`` (runs ``tx/tx_throughput``
-and ``tx/tx_latency`` at their listed seeds, with the reset table).
+and ``tx/tx_latency`` at their listed seeds).
 
 ============================  ==========  ========
 Figure                        Target      Measured
@@ -618,17 +654,6 @@ Deviation RMS (LSB)           <= 0.5      0.247         6.154
 Deviation peak (LSB)          <= 1        0.721         12.742
 RLM                           >= 0.98     0.9969        0.9263
 ============================  ==========  ============  ==============
-
-Known issue
------------
-
-``tx32/tx_pending_strobes`` fails and is listed in
-``dv/tests/known_issues.list``. A write with no byte strobe set to a shadow
-register of a bank whose commit is pending is refused with ``PSLVERR`` by the
-model and completes without error in the lane. The datasheet states both the
-rule for pending banks and the rule for writes without strobes, and does not
-say which one applies. The other functional tests can meet the case at other
-seeds than their listed ones.
 
 Planned tests
 =============

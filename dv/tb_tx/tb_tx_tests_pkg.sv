@@ -60,6 +60,11 @@ package tb_tx_tests_pkg;
       void'($value$plusargs("SEED=%d", seed));
       tb_rand_seed(seed);
       $display("INFO    test %s, seed %0d, lane width %0d", test, seed, LANES);
+      if (env.model == null) begin
+        $display("ERROR   the transmit model did not open at width %0d", LANES);
+        $display("TEST FAILED");
+        $fatal(1, "no model");
+      end
 
       fork
         env.dog.run();
@@ -81,6 +86,9 @@ package tb_tx_tests_pkg;
         "tx_source_codes":  t_source_codes();
         "tx_pending_strobes": t_pending_strobes();
         "tx_ffe_codes":     t_ffe_codes();
+        "tx_commit_timing": t_commit_timing();
+        "tx_underflow_timing": t_underflow_timing();
+        "tx_apply_timing":  t_apply_timing();
         "tx_throughput":    t_throughput();
         "tx_latency":       t_latency();
         "tx_dac_linearity": t_dac_linearity();
@@ -209,7 +217,8 @@ package tb_tx_tests_pkg;
     endfunction
 
     // Field values are drawn near their edges, so that refused writes (source
-    // 3, seed 0) come up. A quiet access leaves the lane running as it is.
+    // 3, seed 0) come up. A quiet access only reads the control, commit and
+    // FFE shadow registers.
     task random_access(bit quiet = 0);
       int          addr;
       int unsigned data;
@@ -577,6 +586,185 @@ package tb_tx_tests_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Commit timing without the model
+    // -------------------------------------------------------------------------
+    // The pattern source repeats one vector, so the DAC shows one vector per
+    // bank state. The reset set and the identity give 16 l, and the half set
+    // (main tap 64) and the half table (-64 + 8i) each halve it.
+    task read_at(int addr, longint access, output int unsigned data);
+      while (env.cycle < access - 1) env.step();
+      if (env.cycle != access - 1) tb_log::error($sformatf("read of 0x%03h planned for a past cycle", addr));
+      env.apb.start(0, addr, 0, 0);
+      env.wait_apb();
+      data = env.apb.rdata;
+    endtask
+
+    function bit [DAC_BITS-1:0] pattern_codes(bit [63:0] pattern_bits, int scale);
+      int previous = 0;
+      bit [TDATA_W-1:0] bits;
+      for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+        bits[bit_index] = pattern_bits[bit_index % 64];
+      pattern_codes = encode(bits, 0, previous);
+      for (int position = 0; position < LANES; position++)
+        pattern_codes[8*position+:8] = 8'(int'($signed(pattern_codes[8*position+:8])) * scale / 16);
+    endfunction
+
+    task expect_vector(longint cycle, bit [DAC_BITS-1:0] codes, string what);
+      while (env.cycle <= cycle) env.step();
+      if (!env.dac_history.exists(cycle) || env.dac_history[cycle] !== codes)
+        tb_log::error($sformatf("%s: DAC vector of cycle %0d differs from the datasheet's", what, cycle));
+    endtask
+
+    task t_commit_timing();
+      bit [63:0]   pattern_bits = 64'hE4E4_E4E4_E4E4_E4E4;
+      int          half_tap[TAPS] = '{64, 0, 0, 0, 0, 0, 0, 0};
+      int          reset_tap[TAPS] = '{128, 0, 0, 0, 0, 0, 0, 0};
+      int          half_table[PD_POINTS];
+      int          identity[PD_POINTS];
+      int unsigned data;
+      longint      t;
+
+      for (int point = 0; point < PD_POINTS; point++) half_table[point] = -64 + 8 * point;
+      identity_pd(identity);
+      start(SOURCE_PATTERN, 0);
+      env.record = 1;
+      env.run(LATENCY + 4);
+      expect_vector(env.cycle - 1, pattern_codes(pattern_bits, 16), "reset set and identity");
+
+      for (int round = 0; round < 4; round++) begin
+        bit ffe_bank   = round % 2 == 0;
+        int lag        = ffe_bank ? 6 : 10;
+        bit to_half    = round < 2;
+        int scales[5]  = '{16, 8, 4, 8, 16};
+
+        // Commit in cycle t, then read the bank just before and at its copy
+        if (ffe_bank && to_half) load_ffe(0, half_tap);
+        else if (ffe_bank) load_ffe(0, reset_tap);
+        else if (to_half) load_pd(half_table);
+        else load_pd(identity);
+        env.write(REG_IRQ_STATUS, 7);
+        env.write(REG_COMMIT, ffe_bank ? COMMIT_FFE : COMMIT_PD);
+        t = env.apb.access_cycle;
+        read_at(REG_COMMIT_STATUS, t + lag, data);
+        tb_log::check((data & 3) == (ffe_bank ? 1 : 2), $sformatf("round %0d: not pending in t + %0d", round, lag));
+        read_at(ffe_bank ? REG_FFE_ACTIVE_COEF : REG_PD_ACTIVE, t + lag + 2, data);
+        tb_log::check(data == (ffe_bank ? (to_half ? 64 : 128) : (to_half ? -64 : -128)),
+                      $sformatf("round %0d: active bank 0x%08h in t + %0d", round, data, lag + 2));
+        read_at(REG_IRQ_STATUS, t + lag + 4, data);
+        tb_log::check(data == (ffe_bank ? IRQ_FFE_DONE : IRQ_PD_DONE),
+                      $sformatf("round %0d: IRQ_STATUS 0x%08h in t + %0d", round, data, lag + 4));
+
+        // The first slot with the new bank is t + 1, on the DAC in t + 15
+        expect_vector(t + LATENCY, pattern_codes(pattern_bits, scales[round]), "last vector before the commit");
+        expect_vector(t + LATENCY + 1, pattern_codes(pattern_bits, scales[round+1]), "first vector after the commit");
+        env.run(4);
+      end
+
+      // A commit pending when rst_n falls in t + 3 is copied at the end of
+      // that cycle, and its bit is set then
+      for (int round = 0; round < 2; round++) begin
+        bit ffe_bank = round == 0;
+        if (ffe_bank) load_ffe(0, half_tap);
+        else load_pd(half_table);
+        env.write(REG_IRQ_STATUS, 7);
+        env.write(REG_COMMIT, ffe_bank ? COMMIT_FFE : COMMIT_PD);
+        t = env.apb.access_cycle;
+        while (env.cycle < t + 2) env.step();
+        env.apb.start(0, REG_COMMIT_STATUS, 0, 0);
+        env.step();
+        env.rst_n = 0;
+        rst_n_pulses++;
+        env.wait_apb();
+        tb_log::check((env.apb.rdata & 3) == (ffe_bank ? 1 : 2),
+                      $sformatf("reset round %0d: not pending in the first reset cycle", round));
+        read_at(REG_IRQ_STATUS, t + 5, data);
+        tb_log::check(data == (ffe_bank ? IRQ_FFE_DONE : IRQ_PD_DONE),
+                      $sformatf("reset round %0d: IRQ_STATUS 0x%08h after the first reset cycle", round, data));
+        read_at(ffe_bank ? REG_FFE_ACTIVE_COEF : REG_PD_ACTIVE, t + 7, data);
+        tb_log::check(data == (ffe_bank ? 64 : -64), $sformatf("reset round %0d: active bank 0x%08h", round, data));
+        env.rst_n = 1;
+        env.run(LATENCY + 4);
+        expect_vector(env.cycle - 1, pattern_codes(pattern_bits, ffe_bank ? 8 : 4), "vector after the reset");
+        if (ffe_bank) continue;
+        load_ffe(0, reset_tap);
+        load_pd(identity);
+        commit(COMMIT_FFE | COMMIT_PD);
+        env.run(LATENCY + 12);
+      end
+    endtask
+
+    // A pattern write, an UPDATE.APPLY of precoding and of the stream source
+    // in cycle t each reach slot t + 1, on the DAC in t + 15
+    function bit [DAC_BITS-1:0] bits_codes(bit [TDATA_W-1:0] bits, bit precoding, int previous);
+      return encode(bits, precoding, previous);
+    endfunction
+
+    function bit [TDATA_W-1:0] pattern_vector(bit [63:0] pattern_bits);
+      for (int bit_index = 0; bit_index < TDATA_W; bit_index++)
+        pattern_vector[bit_index] = pattern_bits[bit_index % 64];
+    endfunction
+
+    task t_apply_timing();
+      bit [63:0]        old_bits;
+      bit [63:0]        new_bits;
+      bit [TDATA_W-1:0] bits;
+      int               gray[4] = '{0, 1, 3, 2};
+      int               last;
+      int unsigned      data;
+      longint           t;
+
+      start(SOURCE_PATTERN, 0);
+      env.record = 1;
+      for (int round = 0; round < 6; round++) begin
+        old_bits = {tb_rand_u32(), tb_rand_u32()};
+        new_bits = {tb_rand_u32(), tb_rand_u32()};
+        env.write(REG_PATTERN_HI, old_bits[63:32]);
+        env.write(REG_PATTERN_LO, old_bits[31:0]);
+        env.run(LATENCY + 4);
+
+        // Pattern word
+        env.write(REG_PATTERN_LO, new_bits[31:0]);
+        t = env.apb.access_cycle;
+        expect_vector(t + LATENCY, bits_codes(pattern_vector(old_bits), 0, 0), "pattern before its write");
+        expect_vector(t + LATENCY + 1,
+                      bits_codes(pattern_vector({old_bits[63:32], new_bits[31:0]}), 0, 0),
+                      "pattern after its write");
+        env.write(REG_PATTERN_LO, old_bits[31:0]);
+        env.run(LATENCY + 4);
+
+        // Precoding on, whose carry is the last symbol sent without it
+        env.write(REG_ENC_CTRL, SOURCE_PATTERN | ENC_PRECODE);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        read_at(REG_STATUS, t + 2, data);
+        tb_log::check(data[8] && data[5:4] == 2, $sformatf("STATUS 0x%08h after APPLY", data));
+        bits = pattern_vector(old_bits);
+        last = gray[bits[TDATA_W-2+:2]];
+        expect_vector(t + LATENCY, bits_codes(bits, 0, 0), "last vector without precoding");
+        expect_vector(t + LATENCY + 1, bits_codes(bits, 1, last), "first precoded vector");
+
+        // Back to the stream, off precoding, with tvalid high
+        env.write(REG_ENC_CTRL, SOURCE_STREAM);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        env.run(LATENCY + 2);
+        expect_vector(t + LATENCY + 1, bits_codes(env.beat_history[t + 1], 0, 0),
+                      "first stream vector");
+
+        // PRBS31 after another source starts from the seed
+        env.write(REG_PRBS_SEED, (tb_rand_u32() & 'h7FFF_FFFF) | 2);
+        prbs_load(env.apb.wdata);
+        env.write(REG_ENC_CTRL, SOURCE_PRBS);
+        env.write(REG_UPDATE, UPDATE_APPLY);
+        t = env.apb.access_cycle;
+        for (int bit_index = 0; bit_index < TDATA_W; bit_index++) bits[bit_index] = prbs_next();
+        expect_vector(t + LATENCY + 1, bits_codes(bits, 0, 0), "first PRBS vector after a switch");
+        set_source(SOURCE_PATTERN, 0);
+        env.run(LATENCY + 4);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
     // Registers
     // -------------------------------------------------------------------------
     function int unsigned reset_value(int word);
@@ -635,6 +823,27 @@ package tb_tx_tests_pkg;
         if (access % 2 == 0) env.read_check(addr, 0, "unmapped read", 'hFFFF_FFFF, 1);
         else env.write_check(addr, tb_rand_u32(), 1, "unmapped write", 4'(tb_rand_u32()));
       end
+
+      // Field widths, sign extension and byte strobes
+      env.write(REG_IRQ_ENABLE, 'hFFFF_FFFF);
+      env.read_check(REG_IRQ_ENABLE, 7, "IRQ_ENABLE width");
+      env.write(REG_ENC_CTRL, 'hFFFF_FFF2);
+      env.read_check(REG_ENC_CTRL, 'h12, "ENC_CTRL fields");
+      env.write(REG_PRBS_SEED, 'hFFFF_FFFF);
+      env.read_check(REG_PRBS_SEED, 'h7FFF_FFFF, "PRBS_SEED width");
+      env.write(REG_FFE_SHADOW_CURSOR, 'hFFFF_FFFF);
+      env.read_check(REG_FFE_SHADOW_CURSOR, 7, "shadow cursor width");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'h0000_0100);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FF00, "tap -256 sign-extended");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FFFF, 4'b0001);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'hFFFF_FFFF, "tap low byte written alone");
+      env.write(REG_FFE_SHADOW_COEF + 4, 'h0000_0000, 4'b0010);
+      env.read_check(REG_FFE_SHADOW_COEF + 4, 'h0000_00FF, "tap bit 8 written alone");
+      env.write(REG_PD_SHADOW + 8, 'h0000_01FF);
+      env.read_check(REG_PD_SHADOW + 8, 'hFFFF_FFFF, "breakpoint -1 sign-extended");
+      env.write(REG_PATTERN_HI, 'h1234_5678);
+      env.write(REG_PATTERN_HI, 'hABCD_EF01, 4'b1010);
+      env.read_check(REG_PATTERN_HI, 'hAB34_EF78, "pattern bytes by strobe");
 
       // Refused field values
       env.write_check(REG_ENC_CTRL, 3, 1, "source 3");
@@ -725,6 +934,71 @@ package tb_tx_tests_pkg;
         check_read(REG_STATUS, "started kept by an APPLY without a switch", 0, 2, 2);
         traffic_clear_only(20);
       end
+    endtask
+
+    // One slot v without a beat, then an APB access whose access phase falls
+    // in cycle v + offset. rst_n low from v + 1 is optional.
+    task gap_with_access(int offset, bit write, int addr, int unsigned data, bit reset_after,
+                         output int unsigned read_data);
+      longint gap = env.cycle + 1;
+      env.step();
+      env.stream.hold_low = 1;
+      if (offset == 1) env.apb.start(write, addr, data, 4'hf);
+      env.step();
+      env.stream.hold_low = 0;
+      if (reset_after) env.rst_n = 0;
+      if (offset == 2) env.apb.start(write, addr, data, 4'hf);
+      env.wait_apb();
+      if (env.apb.access_cycle != gap + offset) tb_log::error("access not in the planned cycle");
+      read_data = env.apb.rdata;
+      if (reset_after) begin
+        env.run(4);
+        env.rst_n = 1;
+      end
+      env.run(LATENCY + 4);
+    endtask
+
+    task t_underflow_timing();
+      int unsigned count;
+      int unsigned data;
+
+      start(SOURCE_STREAM, 0);
+      env.write(REG_IRQ_ENABLE, IRQ_UNDERFLOW);
+      env.run(LATENCY + 4);
+      check_read(REG_UNDERFLOWS, "no underflow with tvalid high", 0, 0);
+
+      // Visible from v + 2
+      gap_with_access(1, 0, REG_UNDERFLOWS, 0, 0, data);
+      tb_log::check(data == 0, $sformatf("UNDERFLOWS %0d in v + 1, 0 expected", data));
+      check_read(REG_UNDERFLOWS, "underflow after v + 1", 0, 1);
+      gap_with_access(2, 0, REG_UNDERFLOWS, 0, 0, data);
+      tb_log::check(data == 2, $sformatf("UNDERFLOWS %0d in v + 2, 2 expected", data));
+
+      // Counted when rst_n falls in v + 1, and the bit is set
+      env.write(REG_IRQ_STATUS, IRQ_UNDERFLOW);
+      gap_with_access(2, 0, REG_UNDERFLOWS, 0, 1, data);
+      tb_log::check(data == 3, $sformatf("UNDERFLOWS %0d in v + 2 with rst_n low from v + 1, 3 expected", data));
+      check_read(REG_IRQ_STATUS, "UNDERFLOW bit with rst_n low from v + 1", 0, IRQ_UNDERFLOW, IRQ_UNDERFLOW);
+
+      // A clear with the count in the same cycle leaves 1
+      gap_with_access(1, 1, REG_UNDERFLOW_CTRL, 1, 0, data);
+      check_read(REG_UNDERFLOWS, "clear in the cycle of the count", 0, 1);
+      gap_with_access(1, 1, REG_IRQ_STATUS, IRQ_UNDERFLOW, 0, data);
+      check_read(REG_IRQ_STATUS, "W1C in the cycle of the event", 0, IRQ_UNDERFLOW, IRQ_UNDERFLOW);
+      check_read(REG_UNDERFLOWS, "count after the W1C", 0, 2);
+
+      // presetn low in v + 1 resets the counter instead
+      env.step();
+      env.stream.hold_low = 1;
+      env.step();
+      env.stream.hold_low = 0;
+      env.presetn = 0;
+      presetn_pulses++;
+      env.run(4);
+      env.presetn = 1;
+      env.run(2);
+      check_read(REG_UNDERFLOWS, "count after presetn in v + 1", 0, 0);
+      check_read(REG_IRQ_STATUS, "status after presetn in v + 1", 0, 0);
     endtask
 
     // The accesses leave source, enable and banks alone

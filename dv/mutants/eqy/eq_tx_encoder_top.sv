@@ -44,7 +44,9 @@ module eq_tx_encoder_top
       .sym  (symbols)
   );
 
+  // Symbols of an invalid slot are shown as 0, because the FFE takes every
+  // symbol of a slot that carries no vector as level 0
   assign sym_valid = symbols.valid;
-  assign sym       = symbols.sym;
+  assign sym       = symbols.valid ? symbols.sym : '0;
 
 endmodule

@@ -20,7 +20,12 @@ opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 
 [match *]
-gold-nomatch u_encoder.terms_1
+nodefault
+gold-match /^(clk|rst_n|run|pattern|seed|slot_valid|slot_fill|slot_source|slot_precode|slot_data|sym_valid|sym)$/
+gold-match /^u_encoder\.(carry|prbs_previous|precode_1|precode_2|precode_3|u_prbs\.state)$/
+
+[collect *]
+bind sym_valid
 
 [strategy sby]
 use sby

@@ -2,13 +2,12 @@
 # m090.eqy : reset value of the first precoding term stage
 # =============================================================================
 # Both designs start from their reset state and are read through a flat-port
-# harness at width 32. The mutant does change the symbols of the slots that
-# follow a reset, but only while their valid bit is low, and the FFE takes
-# every symbol of such a slot as level 0. The harness therefore shows the
-# symbols of an invalid slot as 0. Only the ports and the registers outside
-# the term, partial sum and valid stages are matched, and sym_valid is bound
-# into the partitions that read it, so the induction sees the valid bit that
-# goes with each stage. k-induction at depth 8 covers the three stages.
+# harness at width 32. The harness shows the symbols of an invalid slot as 0,
+# because the FFE takes every symbol of such a slot as level 0, so a
+# difference there cannot reach the DAC. Only the ports and the registers
+# outside the term, partial sum and valid stages are matched, and sym_valid is
+# bound into the partitions that read it, so the induction sees the valid bit
+# that goes with each stage. k-induction at depth 8 covers the three stages.
 
 [gold]
 read_slang rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv rtl/if/dm_tx_csr_if.sv rtl/if/dm_tx_slot_if.sv rtl/if/dm_tx_sym_if.sv rtl/tx/dm_tx_prbs.sv rtl/tx/dm_tx_encoder.sv dv/mutants/eqy/eq_tx_encoder_top.sv --top eq_tx_encoder_top -G LANES=32

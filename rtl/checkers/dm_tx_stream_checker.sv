@@ -89,6 +89,11 @@ module dm_tx_stream_checker
       slot_fill |-> slot_valid && $past(run && data_mode && !s_axis_tvalid && started))
   else $error("fill vector without an underflow");
 
+  a_underflow_fills :
+  assert property (disable iff (!checking)
+      run && data_mode && !s_axis_tvalid && started && $past(data_mode) |=> slot_valid && slot_fill)
+  else $error("underflow without a fill vector");
+
   a_started_by_beat :
   assert property (disable iff (!checking) accept && data_mode |=> started);
 

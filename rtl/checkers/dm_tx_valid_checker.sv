@@ -66,6 +66,13 @@ module dm_tx_valid_checker
     end
   end
 
+  // Slot valid bits of the last cycles, bit i from i + 1 cycles back
+  logic [CODE_AT-SLOT_AT-1:0] slot_history_q;
+
+  always_ff @(posedge clk) begin
+    slot_history_q <= {slot_history_q[CODE_AT-SLOT_AT-2:0], slot_valid};
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -87,6 +94,27 @@ module dm_tx_valid_checker
   a_output_after_latency :
   assert property (disable iff (!checking) dac_code != '0 |-> streak_q == STREAK_FULL)
   else $error("DAC code before the lane had run for the full latency");
+
+  // ---------------------------------------------------------------------------
+  // Slots through the pipeline
+  // ---------------------------------------------------------------------------
+  // A slot on the slot interface leaves as codes exactly CODE_AT - SLOT_AT
+  // cycles later while the lane keeps running, and no code vector appears
+  // without its slot, so every accepted beat reaches the DAC once and in order.
+  a_slot_reaches_code :
+  assert property (disable iff (!checking)
+      slot_valid ##0 run [* (CODE_AT - SLOT_AT)] |=> code_valid)
+  else $error("slot lost between the stream input and the DAC");
+
+  a_code_from_slot :
+  assert property (disable iff (!checking) code_valid |-> slot_history_q[CODE_AT-SLOT_AT-1])
+  else $error("code vector without a slot");
+
+  a_sym_from_slot :
+  assert property (disable iff (!checking) sym_valid |-> $past(slot_valid, SYM_AT - SLOT_AT));
+
+  a_y_from_sym :
+  assert property (disable iff (!checking) y_valid |-> $past(sym_valid, Y_AT - SYM_AT));
 
   a_valid_known :
   assert property (disable iff (!checking) !$isunknown({slot_valid, sym_valid, y_valid, code_valid}));

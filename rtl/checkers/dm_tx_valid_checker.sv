@@ -100,7 +100,7 @@ module dm_tx_valid_checker
   // ---------------------------------------------------------------------------
   // A slot on the slot interface leaves as codes exactly CODE_AT - SLOT_AT
   // cycles later while the lane keeps running, and no code vector appears
-  // without its slot, so every accepted beat reaches the DAC once and in order.
+  // without its slot, so no slot is dropped or repeated on its way to the DAC.
   a_slot_reaches_code :
   assert property (disable iff (!checking)
       slot_valid ##0 run [* (CODE_AT - SLOT_AT)] |=> code_valid)

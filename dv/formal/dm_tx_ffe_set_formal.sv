@@ -50,13 +50,13 @@ module dm_tx_ffe_set_formal
   // ---------------------------------------------------------------------------
   // Inputs as the encoder gives them
   // ---------------------------------------------------------------------------
-  logic                up_q = 1'b0;
-  logic [STREAK_W-1:0] streak_q;
-  logic [  TX_CURSOR_W-1:0] tap_q;
+  logic                   up_q = 1'b0;
+  logic [   STREAK_W-1:0] streak_q;
+  logic [TX_CURSOR_W-1:0] tap_q;
 
   always_ff @(posedge clk) begin
-    up_q       <= 1'b1;
-    tap_q      <= tap;
+    up_q  <= 1'b1;
+    tap_q <= tap;
     if (!run) begin
       streak_q <= '0;
     end else if (streak_q != '1) begin
@@ -86,8 +86,6 @@ module dm_tx_ffe_set_formal
   // ---------------------------------------------------------------------------
   // Reference filter
   // ---------------------------------------------------------------------------
-  localparam int LEVELS = 3 * LANES;
-
   function automatic int level(input logic [SYM_W-1:0] symbol);
     case (symbol)
       2'd0:    return -3;
@@ -109,7 +107,7 @@ module dm_tx_ffe_set_formal
     middle_valid_q <= sym_valid;
   end
 
-  // Level of entry e of the three slots, 0 where the slot carried no vector
+  // Level of one entry of the three slots, 0 where the slot carried no vector
   function automatic int entry_level(input int entry,
                                      input logic [LANES-1:0][SYM_W-1:0] older,
                                      input logic older_valid,

@@ -52,7 +52,7 @@ module dm_tx_pd_table_formal
   logic [STREAK_W-1:0] streak_q;
 
   always_ff @(posedge clk) begin
-    up_q       <= 1'b1;
+    up_q <= 1'b1;
     if (!run) begin
       streak_q <= '0;
     end else if (streak_q != '1) begin

@@ -139,8 +139,8 @@ module dm_tx_ffe_set_formal
   endfunction
 
   // One position per proof, against the set of the cycle its slot uses,
-  // carried to the cycle y leaves. A proof of every position at once did not
-  // finish within 10 minutes, so the position is a parameter.
+  // carried to the cycle y leaves. A proof of every position at once gave no
+  // answer within minutes, so the position is a parameter set in the .sby file.
   localparam int CARRY = Y_AT - SET_AT;
 
   logic [CARRY-1:0][TX_Y_W-1:0] expected_q;

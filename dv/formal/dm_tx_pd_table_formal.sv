@@ -99,8 +99,8 @@ module dm_tx_pd_table_formal
   endfunction
 
   // One position per proof, against the table of the cycle its y arrives. A
-  // proof of every position at once did not finish within 10 minutes, so the
-  // position is a parameter.
+  // proof of every position at once gave no answer within minutes, so the
+  // position is a parameter set in the .sby file.
   logic [CARRY-1:0][DAC_W-1:0] expected_q;
 
   always_ff @(posedge clk) begin

@@ -440,6 +440,11 @@ Cover point                     Checker     Case
 ``c_monitor_saturation``        monitor     Monitor counter at its limit
 ``c_rst_n_alone``               cdr         ``rst_n`` asserted alone under traffic
 ``c_presetn_alone``             cdr         ``presetn`` asserted alone under traffic
+``c_tx_underflow``              tx stream   Underflow counted after the stream started
+``c_tx_gap_before_start``       tx stream   Data-mode slot without a beat before the stream started
+``c_tx_source_switch``          tx stream   Applied source changed while the lane runs
+``c_tx_commit``                 tx commit   Commit of a shadow bank accepted
+``c_tx_commit_at_reset``        tx commit   Commit pending in a cycle with ``rst_n`` low
 ==============================  ==========  ==============================================================
 
 Netlist checks

@@ -83,4 +83,13 @@ module dm_tx_commit_checker #(
   a_active_known :
   assert property (disable iff (!checking) !$isunknown({pending, done, active}));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_tx_commit :
+  cover property (disable iff (!checking) commit);
+
+  c_tx_commit_at_reset :
+  cover property (disable iff (!checking) pending && !rst_n);
+
 endmodule

@@ -100,4 +100,17 @@ module dm_tx_stream_checker
   a_stopped_not_started :
   assert property (disable iff (!checking) !run |=> !started);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_tx_underflow :
+  cover property (disable iff (!checking) underflow);
+
+  c_tx_gap_before_start :
+  cover property (disable iff (!checking)
+                  run && source == TX_SOURCE_STREAM && !s_axis_tvalid && !started);
+
+  c_tx_source_switch :
+  cover property (disable iff (!checking) run && $past(run) && source != $past(source));
+
 endmodule

@@ -610,7 +610,11 @@ sign-error bias. At an update in cycle ``c`` made in MLSE mode, not in the
 first cycle of MLSE mode, with ``ADAPT_CTRL.ALPHA_EN`` 1 in cycle ``c`` and
 ``p`` at least 2, the engine takes the error sign ``s'`` of position
 ``p - 1`` from ``y[p-1]``, ``a' = sym[p-1]`` and ``a'' = sym[p-2]`` with the
-same ``L`` and ``alpha``, and decides the step ``d = -s s'``. At the edge
+same ``L`` and ``alpha``, and decides the step ``d = -s s'``, provided the
+late tap's vector was decided by the MLSE. The late tap still carries slicer
+decisions for about 60 cycles after the path move, and the slicer cannot
+decide a 1+alphaD output, so ``alpha`` keeps the ``ADAPT_INIT.ALPHA`` it was
+loaded with until the first MLSE vector arrives. At the edge
 ending cycle ``c + 1``, with ``M = 2**(8 - MU_TARGET)`` of cycle ``c + 1``,
 ``AA = clamp(AA + d M)``, limited to 0 to ``2**16 - 1``. A load of ``AA``
 (see Target) wins over the step, and a step decided in cycle ``c`` is taken
@@ -645,6 +649,30 @@ double-precision design, and the bit-true model at width 32 shows about
 1.35 times the BER of ``alpha`` held near 0.64 with the taps and level
 table still adapting (measured in release 1.0 with the earlier form of
 ``make alpha-model``).
+
+Acquisition gear
+~~~~~~~~~~~~~~~~
+
+At MLSE enable the taps, ``L`` and ``alpha`` still have to find the 1+alphaD
+target, so the engine starts MLSE mode with larger steps. A gear counter is
+loaded with ``256 * GEAR_TIME`` at the edge ending the first cycle of MLSE
+mode when the engine owns the shadow bank, and counts down by one at every
+edge after that until it reaches 0. Slicer mode and ``rst_n`` clear it. In
+every cycle in which it is above 0 (the acquisition gear) the engine uses
+``max(MU - GEAR_MU, 0)`` in place of ``MU`` and
+``max(MU_TARGET' - GEAR_TARGET, 0)`` in place of ``MU_TARGET'``, where
+``MU_TARGET'`` is ``MU_TARGET`` limited to 8. This applies to every use of
+the two steps above, the pull of tap ``C + 1`` included. The gear is shown
+to the sequencer, which declares lock only after it has passed, and to the
+level estimator as ``acquire``. Under host ownership the counter is not
+loaded, and ``GEAR_TIME`` at 0 turns the gear off.
+
+The reset values were chosen from single long-profile runs of the bit-true
+model in closed loop (``build/model/run_loops``). With ``GEAR_TARGET`` at 4
+``alpha`` stalled near 0.2 and the lane relocked, and with ``GEAR_TARGET`` at
+3 and no tap gear the lock test failed when the gear ended. A gear of 16,384
+cycles drove ``alpha`` to its clamp at 255/256, because the error-sign
+criterion rests above the ``alpha`` of lowest BER.
 
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles
@@ -757,7 +785,9 @@ The transitions are taken at the edge ending the cycle named.
   one relocks.
 - MLSE enable fills for 64 cycles (timer 0 to 63) and then moves the path,
   and the timer restarts. It ends with the ``MLSE``-th window after the
-  move. A good last window goes to locked, and a bad one relocks.
+  move, or with the first window that ends after it while the adaptation
+  engine is in its acquisition gear has passed. A good last window goes to
+  locked, and a bad one relocks.
 - Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
   ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
   0 counts as bad.
@@ -1412,6 +1442,9 @@ ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapt
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
 ADAPT_CTRL         11:8     MU_TARGET        RW      6           Target step ``2**-MU_TARGET``, 0 to 8
 ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15
+ADAPT_CTRL         19:16    GEAR_MU          RW      2           Taken off ``MU`` in the acquisition gear
+ADAPT_CTRL         23:20    GEAR_TARGET      RW      3           Taken off ``MU_TARGET`` in the acquisition gear
+ADAPT_CTRL         31:24    GEAR_TIME        RW      40          Acquisition gear length in units of 256 cycles
 ADAPT_INIT         8:0      SCALE            RW      64          Initial ``L``
 ADAPT_INIT         23:16    ALPHA            RW      0           ``alpha`` at MLSE enable, 256 is 1.0
 ADAPT_TARGET       8:0      SCALE            RO      64          ``L``

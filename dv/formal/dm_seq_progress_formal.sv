@@ -82,6 +82,7 @@ module dm_seq_progress_formal
   assign loop_csr.relock_cmd = relock_cmd;
   assign target.scale       = scale;
   assign target.alpha       = '0;
+  assign target.acquire     = 1'b0;
   assign coef.owner         = owner;
   assign coef.commit_done   = 1'b0;
   assign coef.commit_src    = COMMIT_NONE;

@@ -244,6 +244,7 @@ int      dm_bt_cdr_freq(const dm_bt_t *m);
 int      dm_bt_target_scale(const dm_bt_t *m);
 int      dm_bt_target_alpha(const dm_bt_t *m);
 uint32_t dm_bt_adapt_updates(const dm_bt_t *m);
+int      dm_bt_adapt_acquire(const dm_bt_t *m);
 int32_t  dm_bt_adapt_acc(const dm_bt_t *m, int tap);
 int      dm_bt_adapt_cursor(const dm_bt_t *m);
 

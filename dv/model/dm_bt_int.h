@@ -22,6 +22,9 @@
 #define BT_ADAPT_MU            DM_ADAPT_CTRL_MU_LSB, DM_ADAPT_CTRL_MU_MASK
 #define BT_ADAPT_MU_TARGET     DM_ADAPT_CTRL_MU_TARGET_LSB, DM_ADAPT_CTRL_MU_TARGET_MASK
 #define BT_ADAPT_COMMIT_LOG2   DM_ADAPT_CTRL_COMMIT_LOG2_LSB, DM_ADAPT_CTRL_COMMIT_LOG2_MASK
+#define BT_ADAPT_GEAR_MU       DM_ADAPT_CTRL_GEAR_MU_LSB, DM_ADAPT_CTRL_GEAR_MU_MASK
+#define BT_ADAPT_GEAR_TARGET   DM_ADAPT_CTRL_GEAR_TARGET_LSB, DM_ADAPT_CTRL_GEAR_TARGET_MASK
+#define BT_ADAPT_GEAR_TIME     DM_ADAPT_CTRL_GEAR_TIME_LSB, DM_ADAPT_CTRL_GEAR_TIME_MASK
 #define BT_INIT_SCALE          DM_ADAPT_SCALE_LSB, DM_ADAPT_SCALE_MASK
 #define BT_INIT_ALPHA          DM_ADAPT_ALPHA_LSB, DM_ADAPT_ALPHA_MASK
 #define BT_SEQ_AUTO            0, DM_SEQ_CTRL_AUTO
@@ -280,6 +283,7 @@ typedef struct {
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge
+  int      gear_count;              // cycles left at the acquisition step
   uint32_t updates;
   int      position;
   uint8_t  position_of[LOOP_RING];

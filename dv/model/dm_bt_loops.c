@@ -301,6 +301,14 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   int mu_target = BT_FIELD(r->adapt_ctrl, BT_ADAPT_MU_TARGET);
   int commit_log2 = BT_FIELD(r->adapt_ctrl, BT_ADAPT_COMMIT_LOG2);
   if (mu_target > 8) mu_target = 8;
+
+  // acquisition gear, each shift taken off its step down to 0
+  if (l->gear_count) {
+    int gear_mu = BT_FIELD(r->adapt_ctrl, BT_ADAPT_GEAR_MU);
+    int gear_target = BT_FIELD(r->adapt_ctrl, BT_ADAPT_GEAR_TARGET);
+    mu = mu > gear_mu ? mu - gear_mu : 0;
+    mu_target = mu_target > gear_target ? mu_target - gear_target : 0;
+  }
   if (commit_log2 < 6) commit_log2 = 6;
 
   adapt_capture(m, m->cycle - 5);
@@ -361,7 +369,8 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
 
     // alpha from the error signs at p - 1 and p, which are uncorrelated on
     // the right target
-    if (l->mlse_mode && l->mlse_mode_prev && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && p >= 2) {
+    if (l->mlse_mode && l->mlse_mode_prev && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && p >= 2 &&
+        late->mlse) {
       int target_prev = dm_bt_adapt_target(scale, alpha, a_prev, late->sym[p - 2]);
       l->alpha_step = -s * sign_of(late->y[p - 1] - target_prev);
     }
@@ -417,7 +426,7 @@ static void seq_relock(bt_loops_t *l, int cause) {
   l->relock_irq = 1;
 }
 
-static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
+static void seq_edge(dm_bt_t *m, int los, int prbs_lock, int acquire) {
   bt_loops_t *l = &m->loop;
   const bt_loop_regs_t *r = &l->seen;
   int state = l->state;
@@ -520,7 +529,7 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock) {
           }
           break;
         }
-        if (!window_end || ++l->windows < mlse_windows) break;
+        if (!window_end || ++l->windows < mlse_windows || acquire) break;
         if (good) {
           seq_enter(l, DM_STATE_LOCKED);
           l->via_mlse = 1;
@@ -670,7 +679,16 @@ void bt_loops_edge(dm_bt_t *m) {
 
   adapt_edge(m, late, scale, alpha);
   cdr_edge(m, det);
-  seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0);
+  seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0,
+           l->gear_count != 0);
+
+  // gear count, loaded in the first cycle of MLSE mode under adaptation ownership
+  if (!m->rst_n || !l->mlse_mode)
+    l->gear_count = 0;
+  else if (!l->mlse_mode_prev && m->owner_eff == 1)
+    l->gear_count = 256 * BT_FIELD(l->seen.adapt_ctrl, BT_ADAPT_GEAR_TIME);
+  else if (l->gear_count)
+    l->gear_count--;
 
   // a cycle with rst_n low counts as slicer mode, so AA reloads after it
   l->rst_prev = m->rst_n;
@@ -717,6 +735,8 @@ int dm_bt_target_scale(const dm_bt_t *m) { return m->loop.scale_acc >> 8; }
 int dm_bt_target_alpha(const dm_bt_t *m) { return m->loop.alpha_acc >> 8; }
 
 uint32_t dm_bt_adapt_updates(const dm_bt_t *m) { return m->loop.updates; }
+
+int dm_bt_adapt_acquire(const dm_bt_t *m) { return m->loop.gear_count != 0; }
 
 int32_t dm_bt_adapt_acc(const dm_bt_t *m, int tap) { return m->loop.acc[tap & (DM_BT_TAPS - 1)]; }
 

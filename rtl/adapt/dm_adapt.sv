@@ -69,6 +69,46 @@ module dm_adapt
   assign update = running && late_tap.valid && quiet;
 
   // ---------------------------------------------------------------------------
+  // Acquisition gear
+  // ---------------------------------------------------------------------------
+  localparam int GEAR_COUNT_W = ADAPT_GEAR_W + ADAPT_GEAR_UNIT;
+
+  logic                    mode_q;
+  logic [GEAR_COUNT_W-1:0] gear_count_q;
+  logic                    gear;
+  logic [  ADAPT_MU_W-1:0] mu_fast;
+  logic [  ADAPT_MU_W-1:0] mu_target_fast;
+  logic [  ADAPT_MU_W-1:0] mu;
+  logic [  ADAPT_MU_W-1:0] mu_target;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_q <= 1'b0;
+    end else begin
+      mode_q <= seq.mlse_mode;
+    end
+  end
+
+  // Loaded in the first cycle of MLSE mode under adaptation ownership only, so
+  // a host-owned lane never holds the sequencer back
+  always_ff @(posedge clk) begin
+    if (!rst_n || !seq.mlse_mode) begin
+      gear_count_q <= '0;
+    end else if (!mode_q && coef.owner == OWNER_ADAPT) begin
+      gear_count_q <= {cfg.gear_time, {ADAPT_GEAR_UNIT{1'b0}}};
+    end else if (gear) begin
+      gear_count_q <= gear_count_q - 1'b1;
+    end
+  end
+
+  assign gear           = gear_count_q != '0;
+  assign mu_fast        = (cfg.mu > cfg.gear_mu) ? cfg.mu - cfg.gear_mu : '0;
+  assign mu_target_fast = (cfg.mu_target > cfg.gear_target) ? cfg.mu_target - cfg.gear_target : '0;
+  assign mu             = gear ? mu_fast : cfg.mu;
+  assign mu_target      = gear ? mu_target_fast : cfg.mu_target;
+  assign target.acquire = gear;
+
+  // ---------------------------------------------------------------------------
   // Window capture
   // ---------------------------------------------------------------------------
   logic [POSITION_W-1:0]               capture_position_q;
@@ -188,8 +228,9 @@ module dm_adapt
       .acq_start   (seq.acq_start),
       .mlse_mode   (seq.mlse_mode),
       .update      (update),
+      .late_mlse   (late_tap.mlse),
       .alpha_en    (cfg.alpha_en),
-      .mu_target   (cfg.mu_target),
+      .mu_target   (mu_target),
       .init_scale  (cfg.init_scale),
       .init_alpha  (cfg.init_alpha),
       .error_pos   (error_pos),
@@ -273,7 +314,7 @@ module dm_adapt
       .update    (update),
       .error_pos (error_pos),
       .error_neg (error_neg),
-      .mu        (cfg.mu),
+      .mu        (mu),
       .pull_up   (pull_up),
       .pull_down (pull_down),
       .pull_shift(pull_shift),
@@ -318,7 +359,6 @@ module dm_adapt
     coef.commit_done,
     coef.commit_src,
     coef.adapt_cancel,
-    late_tap.mlse,
     late_tap.rel,
     late_select_q[0]
   };

@@ -10,6 +10,7 @@ module dm_adapt_target
     input  logic                       acq_start,
     input  logic                       mlse_mode,
     input  logic                       update,
+    input  logic                       late_mlse,
     input  logic                       alpha_en,
     input  logic [     ADAPT_MU_W-1:0] mu_target,
     input  logic [        SCALE_W-1:0] init_scale,
@@ -102,7 +103,9 @@ module dm_adapt_target
   logic scale_rise;
   logic scale_fall;
 
-  assign alpha_decide = update && mlse_mode && !first_mlse && alpha_en && prior_valid;
+  // alpha moves on MLSE decisions only. The late tap still carries slicer
+  // decisions for about 60 cycles after the path move.
+  assign alpha_decide = update && mlse_mode && !first_mlse && alpha_en && prior_valid && late_mlse;
   assign alpha_moving = rst_n && mlse_mode && !first_mlse;
 
   always_ff @(posedge clk) begin

@@ -18,7 +18,7 @@ bind dm_adapt dm_adapt_checker #(
     .adapt_commit(coef.adapt_commit),
     .acq_start   (seq.acq_start),
     .mlse_mode   (seq.mlse_mode),
-    .mu_target   (cfg.mu_target),
+    .mu_target   (mu_target),
     .init_scale  (cfg.init_scale),
     .init_alpha  (cfg.init_alpha),
     .scale_acc   (u_target.scale_acc_q),

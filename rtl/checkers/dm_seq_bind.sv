@@ -8,6 +8,7 @@ bind dm_seq dm_seq_checker u_seq_checker (
     .lane_en     (csr.lane_en),
     .los         (csr.los),
     .cfg         (loop_csr.seq_cfg),
+    .gear_time   (loop_csr.adapt_cfg.gear_time),
     .relock_cmd  (loop_csr.relock_cmd),
     .state       (seq.state),
     .active      (seq.active),

@@ -10,6 +10,7 @@ module dm_seq_checker
     input logic                           lane_en,
     input logic                           los,
     input seq_cfg_t                       cfg,
+    input logic          [ADAPT_GEAR_W-1:0] gear_time,
     input logic                           relock_cmd,
     input seq_state_e                     state,
     input logic                           active,
@@ -153,7 +154,8 @@ module dm_seq_checker
       end
       SEQ_PHASE_LOCK:  bound = one_if_zero(cfg.phase_timeout) * window;
       SEQ_TRAIN:       bound = one_if_zero(cfg.train) * window;
-      SEQ_MLSE_ENABLE: bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window;
+      SEQ_MLSE_ENABLE: bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
+                               (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
       default:         bound = '1;
     endcase
   end

@@ -7,9 +7,10 @@ interface dm_target_if;
   import dm_pkg::*;
 
   logic [SCALE_W-1:0]  scale;  // L, integer part of LA
-  logic [ALPHA_W-1:0]  alpha;  // integer part of AA, 256 is 1.0
+  logic [ALPHA_W-1:0]  alpha;    // integer part of AA, 256 is 1.0
+  logic                acquire;  // acquisition gear, larger steps
 
-  modport adapt(output scale, output alpha);
-  modport unit(input scale, input alpha);
+  modport adapt(output scale, output alpha, output acquire);
+  modport unit(input scale, input alpha, input acquire);
 
 endinterface

@@ -126,6 +126,8 @@ package dm_pkg;
   localparam int ADAPT_UPDATE_AT   = 60;                    // update of v in cycle v + 60
   localparam int ADAPT_WRITE_LAST  = TAPS;                  // m = 32 writes the cursor
   localparam int ADAPT_COMMIT_AT   = TAPS + 1;              // m = 33 requests the commit
+  localparam int ADAPT_GEAR_W      = 8;                     // GEAR_TIME, in units of 256 cycles
+  localparam int ADAPT_GEAR_UNIT   = 8;                     // log2 of that unit
 
   typedef struct packed {
     logic                       freeze;
@@ -133,6 +135,9 @@ package dm_pkg;
     logic [ADAPT_MU_W-1:0]      mu;
     logic [ADAPT_MU_W-1:0]      mu_target;
     logic [ADAPT_LOG2_W-1:0]    commit_log2;
+    logic [ADAPT_MU_W-1:0]      gear_mu;
+    logic [ADAPT_MU_W-1:0]      gear_target;
+    logic [ADAPT_GEAR_W-1:0]    gear_time;
     logic [SCALE_W-1:0]         init_scale;
     logic [ALPHA_W-1:0]         init_alpha;
   } adapt_cfg_t;

@@ -70,6 +70,9 @@ module dm_regs_loops
     word[ADAPT_CTRL][ADAPT_MU_LSB+:ADAPT_MU_W] = adapt_q.mu;
     word[ADAPT_CTRL][ADAPT_MU_TARGET_LSB+:ADAPT_MU_W] = adapt_q.mu_target;
     word[ADAPT_CTRL][ADAPT_COMMIT_LSB+:ADAPT_LOG2_W] = adapt_q.commit_log2;
+    word[ADAPT_CTRL][ADAPT_GEAR_MU_LSB+:ADAPT_MU_W] = adapt_q.gear_mu;
+    word[ADAPT_CTRL][ADAPT_GEAR_TARGET_LSB+:ADAPT_MU_W] = adapt_q.gear_target;
+    word[ADAPT_CTRL][ADAPT_GEAR_TIME_LSB+:ADAPT_GEAR_W] = adapt_q.gear_time;
     word[ADAPT_INIT][ADAPT_SCALE_LSB+:SCALE_W] = adapt_q.init_scale;
     word[ADAPT_INIT][ADAPT_ALPHA_LSB+:ALPHA_W] = adapt_q.init_alpha;
     word[ADAPT_TARGET][ADAPT_SCALE_LSB+:SCALE_W] = target.scale;
@@ -138,6 +141,9 @@ module dm_regs_loops
         adapt_q.mu          <= word_next[ADAPT_CTRL][ADAPT_MU_LSB+:ADAPT_MU_W];
         adapt_q.mu_target   <= word_next[ADAPT_CTRL][ADAPT_MU_TARGET_LSB+:ADAPT_MU_W];
         adapt_q.commit_log2 <= word_next[ADAPT_CTRL][ADAPT_COMMIT_LSB+:ADAPT_LOG2_W];
+        adapt_q.gear_mu     <= word_next[ADAPT_CTRL][ADAPT_GEAR_MU_LSB+:ADAPT_MU_W];
+        adapt_q.gear_target <= word_next[ADAPT_CTRL][ADAPT_GEAR_TARGET_LSB+:ADAPT_MU_W];
+        adapt_q.gear_time   <= word_next[ADAPT_CTRL][ADAPT_GEAR_TIME_LSB+:ADAPT_GEAR_W];
       end
 
       if (write[ADAPT_INIT]) begin

@@ -461,6 +461,9 @@ package dm_regs_pkg;
   localparam int ADAPT_MU_LSB = 4;
   localparam int ADAPT_MU_TARGET_LSB = 8;
   localparam int ADAPT_COMMIT_LSB = 12;
+  localparam int ADAPT_GEAR_MU_LSB = 16;
+  localparam int ADAPT_GEAR_TARGET_LSB = 20;
+  localparam int ADAPT_GEAR_TIME_LSB = 24;
   localparam int ADAPT_SCALE_LSB = 0;
   localparam int ADAPT_ALPHA_LSB = 16;
 
@@ -595,6 +598,9 @@ package dm_regs_pkg;
       mu: 4'd12,
       mu_target: 4'd6,
       commit_log2: 4'd8,
+      gear_mu: 4'd2,
+      gear_target: 4'd3,
+      gear_time: 8'd40,
       init_scale: 9'd64,
       init_alpha: 8'd0
   };

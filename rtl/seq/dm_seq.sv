@@ -243,7 +243,7 @@ module dm_seq
         SEQ_MLSE_ENABLE: begin
           if (!moved_q) begin
             next.move = timer_q == FILL_LAST;
-          end else if (window_end && mlse_done) begin
+          end else if (window_end && mlse_done && !target.acquire) begin
             if (bad) begin
               next.relock = 1'b1;
               next.cause  = CAUSE_TIMEOUT;

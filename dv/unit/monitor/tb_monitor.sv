@@ -456,6 +456,7 @@ module tb_monitor #(
     los_event       = in_los;
     target.scale    = SCALE_W'(in_scale);
     target.alpha    = ALPHA_W'(in_alpha);
+    target.acquire  = 1'b0;
     csr.hist_cfg    = in_cfg;
     csr.snr_log2    = SNR_LOG2_W'(in_snr_log2);
     csr.hist_start  = in_start;

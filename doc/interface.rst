@@ -667,12 +667,14 @@ to the sequencer, which declares lock only after it has passed, and to the
 level estimator as ``acquire``. Under host ownership the counter is not
 loaded, and ``GEAR_TIME`` at 0 turns the gear off.
 
-The reset values were chosen from single long-profile runs of the bit-true
-model in closed loop (``build/model/run_loops``). With ``GEAR_TARGET`` at 4
-``alpha`` stalled near 0.2 and the lane relocked, and with ``GEAR_TARGET`` at
-3 and no tap gear the lock test failed when the gear ended. A gear of 16,384
-cycles drove ``alpha`` to its clamp at 255/256, because the error-sign
-criterion rests above the ``alpha`` of lowest BER.
+The reset values were chosen with the bit-true model in closed loop on the
+long profile (``build/model/run_loops``, single runs and sweeps of 34 runs).
+With ``GEAR_TARGET`` or ``GEAR_MU`` at 4 ``alpha`` stalled below 0.25 and the
+lane relocked or did not lock. With ``GEAR_MU`` at 2 or less ``alpha`` ended
+the gear above 0.7 and kept rising toward the clamp at 255/256, and with
+``GEAR_MU`` at 3 it ended near 0.62, close to the ``alpha`` of lowest BER. A
+gear of 12,288 cycles left 3 of 34 long-profile runs at a BER after lock
+above 1e-3, and 14,336 cycles left none.
 
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles
@@ -1442,9 +1444,9 @@ ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapt
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
 ADAPT_CTRL         11:8     MU_TARGET        RW      6           Target step ``2**-MU_TARGET``, 0 to 8
 ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15
-ADAPT_CTRL         19:16    GEAR_MU          RW      2           Taken off ``MU`` in the acquisition gear
+ADAPT_CTRL         19:16    GEAR_MU          RW      3           Taken off ``MU`` in the acquisition gear
 ADAPT_CTRL         23:20    GEAR_TARGET      RW      3           Taken off ``MU_TARGET`` in the acquisition gear
-ADAPT_CTRL         31:24    GEAR_TIME        RW      40          Acquisition gear length in units of 256 cycles
+ADAPT_CTRL         31:24    GEAR_TIME        RW      56          Acquisition gear length in units of 256 cycles
 ADAPT_INIT         8:0      SCALE            RW      64          Initial ``L``
 ADAPT_INIT         23:16    ALPHA            RW      0           ``alpha`` at MLSE enable, 256 is 1.0
 ADAPT_TARGET       8:0      SCALE            RO      64          ``L``

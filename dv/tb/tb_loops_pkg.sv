@@ -48,7 +48,7 @@ package tb_loops_pkg;
   // Reset values of the field table
   localparam int unsigned RESET_CDR_CTRL    = 32'h0000_2020;
   localparam int unsigned RESET_CDR_GAIN    = 32'h0d05_0902;
-  localparam int unsigned RESET_ADAPT_CTRL  = 32'h2832_86c2;
+  localparam int unsigned RESET_ADAPT_CTRL  = 32'h3833_86c2;
   localparam int unsigned RESET_ADAPT_INIT  = 32'h0000_0040;
   localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_0002;
   localparam int unsigned RESET_SEQ_LOCK    = 32'h04cd_1008;

@@ -598,9 +598,9 @@ package dm_regs_pkg;
       mu: 4'd12,
       mu_target: 4'd6,
       commit_log2: 4'd8,
-      gear_mu: 4'd2,
+      gear_mu: 4'd3,
       gear_target: 4'd3,
-      gear_time: 8'd40,
+      gear_time: 8'd56,
       init_scale: 9'd64,
       init_alpha: 8'd0
   };

@@ -221,6 +221,13 @@ pull adds no adder to the late paths of the other taps. The shadow bank is
 written one word per cycle from the rounded accumulators, followed by the
 commit request.
 
+The acquisition gear is a 16-bit down-counter loaded at the start of MLSE
+mode. Its nonzero flag is a register, and the geared step sizes are chosen
+by a 4-bit multiplexer between ``MU`` and ``MU - GEAR_MU`` (and likewise for
+``MU_TARGET``), both formed from register fields, so the gear adds one
+multiplexer level ahead of the step shifters. The flag also reaches the
+sequencer, which holds the lock decision of MLSE enable until it falls.
+
 Link sequencer
 --------------
 

@@ -786,10 +786,10 @@ The transitions are taken at the edge ending the cycle named.
   MLSE enable when ``SEQ_CTRL.MLSE`` is 1 and to locked otherwise, and a bad
   one relocks.
 - MLSE enable fills for 64 cycles (timer 0 to 63) and then moves the path,
-  and the timer restarts. It ends with the ``MLSE``-th window after the
-  move, or with the first window that ends after it while the adaptation
-  engine is in its acquisition gear has passed. A good last window goes to
-  locked, and a bad one relocks.
+  and the timer restarts. It ends with the first window from the
+  ``MLSE``-th after the move on that ends in a cycle in which the adaptation
+  engine is not in its acquisition gear. A good last window goes to locked,
+  and a bad one relocks.
 - Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
   ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
   0 counts as bad.

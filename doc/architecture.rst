@@ -228,6 +228,14 @@ by a 4-bit multiplexer between ``MU`` and ``MU - GEAR_MU`` (and likewise for
 multiplexer level ahead of the step shifters. The flag also reaches the
 sequencer, which holds the lock decision of MLSE enable until it falls.
 
+The alpha dither is a phase register with a 12-bit timer and two 18-bit
+counts. The low-margin flags of positions 0 to 31 of the late tap are
+registered ahead of their popcount, as in the lock test. The dither issues
+its steps through the same registered step request as the error-sign
+criterion, with a registered ramp flag that selects a step of one integer
+LSB of ``alpha`` and the matching pull shift, so every step stays within the
+nine product candidates.
+
 Link sequencer
 --------------
 

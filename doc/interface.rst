@@ -676,6 +676,55 @@ the gear above 0.7 and kept rising toward the clamp at 255/256, and with
 gear of 12,288 cycles left 3 of 34 long-profile runs at a BER after lock
 above 1e-3, and 14,336 cycles left none.
 
+Alpha dither
+~~~~~~~~~~~~
+
+The error-sign criterion for ``alpha`` rests where the FFE output error is
+uncorrelated, which is not the ``alpha`` of lowest BER, and the gap differs
+between channels. With ``ADAPT_CTRL.DITHER`` at 1, ``alpha`` instead follows
+the rate of low-margin MLSE decisions, which has its minimum close to the
+BER minimum on every profile. The dither runs in every cycle in which the
+engine is running, the lane is in MLSE mode and not in its first cycle of
+it, ``ALPHA_EN`` is 1 and the acquisition gear is not active. In those
+cycles the error-sign step of ``alpha`` is not taken. The gear keeps the
+error-sign criterion, so it brings ``alpha`` close before the dither takes
+over.
+
+The dither is a sequence of phases, each a fixed number of cycles, counted
+from 0 in a timer. The phase and the timer return to idle in every cycle in
+which the dither does not run.
+
+=========  ===========  =====================================================
+Phase      Cycles       Action in each cycle
+=========  ===========  =====================================================
+Idle       1            None
+First      8            ``AA`` step up by 256
+Settle +   256          High count cleared
+Count +    4,096        Low-margin flags added to the high count
+Ramp down  16           ``AA`` step down by 256
+Settle -   256          Low count cleared
+Count -    4,096        Low-margin flags added to the low count
+Ramp up    16           ``AA`` step up by 256, then back to settle +
+=========  ===========  =====================================================
+
+``alpha`` so spends the counts at its centre plus and minus 8/256. In the
+last cycle of count -, a high count below the low count decides a step up
+and a low count below the high count a step down, each of ``M`` as for the
+error-sign criterion. The flags added in cycle ``c`` are those of positions
+0 to 31 of the late tap in cycle ``c - 1`` whose ``rel`` is 0, counted only
+for a valid vector decided by the MLSE. Every step, ramp or decision, is
+decided in cycle ``c`` and taken at the edge ending cycle ``c + 1`` like an
+error-sign step, with the clamp of ``AA`` and the pull of tap ``C + 1``, so a
+ramp step pulls by the main tap times 256. Note that a ramp cut short by the
+clamp, or a dither stopped between its ramps, leaves the offset in ``AA``.
+
+In the bit-true model at full width on the long profile (seed 1, no clock
+offset, 250,000 cycles, the BER counted from 100,000 cycles after lock) the
+dither rests with its centre near 0.65 and gives a BER of 3.6e-4, against
+``alpha`` 0.83 and 5.2e-4 with the error-sign criterion
+(``build/model/run_loops``). Its offset costs BER in the first 2x10^6 bits
+after lock, so ``DITHER`` is 0 at reset.
+
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles
 after lock lowers the jittery-profile BER from 1.58e-4 to 1.27e-4 and raises
@@ -1441,6 +1490,7 @@ CDR_FREQ           15:0     FREQ             RO      0           Signed ``F``, 2
 CDR_PHASE          18:0     PHASE            RO      0           ``PH``, code in bits 18:12
 ADAPT_CTRL         0        FREEZE           RW      0           Updates and commits stopped
 ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapts in MLSE mode
+ADAPT_CTRL         2        DITHER           RW      0           ``alpha`` follows the low-margin dither after the gear
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
 ADAPT_CTRL         11:8     MU_TARGET        RW      6           Target step ``2**-MU_TARGET``, 0 to 8
 ADAPT_CTRL         15:12    COMMIT_LOG2      RW      8           Commit every ``2**COMMIT_LOG2`` cycles, 6 to 15

@@ -254,6 +254,7 @@
 
 #define DM_ADAPT_CTRL_FREEZE            (1u << 0)
 #define DM_ADAPT_CTRL_ALPHA_EN          (1u << 1)
+#define DM_ADAPT_CTRL_DITHER            (1u << 2)
 #define DM_ADAPT_CTRL_MU_LSB            4
 #define DM_ADAPT_CTRL_MU_MASK           0x000000F0u
 #define DM_ADAPT_CTRL_MU_TARGET_LSB     8
@@ -266,7 +267,7 @@
 #define DM_ADAPT_CTRL_GEAR_TARGET_MASK  0x00F00000u
 #define DM_ADAPT_CTRL_GEAR_TIME_LSB     24
 #define DM_ADAPT_CTRL_GEAR_TIME_MASK    0xFF000000u
-#define DM_ADAPT_CTRL_MASK              0xFFFFFFF3u
+#define DM_ADAPT_CTRL_MASK              0xFFFFFFF7u
 
 /* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0 */
 #define DM_ADAPT_SCALE_LSB          0

@@ -19,6 +19,7 @@
 #define BT_CDR_KI_TRK          DM_CDR_GAIN_KI_TRK_LSB, DM_CDR_GAIN_KI_TRK_MASK
 #define BT_ADAPT_FREEZE        0, DM_ADAPT_CTRL_FREEZE
 #define BT_ADAPT_ALPHA_EN      1, DM_ADAPT_CTRL_ALPHA_EN
+#define BT_ADAPT_DITHER        2, DM_ADAPT_CTRL_DITHER
 #define BT_ADAPT_MU            DM_ADAPT_CTRL_MU_LSB, DM_ADAPT_CTRL_MU_MASK
 #define BT_ADAPT_MU_TARGET     DM_ADAPT_CTRL_MU_TARGET_LSB, DM_ADAPT_CTRL_MU_TARGET_MASK
 #define BT_ADAPT_COMMIT_LOG2   DM_ADAPT_CTRL_COMMIT_LOG2_LSB, DM_ADAPT_CTRL_COMMIT_LOG2_MASK
@@ -86,6 +87,10 @@
 #define DRIFT_LIMIT    (1 << 19)             // P is limited to +-2**19 for the lock test
 #define ADAPT_HOLD     64                    // cycles without updates after a reload
 #define MLSE_FILL      64                    // cycles from MLSE on to the path move
+#define DITHER_RAMP    8                     // alpha offset of the dither, in alpha LSB
+#define DITHER_SETTLE  256                   // cycles before a count
+#define DITHER_COUNT   4096                  // cycles of a count
+#define DITHER_POSITIONS 32                  // positions counted per vector
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -284,6 +289,12 @@ typedef struct {
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge
   int      gear_count;              // cycles left at the acquisition step
+  int      alpha_ramp;              // the AA step decided in the last cycle is a dither ramp
+  int      dither_phase;
+  int      dither_timer;
+  int      dither_pop;              // low-margin flags of the last late-tap vector
+  int      count_high;              // low-margin counts at alpha + and - the offset
+  int      count_low;
   uint32_t updates;
   int      position;
   uint8_t  position_of[LOOP_RING];

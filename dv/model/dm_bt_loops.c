@@ -291,6 +291,67 @@ static void adapt_capture(dm_bt_t *m, int64_t v) {
   }
 }
 
+// Dither phases, in the order they run. Ramp up follows the low count and
+// leads into the high settle.
+enum {
+  DITHER_IDLE, DITHER_FIRST, DITHER_SETTLE_HIGH, DITHER_COUNT_HIGH, DITHER_RAMP_DOWN,
+  DITHER_SETTLE_LOW, DITHER_COUNT_LOW, DITHER_RAMP_UP
+};
+
+static int dither_last(int phase) {
+  switch (phase) {
+    case DITHER_FIRST:       return DITHER_RAMP - 1;
+    case DITHER_SETTLE_HIGH:
+    case DITHER_SETTLE_LOW:  return DITHER_SETTLE - 1;
+    case DITHER_COUNT_HIGH:
+    case DITHER_COUNT_LOW:   return DITHER_COUNT - 1;
+    case DITHER_RAMP_DOWN:
+    case DITHER_RAMP_UP:     return 2 * DITHER_RAMP - 1;
+    default:                 return 0;
+  }
+}
+
+// AA step request of the dither in this cycle, then its state at the edge
+static void dither_edge(dm_bt_t *m, const bt_vec_t *late, int dithering) {
+  bt_loops_t *l = &m->loop;
+  int phase = l->dither_phase;
+  int last = l->dither_timer == dither_last(phase);
+
+  if (dithering) {
+    if (phase == DITHER_FIRST || phase == DITHER_RAMP_UP) l->alpha_step = 1, l->alpha_ramp = 1;
+    if (phase == DITHER_RAMP_DOWN) l->alpha_step = -1, l->alpha_ramp = 1;
+    if (phase == DITHER_COUNT_LOW && last)
+      l->alpha_step = l->count_high < l->count_low ? 1 : (l->count_low < l->count_high ? -1 : 0);
+  }
+
+  if (!m->rst_n) {
+    l->count_high = l->count_low = 0;
+  } else if (dithering) {
+    if (phase == DITHER_SETTLE_HIGH) l->count_high = 0;
+    else if (phase == DITHER_COUNT_HIGH) l->count_high += l->dither_pop;
+    if (phase == DITHER_SETTLE_LOW) l->count_low = 0;
+    else if (phase == DITHER_COUNT_LOW) l->count_low += l->dither_pop;
+  }
+
+  int pop = 0;
+  if (m->rst_n && late && late->mlse)
+    for (int p = 0; p < DITHER_POSITIONS; p++) pop += late->rel[p] == 0;
+  l->dither_pop = pop;
+
+  if (!m->rst_n || !dithering) {
+    l->dither_phase = DITHER_IDLE;
+    l->dither_timer = 0;
+  } else if (last) {
+    static const int next[] = {DITHER_FIRST, DITHER_SETTLE_HIGH, DITHER_COUNT_HIGH, DITHER_RAMP_DOWN,
+                               DITHER_SETTLE_LOW, DITHER_COUNT_LOW, DITHER_RAMP_UP,
+                               DITHER_SETTLE_HIGH};
+    l->dither_phase = next[phase];
+    l->dither_timer = 0;
+  } else {
+    l->dither_timer++;
+  }
+}
+
 static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   bt_loops_t *l = &m->loop;
   const bt_loop_regs_t *r = &l->seen;
@@ -332,7 +393,7 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   // AA step decided in the last cycle. Tap C + 1 is pulled with a full step
   // by the main tap times the AA step, which keeps the FFE output on the
   // moved target while the other taps catch up.
-  int move = 1 << (8 - mu_target);
+  int move = l->alpha_ramp ? 256 : 1 << (8 - mu_target);
   int alpha_moves = m->rst_n && l->mlse_mode && l->mlse_mode_prev;
   int32_t next_alpha = l->alpha_acc;
   int tie = 0;
@@ -352,7 +413,11 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
 
   // update from the late tap
   int update = running && late && quiet;
+  int dither_mode = BT_FIELD(r->adapt_ctrl, BT_ADAPT_DITHER) && !l->gear_count;
+  int dithering = running && l->mlse_mode && l->mlse_mode_prev &&
+                  BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && dither_mode;
   l->alpha_step = 0;
+  l->alpha_ramp = 0;
   if (update) {
     int64_t v = m->cycle - DM_BT_AT_LATE_TAP;
     int p = l->position_of[v & LOOP_MASK];
@@ -370,13 +435,14 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
     // alpha from the error signs at p - 1 and p, which are uncorrelated on
     // the right target
     if (l->mlse_mode && l->mlse_mode_prev && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && p >= 2 &&
-        late->mlse) {
+        late->mlse && !dither_mode) {
       int target_prev = dm_bt_adapt_target(scale, alpha, a_prev, late->sym[p - 2]);
       l->alpha_step = -s * sign_of(late->y[p - 1] - target_prev);
     }
     if (l->updates != 0xFFFFFFFFu) l->updates++;
   }
   l->tied_pending = m->rst_n ? pending : 0;
+  dither_edge(m, late, dithering);
 
   // target accumulators
   if (!m->rst_n || (l->state == DM_STATE_WAIT_SIGNAL && l->first))

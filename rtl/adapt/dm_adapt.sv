@@ -109,6 +109,144 @@ module dm_adapt
   assign target.acquire = gear;
 
   // ---------------------------------------------------------------------------
+  // Alpha dither
+  // ---------------------------------------------------------------------------
+  // After the gear, alpha moves toward the lower rate of unreliable MLSE
+  // decisions, measured at alpha + DITHER_RAMP and alpha - DITHER_RAMP. The
+  // offsets are ramped one alpha LSB per cycle, so the product candidates and
+  // the pull of tap C + 1 follow every step.
+  localparam int DITHER_TIMER_W = $clog2(DITHER_COUNT);
+  localparam int DITHER_SUM_W = $clog2(DITHER_COUNT * DITHER_POSITIONS + 1);
+  localparam int DITHER_POP_W = $clog2(DITHER_POSITIONS + 1);
+
+  typedef enum logic [2:0] {
+    DITHER_IDLE,
+    DITHER_FIRST,
+    DITHER_SETTLE_HIGH,
+    DITHER_COUNT_HIGH,
+    DITHER_RAMP_DOWN,
+    DITHER_SETTLE_LOW,
+    DITHER_COUNT_LOW,
+    DITHER_RAMP_UP
+  } dither_phase_e;
+
+  logic                                dithering;
+  logic                                dither_mode;
+  dither_phase_e                       dither_phase_q;
+  dither_phase_e                       dither_next;
+  logic          [DITHER_TIMER_W-1:0]  dither_timer_q;
+  logic          [DITHER_TIMER_W-1:0]  dither_last;
+  logic          [DITHER_POSITIONS-1:0] low_margin_q;
+  logic          [DITHER_POP_W-1:0]    low_margin;
+  logic          [DITHER_SUM_W-1:0]    count_high_q;
+  logic          [DITHER_SUM_W-1:0]    count_low_q;
+  logic                                dither_rise;
+  logic                                dither_fall;
+  logic                                dither_ramp;
+
+  assign dither_mode = cfg.dither && !gear;
+  assign dithering   = running && seq.mlse_mode && mode_q && cfg.alpha_en && dither_mode;
+
+  always_comb begin
+    case (dither_phase_q)
+      DITHER_FIRST:                         dither_last = DITHER_TIMER_W'(DITHER_RAMP - 1);
+      DITHER_SETTLE_HIGH, DITHER_SETTLE_LOW: dither_last = DITHER_TIMER_W'(DITHER_SETTLE - 1);
+      DITHER_COUNT_HIGH, DITHER_COUNT_LOW:   dither_last = DITHER_TIMER_W'(DITHER_COUNT - 1);
+      DITHER_RAMP_DOWN, DITHER_RAMP_UP:      dither_last = DITHER_TIMER_W'(2 * DITHER_RAMP - 1);
+      default:                               dither_last = '0;
+    endcase
+  end
+
+  // The decision is taken in the last cycle of the low count, which ends
+  // with the offset at its low side
+  always_comb begin
+    case (dither_phase_q)
+      DITHER_IDLE:        dither_next = DITHER_FIRST;
+      DITHER_FIRST:       dither_next = DITHER_SETTLE_HIGH;
+      DITHER_SETTLE_HIGH: dither_next = DITHER_COUNT_HIGH;
+      DITHER_COUNT_HIGH:  dither_next = DITHER_RAMP_DOWN;
+      DITHER_RAMP_DOWN:   dither_next = DITHER_SETTLE_LOW;
+      DITHER_SETTLE_LOW:  dither_next = DITHER_COUNT_LOW;
+      DITHER_COUNT_LOW:   dither_next = DITHER_RAMP_UP;
+      default:            dither_next = DITHER_SETTLE_HIGH;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !dithering) begin
+      dither_phase_q <= DITHER_IDLE;
+      dither_timer_q <= '0;
+    end else if (dither_timer_q == dither_last) begin
+      dither_phase_q <= dither_next;
+      dither_timer_q <= '0;
+    end else begin
+      dither_timer_q <= dither_timer_q + 1'b1;
+    end
+  end
+
+  // Low-margin flags of the late tap, registered ahead of the popcount
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_margin_q <= '0;
+    end else begin
+      for (int p = 0; p < DITHER_POSITIONS; p++) begin
+        low_margin_q[p] <= late_tap.valid && late_tap.mlse && !late_tap.rel[p];
+      end
+    end
+  end
+
+  always_comb begin
+    low_margin = '0;
+    for (int p = 0; p < DITHER_POSITIONS; p++) begin
+      low_margin += DITHER_POP_W'(low_margin_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_high_q <= '0;
+      count_low_q  <= '0;
+    end else if (dithering) begin
+      if (dither_phase_q == DITHER_SETTLE_HIGH) begin
+        count_high_q <= '0;
+      end else if (dither_phase_q == DITHER_COUNT_HIGH) begin
+        count_high_q <= count_high_q + DITHER_SUM_W'(low_margin);
+      end
+      if (dither_phase_q == DITHER_SETTLE_LOW) begin
+        count_low_q <= '0;
+      end else if (dither_phase_q == DITHER_COUNT_LOW) begin
+        count_low_q <= count_low_q + DITHER_SUM_W'(low_margin);
+      end
+    end
+  end
+
+  // The move is one step of MU_TARGET, taken at the end of the low count
+  always_comb begin
+    dither_rise = 1'b0;
+    dither_fall = 1'b0;
+    dither_ramp = 1'b0;
+    if (dithering) begin
+      case (dither_phase_q)
+        DITHER_FIRST, DITHER_RAMP_UP: begin
+          dither_rise = 1'b1;
+          dither_ramp = 1'b1;
+        end
+        DITHER_RAMP_DOWN: begin
+          dither_fall = 1'b1;
+          dither_ramp = 1'b1;
+        end
+        DITHER_COUNT_LOW: begin
+          if (dither_timer_q == dither_last) begin
+            dither_rise = count_high_q < count_low_q;
+            dither_fall = count_low_q < count_high_q;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window capture
   // ---------------------------------------------------------------------------
   logic [POSITION_W-1:0]               capture_position_q;
@@ -230,6 +368,10 @@ module dm_adapt
       .update      (update),
       .late_mlse   (late_tap.mlse),
       .alpha_en    (cfg.alpha_en),
+      .dither_mode (dither_mode),
+      .dither_rise (dither_rise),
+      .dither_fall (dither_fall),
+      .dither_ramp (dither_ramp),
       .mu_target   (mu_target),
       .init_scale  (cfg.init_scale),
       .init_alpha  (cfg.init_alpha),

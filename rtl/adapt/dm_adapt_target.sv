@@ -12,6 +12,10 @@ module dm_adapt_target
     input  logic                       update,
     input  logic                       late_mlse,
     input  logic                       alpha_en,
+    input  logic                       dither_mode,
+    input  logic                       dither_rise,
+    input  logic                       dither_fall,
+    input  logic                       dither_ramp,
     input  logic [     ADAPT_MU_W-1:0] mu_target,
     input  logic [        SCALE_W-1:0] init_scale,
     input  logic [        ALPHA_W-1:0] init_alpha,
@@ -49,6 +53,8 @@ module dm_adapt_target
   // ---------------------------------------------------------------------------
   logic [    ADAPT_MU_W-1:0] shift;
   logic [        STEP_W-1:0] step;
+  logic [        STEP_W-1:0] alpha_step;
+  logic                      ramp_q;
   logic                      load_scale;
   logic                      first_mlse;
 
@@ -81,15 +87,15 @@ module dm_adapt_target
   logic [TARGET_ALPHA_W-1:0] alpha_down;
 
   assign scale_sum = (TARGET_SCALE_W + 1)'(scale_acc_q) + (TARGET_SCALE_W + 1)'(step);
-  assign alpha_sum = (TARGET_ALPHA_W + 1)'(alpha_acc_q) + (TARGET_ALPHA_W + 1)'(step);
+  assign alpha_sum = (TARGET_ALPHA_W + 1)'(alpha_acc_q) + (TARGET_ALPHA_W + 1)'(alpha_step);
 
   assign scale_up = scale_sum[TARGET_SCALE_W] ? SCALE_ACC_MAX : scale_sum[TARGET_SCALE_W-1:0];
   assign alpha_up = alpha_sum[TARGET_ALPHA_W] ? ALPHA_ACC_MAX : alpha_sum[TARGET_ALPHA_W-1:0];
 
   assign scale_down = (scale_acc_q < TARGET_SCALE_W'(step)) ? '0 :
                                                               scale_acc_q - TARGET_SCALE_W'(step);
-  assign alpha_down = (alpha_acc_q < TARGET_ALPHA_W'(step)) ? '0 :
-                                                              alpha_acc_q - TARGET_ALPHA_W'(step);
+  assign alpha_down = (alpha_acc_q < TARGET_ALPHA_W'(alpha_step)) ? '0 :
+                                                                    alpha_acc_q - TARGET_ALPHA_W'(alpha_step);
 
   // ---------------------------------------------------------------------------
   // Directions
@@ -105,18 +111,26 @@ module dm_adapt_target
 
   // alpha moves on MLSE decisions only. The late tap still carries slicer
   // decisions for about 60 cycles after the path move.
-  assign alpha_decide = update && mlse_mode && !first_mlse && alpha_en && prior_valid && late_mlse;
+  assign alpha_decide = update && mlse_mode && !first_mlse && alpha_en && prior_valid && late_mlse &&
+                        !dither_mode;
   assign alpha_moving = rst_n && mlse_mode && !first_mlse;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alpha_rise_q <= 1'b0;
       alpha_fall_q <= 1'b0;
+      ramp_q       <= 1'b0;
     end else begin
-      alpha_rise_q <= alpha_decide && ((error_pos && prior_neg) || (error_neg && prior_pos));
-      alpha_fall_q <= alpha_decide && ((error_pos && prior_pos) || (error_neg && prior_neg));
+      alpha_rise_q <= dither_rise ||
+                      (alpha_decide && ((error_pos && prior_neg) || (error_neg && prior_pos)));
+      alpha_fall_q <= dither_fall ||
+                      (alpha_decide && ((error_pos && prior_pos) || (error_neg && prior_neg)));
+      ramp_q       <= dither_ramp;
     end
   end
+
+  // A dither ramp moves alpha by one LSB of its integer part
+  assign alpha_step = ramp_q ? STEP_W'(1 << TARGET_FRAC) : step;
 
   assign scale_rise = update && !load_scale &&
                       ((error_pos && target_pos) || (error_neg && !target_pos));
@@ -125,8 +139,8 @@ module dm_adapt_target
 
   // Tap C + 1 follows a full alpha step only
   assign pull_up    = alpha_moving && alpha_rise_q && !alpha_sum[TARGET_ALPHA_W];
-  assign pull_down  = alpha_moving && alpha_fall_q && (alpha_acc_q >= TARGET_ALPHA_W'(step));
-  assign pull_shift = ADAPT_MU_W'(TARGET_FRAC) - shift;
+  assign pull_down  = alpha_moving && alpha_fall_q && (alpha_acc_q >= TARGET_ALPHA_W'(alpha_step));
+  assign pull_shift = ramp_q ? ADAPT_MU_W'(TARGET_FRAC) : ADAPT_MU_W'(TARGET_FRAC) - shift;
 
   // ---------------------------------------------------------------------------
   // Accumulators

@@ -67,6 +67,7 @@ module dm_regs_loops
     // Adaptation
     word[ADAPT_CTRL][ADAPT_FREEZE] = adapt_q.freeze;
     word[ADAPT_CTRL][ADAPT_ALPHA_EN] = adapt_q.alpha_en;
+    word[ADAPT_CTRL][ADAPT_DITHER] = adapt_q.dither;
     word[ADAPT_CTRL][ADAPT_MU_LSB+:ADAPT_MU_W] = adapt_q.mu;
     word[ADAPT_CTRL][ADAPT_MU_TARGET_LSB+:ADAPT_MU_W] = adapt_q.mu_target;
     word[ADAPT_CTRL][ADAPT_COMMIT_LSB+:ADAPT_LOG2_W] = adapt_q.commit_log2;
@@ -138,6 +139,7 @@ module dm_regs_loops
       if (write[ADAPT_CTRL]) begin
         adapt_q.freeze      <= word_next[ADAPT_CTRL][ADAPT_FREEZE];
         adapt_q.alpha_en    <= word_next[ADAPT_CTRL][ADAPT_ALPHA_EN];
+        adapt_q.dither      <= word_next[ADAPT_CTRL][ADAPT_DITHER];
         adapt_q.mu          <= word_next[ADAPT_CTRL][ADAPT_MU_LSB+:ADAPT_MU_W];
         adapt_q.mu_target   <= word_next[ADAPT_CTRL][ADAPT_MU_TARGET_LSB+:ADAPT_MU_W];
         adapt_q.commit_log2 <= word_next[ADAPT_CTRL][ADAPT_COMMIT_LSB+:ADAPT_LOG2_W];

@@ -458,6 +458,7 @@ package dm_regs_pkg;
 
   localparam int ADAPT_FREEZE = 0;
   localparam int ADAPT_ALPHA_EN = 1;
+  localparam int ADAPT_DITHER = 2;
   localparam int ADAPT_MU_LSB = 4;
   localparam int ADAPT_MU_TARGET_LSB = 8;
   localparam int ADAPT_COMMIT_LSB = 12;
@@ -595,6 +596,7 @@ package dm_regs_pkg;
   localparam adapt_cfg_t ADAPT_RESET = '{
       freeze: 1'b0,
       alpha_en: 1'b1,
+      dither: 1'b0,
       mu: 4'd12,
       mu_target: 4'd6,
       commit_log2: 4'd8,

@@ -698,16 +698,16 @@ which the dither does not run.
 Phase      Cycles       Action in each cycle
 =========  ===========  =====================================================
 Idle       1            None
-First      8            ``AA`` step up by 256
+First      4            ``AA`` step up by 256
 Settle +   256          High count cleared
 Count +    4,096        Low-margin flags added to the high count
-Ramp down  16           ``AA`` step down by 256
+Ramp down  8            ``AA`` step down by 256
 Settle -   256          Low count cleared
 Count -    4,096        Low-margin flags added to the low count
-Ramp up    16           ``AA`` step up by 256, then back to settle +
+Ramp up    8            ``AA`` step up by 256, then back to settle +
 =========  ===========  =====================================================
 
-``alpha`` so spends the counts at its centre plus and minus 8/256. In the
+``alpha`` so spends the counts at its centre plus and minus 4/256. In the
 last cycle of count -, a high count below the low count decides a step up
 and a low count below the high count a step down, each of ``M`` as for the
 error-sign criterion. The flags added in cycle ``c`` are those of positions
@@ -718,12 +718,23 @@ error-sign step, with the clamp of ``AA`` and the pull of tap ``C + 1``, so a
 ramp step pulls by the main tap times 256. Note that a ramp cut short by the
 clamp, or a dither stopped between its ramps, leaves the offset in ``AA``.
 
-In the bit-true model at full width on the long profile (seed 1, no clock
-offset, 250,000 cycles, the BER counted from 100,000 cycles after lock) the
-dither rests with its centre near 0.65 and gives a BER of 3.6e-4, against
-``alpha`` 0.83 and 5.2e-4 with the error-sign criterion
-(``build/model/run_loops``). Its offset costs BER in the first 2x10^6 bits
-after lock, so ``DITHER`` is 0 at reset.
+The bit-true model was run at full width with the reset settings and
+``DITHER`` at 1 and at 0 (``build/model/run_loops``, seed 1, no clock
+offset, 250,000 cycles, the BER counted from 100,000 cycles after lock). The
+following table gives the ``alpha`` at the end of the run and the BER.
+
+=========  ==================  ===========  ==================  ===========
+Profile    ``alpha``, dither   BER, dither  ``alpha``, error    BER, error
+                                            sign                sign
+=========  ==================  ===========  ==================  ===========
+Short      34/256              4.5e-4       30/256              4.2e-4
+Long       154/256             2.4e-4       212/256             5.2e-4
+Jittery    49/256              3.3e-4       66/256              2.9e-4
+=========  ==================  ===========  ==================  ===========
+
+An offset of 8/256 rested at the same centres but raised the BER of the
+short and jittery profiles to 7.2e-4 and 5.1e-4. ``DITHER`` is 0 at reset
+because its effect on the acquisition sweep has not been measured.
 
 The tap step ``ADAPT_CTRL.MU`` can be raised once ``alpha`` has settled to
 cut the tap dither. In the same model run, ``MU`` 14 from 150,000 cycles

@@ -87,7 +87,7 @@
 #define DRIFT_LIMIT    (1 << 19)             // P is limited to +-2**19 for the lock test
 #define ADAPT_HOLD     64                    // cycles without updates after a reload
 #define MLSE_FILL      64                    // cycles from MLSE on to the path move
-#define DITHER_RAMP    8                     // alpha offset of the dither, in alpha LSB
+#define DITHER_RAMP    4                     // alpha offset of the dither, in alpha LSB
 #define DITHER_SETTLE  256                   // cycles before a count
 #define DITHER_COUNT   4096                  // cycles of a count
 #define DITHER_POSITIONS 32                  // positions counted per vector

@@ -19,6 +19,7 @@ bind dm_adapt dm_adapt_checker #(
     .acq_start   (seq.acq_start),
     .mlse_mode   (seq.mlse_mode),
     .mu_target   (mu_target),
+    .ramp        (u_target.ramp_q),
     .init_scale  (cfg.init_scale),
     .init_alpha  (cfg.init_alpha),
     .scale_acc   (u_target.scale_acc_q),

@@ -21,6 +21,7 @@ module dm_adapt_checker
     input logic                              acq_start,
     input logic                              mlse_mode,
     input logic        [     ADAPT_MU_W-1:0] mu_target,
+    input logic                              ramp,
     input logic        [        SCALE_W-1:0] init_scale,
     input logic        [        ALPHA_W-1:0] init_alpha,
     input logic        [ TARGET_SCALE_W-1:0] scale_acc,
@@ -135,6 +136,7 @@ module dm_adapt_checker
   int   scale_last;
   int   alpha_last;
   int   step_last;
+  int   alpha_step_last;
   int   scale_init_last;
   int   alpha_init_last;
   logic scale_free;
@@ -150,6 +152,7 @@ module dm_adapt_checker
     scale_last      <= int'(scale_acc);
     alpha_last      <= int'(alpha_acc);
     step_last       <= step;
+    alpha_step_last <= ramp ? (1 << TARGET_FRAC) : step;
     scale_init_last <= int'(init_scale) << TARGET_FRAC;
     alpha_init_last <= int'(init_alpha) << TARGET_FRAC;
     scale_free      <= !scale_load;
@@ -173,7 +176,7 @@ module dm_adapt_checker
 
   a_alpha_moves :
   assert property (disable iff (!lane_started || !alpha_started) alpha_free |-> one_move(
-      int'(alpha_acc), alpha_last, step_last, ALPHA_ACC_MAX
+      int'(alpha_acc), alpha_last, alpha_step_last, ALPHA_ACC_MAX
   ));
 
   a_alpha_clear :

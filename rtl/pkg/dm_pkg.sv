@@ -128,7 +128,7 @@ package dm_pkg;
   localparam int ADAPT_COMMIT_AT   = TAPS + 1;              // m = 33 requests the commit
   localparam int ADAPT_GEAR_W      = 8;                     // GEAR_TIME, in units of 256 cycles
   localparam int ADAPT_GEAR_UNIT   = 8;                     // log2 of that unit
-  localparam int DITHER_RAMP       = 8;                     // alpha offset, in alpha LSB
+  localparam int DITHER_RAMP       = 4;                     // alpha offset, in alpha LSB
   localparam int DITHER_SETTLE     = 256;                   // cycles before a count
   localparam int DITHER_COUNT      = 4096;                  // cycles of a count
   localparam int DITHER_POSITIONS  = 32;                    // positions counted per vector

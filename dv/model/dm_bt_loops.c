@@ -393,7 +393,8 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   // AA step decided in the last cycle. Tap C + 1 is pulled with a full step
   // by the main tap times the AA step, which keeps the FFE output on the
   // moved target while the other taps catch up.
-  int move = l->alpha_ramp ? 256 : 1 << (8 - mu_target);
+  int target_move = 1 << (8 - mu_target);
+  int move = l->alpha_ramp ? 256 : target_move;
   int alpha_moves = m->rst_n && l->mlse_mode && l->mlse_mode_prev;
   int32_t next_alpha = l->alpha_acc;
   int tie = 0;
@@ -430,7 +431,7 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
         l->acc[k] = dm_bt_adapt_step(l->acc[k], s, w[k], mu);
     if (tied < DM_BT_TAPS) pending -= (int64_t)s * w[tied] * ((int64_t)1 << (16 - mu));
     int level = 256 * level_of(a) + alpha * level_of(a_prev);
-    l->scale_acc = (int32_t)clamp64(l->scale_acc + s * sign_of(level) * move, 0, (1 << 17) - 1);
+    l->scale_acc = (int32_t)clamp64(l->scale_acc + s * sign_of(level) * target_move, 0, (1 << 17) - 1);
 
     // alpha from the error signs at p - 1 and p, which are uncorrelated on
     // the right target

@@ -221,6 +221,21 @@ pull adds no adder to the late paths of the other taps. The shadow bank is
 written one word per cycle from the rounded accumulators, followed by the
 commit request.
 
+The acquisition gear is a 16-bit down-counter loaded at the start of MLSE
+mode. Its nonzero flag is a register, and the geared step sizes are chosen
+by a 4-bit multiplexer between ``MU`` and ``MU - GEAR_MU`` (and likewise for
+``MU_TARGET``), both formed from register fields, so the gear adds one
+multiplexer level ahead of the step shifters. The flag also reaches the
+sequencer, which holds the lock decision of MLSE enable until it falls.
+
+The alpha dither is a phase register with a 12-bit timer and two 18-bit
+counts. The low-margin flags of positions 0 to 31 of the late tap are
+registered ahead of their popcount, as in the lock test. The dither issues
+its steps through the same registered step request as the error-sign
+criterion, with a registered ramp flag that selects a step of one integer
+LSB of ``alpha`` and the matching pull shift, so every step stays within the
+nine product candidates.
+
 Link sequencer
 --------------
 

@@ -254,13 +254,20 @@
 
 #define DM_ADAPT_CTRL_FREEZE            (1u << 0)
 #define DM_ADAPT_CTRL_ALPHA_EN          (1u << 1)
+#define DM_ADAPT_CTRL_DITHER            (1u << 2)
 #define DM_ADAPT_CTRL_MU_LSB            4
 #define DM_ADAPT_CTRL_MU_MASK           0x000000F0u
 #define DM_ADAPT_CTRL_MU_TARGET_LSB     8
 #define DM_ADAPT_CTRL_MU_TARGET_MASK    0x00000F00u
 #define DM_ADAPT_CTRL_COMMIT_LOG2_LSB   12
 #define DM_ADAPT_CTRL_COMMIT_LOG2_MASK  0x0000F000u
-#define DM_ADAPT_CTRL_MASK              0x0000FFF3u
+#define DM_ADAPT_CTRL_GEAR_MU_LSB       16
+#define DM_ADAPT_CTRL_GEAR_MU_MASK      0x000F0000u
+#define DM_ADAPT_CTRL_GEAR_TARGET_LSB   20
+#define DM_ADAPT_CTRL_GEAR_TARGET_MASK  0x00F00000u
+#define DM_ADAPT_CTRL_GEAR_TIME_LSB     24
+#define DM_ADAPT_CTRL_GEAR_TIME_MASK    0xFF000000u
+#define DM_ADAPT_CTRL_MASK              0xFFFFFFF7u
 
 /* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0 */
 #define DM_ADAPT_SCALE_LSB          0
@@ -472,7 +479,7 @@
 #define DM_CDR_OFFSET_RESET         0x00000000u
 #define DM_CDR_FREQ_RESET           0x00000000u
 #define DM_CDR_PHASE_RESET          0x00000000u
-#define DM_ADAPT_CTRL_RESET         0x000086C2u
+#define DM_ADAPT_CTRL_RESET         0x383386C2u
 #define DM_ADAPT_INIT_RESET         0x00000040u
 #define DM_ADAPT_TARGET_RESET       0x00000040u
 #define DM_ADAPT_UPDATES_RESET      0x00000000u

@@ -458,9 +458,13 @@ package dm_regs_pkg;
 
   localparam int ADAPT_FREEZE = 0;
   localparam int ADAPT_ALPHA_EN = 1;
+  localparam int ADAPT_DITHER = 2;
   localparam int ADAPT_MU_LSB = 4;
   localparam int ADAPT_MU_TARGET_LSB = 8;
   localparam int ADAPT_COMMIT_LSB = 12;
+  localparam int ADAPT_GEAR_MU_LSB = 16;
+  localparam int ADAPT_GEAR_TARGET_LSB = 20;
+  localparam int ADAPT_GEAR_TIME_LSB = 24;
   localparam int ADAPT_SCALE_LSB = 0;
   localparam int ADAPT_ALPHA_LSB = 16;
 
@@ -592,9 +596,13 @@ package dm_regs_pkg;
   localparam adapt_cfg_t ADAPT_RESET = '{
       freeze: 1'b0,
       alpha_en: 1'b1,
+      dither: 1'b0,
       mu: 4'd12,
       mu_target: 4'd6,
       commit_log2: 4'd8,
+      gear_mu: 4'd3,
+      gear_target: 4'd3,
+      gear_time: 8'd56,
       init_scale: 9'd64,
       init_alpha: 8'd0
   };

@@ -943,10 +943,9 @@ mean ``|x|``, the level spacing of a PAM4 eye.
 Loads, manual slices and freeze
 -------------------------------
 
-In every cycle with ``t < N``, in the cycle with ``t = N + 71`` and in every
-cycle with ``rst_n`` low, each slice whose ``CAL_SLICE.MANUAL`` is 1, and
-every slice while ``ENABLE`` is 0, loads its state from ``CAL_SLICE``
-(16 times the register value). A load wins over the update at the same
+In every cycle with ``t < N`` and in the cycle with ``t = N + 71``, each
+slice whose ``CAL_SLICE.MANUAL`` is 1, and every slice while ``ENABLE`` is
+0, loads its state from ``CAL_SLICE`` (16 times the register value). A load wins over the update at the same
 edge. A manual slice therefore carries its register values on the ports,
 takes no part in any sum or mean, and starts from them when ``MANUAL`` is
 cleared. A register change made during processing waits for the update
@@ -974,10 +973,14 @@ Resets
 ------
 
 ``rst_n`` restarts the period and clears the sums, the saturation status,
-``CAL_UPDATES`` and ``L``. An update in progress is dropped. The correction
-state is kept through ``rst_n``, like the trims, and only loads as above.
-``presetn`` resets the registers, so ``ENABLE`` is 0 and every slice loads
-offset 0, gain 512 and trim 0.
+``CAL_UPDATES`` and ``L``. An update in progress is dropped. In every cycle
+with ``rst_n`` low the correction state of every slice is offset 0, gain 512
+and trim 0, whatever ``CAL_SLICE`` holds, and the loads above start in the
+first cycle after it. With ``ENABLE`` at 1 the ingress and ``skew_trim``
+therefore carry these values until the first update, except on manual
+slices, which load their own values in that first cycle. ``presetn`` resets
+the registers, so ``ENABLE`` is 0 and every slice loads offset 0, gain 512
+and trim 0.
 
 Convergence
 -----------
@@ -1549,8 +1552,8 @@ sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
 strobes allow. The addresses of the range 0x700 to 0x7FC that name no
 register complete with ``PSLVERR``.
 
-``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by ``rst_n``.
-``CAL_VALUE`` reads back its offset sign-extended through bit 7 and its trim
+``CAL_STATUS``, ``CAL_SATURATED``, ``CAL_UPDATES`` and ``CAL_VALUE`` are
+reset by ``rst_n``. ``CAL_VALUE`` reads back its offset sign-extended through bit 7 and its trim
 sign-extended through bit 15, and shows the calibration ports whether or not
 ``ENABLE`` is 1. Addresses of the range 0x800 to 0x9FC that name no register
 complete with ``PSLVERR``.

@@ -257,7 +257,11 @@ void bt_tical_edge(dm_bt_t *m) {
     u->saturated = 0;
     u->updates = 0;
     u->level = 0;
-    load(u, !enable);
+    for (int s = 0; s < DM_BT_SLICES; s++) {
+      u->offset[s] = 0;
+      u->gain[s] = CAL_GAIN_UNITY;
+      u->trim[s] = 0;
+    }
     return;
   }
 

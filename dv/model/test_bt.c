@@ -2348,12 +2348,14 @@ static void test_cal_update(void) {
 
   cal_state_t st;
   for (int s = 0; s < 32; s++) cal_load(&st, s, DM_CAL_SLICE_RESET);
+  CHECK(cal_ports_match(r.m, &st), "ports reset by rst_n");
+  int los = cal_run(&r, start, start);
   cal_load(&st, 12, manual_word);
-  CHECK(cal_ports_match(r.m, &st), "ports at the start");
+  CHECK(cal_ports_match(r.m, &st), "manual slice loaded in the first cycle");
 
   // first period: LOS from rst_n, status and level taken, no update
   cal_sums_t sum;
-  int los = cal_run(&r, start, start + length - 1);
+  los |= cal_run(&r, start, start + length - 1);
   CHECK(los, "LOS in the first accumulation");
   cal_sums(r.m, start, length, start + 6, 0, hit_level, &sum);
   cal_run(&r, 0, start + period - 2);
@@ -2494,26 +2496,25 @@ static void test_cal_meet(void) {
   CHECK(loaded, "every slice loads CAL_SLICE");
   dm_bt_free(r.m);
 
-  // rst_n in processing drops the update and keeps the corrections
+  // rst_n in processing drops the update and resets the corrections
   rig_open(&r, 32);
   cal_settle(&r, ctrl, &start);
   cal_run(&r, 0, start + period - 1);
   CHECK(dm_bt_cal_updates(r.m) == 1, "first update");
   cal_run(&r, 0, start + period + 16 + 30);
-  cal_state_t kept;
-  for (int s = 0; s < 32; s++) {
-    kept.offset[s] = dm_bt_cal_offset(r.m, s);
-    kept.gain[s] = dm_bt_cal_gain(r.m, s);
-    kept.trim[s] = dm_bt_cal_trim(r.m, s);
-  }
+  int moved = 0;
+  for (int s = 0; s < 32; s++)
+    moved |= dm_bt_cal_offset(r.m, s) != 0 || dm_bt_cal_gain(r.m, s) != 512 ||
+             dm_bt_cal_trim(r.m, s) != 0;
+  CHECK(moved, "corrections moved before the reset");
   r.rst_n = 0;
   cal_cycle(&r, 0, 0, 0);
   r.rst_n = 1;
-  int same = 1;
+  int cleared = 1;
   for (int s = 0; s < 32; s++)
-    same &= kept.offset[s] == dm_bt_cal_offset(r.m, s) && kept.gain[s] == dm_bt_cal_gain(r.m, s) &&
-            kept.trim[s] == dm_bt_cal_trim(r.m, s);
-  CHECK(same, "corrections kept through rst_n");
+    cleared &= dm_bt_cal_offset(r.m, s) == 0 && dm_bt_cal_gain(r.m, s) == 512 &&
+               dm_bt_cal_trim(r.m, s) == 0;
+  CHECK(cleared, "corrections reset by rst_n");
   CHECK(dm_bt_cal_updates(r.m) == 0 && dm_bt_cal_level(r.m) == 0 && dm_bt_cal_period(r.m) == 0,
         "status cleared and the period restarted");
 

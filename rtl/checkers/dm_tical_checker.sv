@@ -28,16 +28,19 @@ module dm_tical_checker
   localparam int OFFSET_MAX = ((1 << (OFFSET_W - 1)) - 1) << TICAL_FRAC;
   localparam int GAIN_MAX = ((1 << GAIN_W) - 1) << TICAL_FRAC;
   localparam int TRIM_MAX = ((1 << (TRIM_W - 1)) - 1) << TICAL_FRAC;
+  localparam int GAIN_BASE = GAIN_UNITY << TICAL_FRAC;
 
   logic load_window;
 
-  assign load_window = !rst_n || !processing || commit;
+  assign load_window = !processing || commit;
 
   // ---------------------------------------------------------------------------
   // State moves only at loads and commits
   // ---------------------------------------------------------------------------
   a_state_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
       load_window
   ) |-> $stable(
       {offset_state, gain_state, trim_state}
@@ -91,7 +94,7 @@ module dm_tical_checker
     // Register values reach the port one cycle after a load
     a_load :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        load_window && (!enable || manual[s])
+        rst_n && load_window && (!enable || manual[s])
     ) |-> (cal_offset[s] == $past(
         host_offset[s]
     )) && (cal_gain[s] == $past(
@@ -100,6 +103,14 @@ module dm_tical_checker
         host_trim[s]
     )))
     else $error("slice %0d does not carry its register values after a load", s);
+
+    // Constants, not the registers, after rst_n
+    a_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) |-> (offset_state[s] == '0) && (gain_state[s] == TICAL_GAIN_W'(GAIN_BASE)) &&
+        (trim_state[s] == '0))
+    else $error("slice %0d not at offset 0, gain 512 and trim 0 after rst_n", s);
   end
 
   // ---------------------------------------------------------------------------

@@ -396,7 +396,7 @@ module dm_tical_engine
   // a state the engine is reading.
   logic load_window;
 
-  assign load_window = !rst_n || !processing_q || commit;
+  assign load_window = !processing_q || commit;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_state
     logic                            load;
@@ -416,12 +416,18 @@ module dm_tical_engine
         trim_steps_q[s], trim_shift_q
     )) - trim_mean_q;
 
+    // Reset to constants rather than to the registers, because a netlist that
+    // loads a constant 0 through the mux keeps an unknown state unknown.
     always_ff @(posedge clk) begin
-      if (load) begin
+      if (!rst_n) begin
+        offset_state[s] <= '0;
+        gain_state[s]   <= TICAL_GAIN_W'(GAIN_BASE);
+        trim_state[s]   <= '0;
+      end else if (load) begin
         offset_state[s] <= TICAL_OFFSET_W'(signed'(csr.offset[s])) <<< TICAL_FRAC;
         gain_state[s]   <= TICAL_GAIN_W'(csr.gain[s]) << TICAL_FRAC;
         trim_state[s]   <= TICAL_TRIM_W'(signed'(csr.trim[s])) <<< TICAL_FRAC;
-      end else if (rst_n && commit && update_q) begin
+      end else if (commit && update_q) begin
         if (offset_mask[s]) begin
           if (offset_next > OFFSET_NEXT_W'(OFFSET_MAX)) begin
             offset_state[s] <= TICAL_OFFSET_W'(OFFSET_MAX);

@@ -538,7 +538,7 @@ static void per_cycle(void) {
         fail("disabled unit does not pass the register values");
       break;
 
-    // rst_n inside processing keeps the corrections
+    // rst_n inside processing drops the update and resets the corrections
     case STAGE_RESET_MID:
       if (model.t == model.length + 30 && stage_periods == 1 && !reset_done) {
         reset_left = 3;
@@ -704,7 +704,7 @@ int tical_dpi_cycle(svBit in_valid, const svBitVecVal *in_sample, svBit los, svB
     if (raw[s] == 127 || raw[s] == -128) rail_ring[cycle % INGRESS_CYCLES] |= 1u << s;
 
   // Gaps in valid are kept to the manual stage. Dropped vectors cost the
-  // converged checks some margin, and the reset a few stages later reloads
+  // converged checks some margin, and the reset a few stages later clears
   // the state, so the clamp coverage of the later stages is kept. A fixed
   // beat leaves the random draws as they were.
   *valid = stage != STAGE_MANUAL || cycle % GAP_PERIOD != 0;

@@ -181,7 +181,13 @@ void tm_cycle(tm_t *m, const tm_in_t *in) {
   // Commit, then loads, which win
   if (in->rst_n && last) commit(m);
 
-  if (!in->rst_n || !processing || last) {
+  if (!in->rst_n) {
+    for (int s = 0; s < TM_SLICES; s++) {
+      m->offset_state[s] = 0;
+      m->gain_state[s]   = TM_GAIN_UNITY << TM_FRAC;
+      m->trim_state[s]   = 0;
+    }
+  } else if (!processing || last) {
     for (int s = 0; s < TM_SLICES; s++) {
       if (!cfg->enable || in->host.manual[s]) {
         m->offset_state[s] = in->host.offset[s] * (1 << TM_FRAC);

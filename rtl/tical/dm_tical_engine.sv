@@ -416,8 +416,9 @@ module dm_tical_engine
         trim_steps_q[s], trim_shift_q
     )) - trim_mean_q;
 
-    // Reset to constants rather than to the registers, because a netlist that
-    // loads a constant 0 through the mux keeps an unknown state unknown.
+    // The reset loads constants, not CAL_SLICE. A load of constant bits
+    // through the register mux left an unknown start value unknown in the
+    // gate-level reset check.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         offset_state[s] <= '0;

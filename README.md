@@ -207,7 +207,7 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in 15 of the 16 runs that have one. `xcheck-tical_engine` fails from X pessimism, a known issue. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change and on the six adaptation and calibration runs | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
@@ -490,17 +490,13 @@ GB.
   next-state logic, so the datasheet asks for four cycles. Random inputs do
   not reach the sequencer's deeper states in the check's window, and `rst_n`
   and `presetn` are only released together.
-- `make xcheck-tical_engine` fails. With the per-slice sums stubbed, one bit
-  of `cal_offset` is X in the first cycle after reset in the slower
-  stimulus, and four bits of the correction state stay X to the end of the
-  window. The netlist forms the next state of such a bit as (a or Q)
-  and (not Q or c), with a and c low while the state loads from the
-  registers. That is 0 in silicon and X in a four-valued simulation that
-  starts from X. The whole calibration at width 32 (`make
-  xcheck-tical_whole`) passes. Its engine is mapped differently, with the
-  state bit also feeding back through both polarities, and whether another
-  stimulus shows the same pessimism there was not checked. The check does
-  not tell such pessimism from a real unknown.
+- The calibration correction state is reset by `rst_n` to offset 0, gain
+  512 and trim 0, so a lane reset with `CAL_CTRL.ENABLE` at 1 restarts the
+  calibration from those values rather than keeping its corrections. It was
+  kept through `rst_n` before, and `make xcheck-tical_engine` then failed
+  from X pessimism in the netlist's load of constant bits. The calibration
+  has not been synthesized or laid out again since this change, so its rows
+  in the synthesis and layout tables predate it.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

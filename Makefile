@@ -946,7 +946,8 @@ $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 # Acquisition sweep of the bit-true model in closed loop at full width, one
 # process per profile. Every run starts at a uniform phase and offset, and the
 # ends of the offset range get their own runs. The registers keep their reset
-# values apart from the channel settings, SLICER_CFG.MARGIN included.
+# values apart from the cold-start settings of the datasheet, which are the
+# same on every profile.
 ACQ_RUNS ?= 200
 ACQ_ENDS ?= 10
 ACQ_SEED ?= 1001
@@ -956,7 +957,7 @@ acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
 	@pids=""; for profile in 0 1 2; do \
 	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --seed $(ACQ_SEED) \
-	    --margin reset > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
+	    > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
 	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
 	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %s\n' profile runs missed p50 p90 p99 worst \

@@ -26,6 +26,18 @@
 #define HIST_BIN       5000
 
 // -----------------------------------------------------------------------------
+// Cold-start settings, the same on every profile
+// -----------------------------------------------------------------------------
+#define COLD_SCALE     116
+#define COLD_LOS_LOW   16
+#define COLD_LOS_HIGH  24
+
+static const int cold_preset[DM_BT_TAPS] = {
+  0, 0, 0, 0, 0, 0, 3, -30, 256, -37, 5, -1, 0, 0, 0, 0,
+  0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0,
+};
+
+// -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
 typedef struct {
@@ -57,6 +69,9 @@ typedef struct {
   uint32_t    timed_value[OVERRIDES_MAX];
   int         sweep;
   int         ends;
+  int         design;
+  int         preset_from;
+  int         cold_scale;
   long        event_after;
   double      event_ppm;
   double      event_jump;
@@ -103,8 +118,11 @@ static void usage(void) {
           "  --cycles N         cycles after the lane enable (80000)\n"
           "  --owner host|adapt shadow bank owner (adapt)\n"
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
+          "  --start cold|design  cold-start settings, or the channel's own design (cold)\n"
+          "  --preset-from N    cold start with the design preset of profile N\n"
+          "  --cold-scale N     SLICER_CFG.SCALE and ADAPT_INIT.SCALE of the cold start\n"
           "  --margin X|reset   SLICER_CFG.MARGIN as a fraction of the design scale (0.375),\n"
-          "                     or its reset value\n"
+          "                     or its reset value, with --start design\n"
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
           "  --skip N           count bits from N cycles after lock (0)\n"
           "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
@@ -144,6 +162,8 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->points = "dv/tests/cases/snr_points.txt";
   s->ends = 10;
   s->lanes = LANES_MAX;
+  s->preset_from = -1;
+  s->cold_scale = COLD_SCALE;
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
     if (!strcmp(key, "--trace")) {
@@ -165,6 +185,9 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--sweep")) s->sweep = atoi(value);
     else if (!strcmp(key, "--ends")) s->ends = atoi(value);
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
+    else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
+    else if (!strcmp(key, "--preset-from")) s->preset_from = atoi(value);
+    else if (!strcmp(key, "--cold-scale")) s->cold_scale = atoi(value);
     else if (!strcmp(key, "--event")) s->event_after = atol(value);
     else if (!strcmp(key, "--event-ppm")) s->event_ppm = atof(value), s->event_ppm_given = 1;
     else if (!strcmp(key, "--event-jump")) s->event_jump = atof(value);
@@ -249,6 +272,11 @@ static void program(const settings_t *s, const int *coef, int scale) {
   uint32_t margin = s->margin == MARGIN_RESET
                         ? (DM_SLICER_CFG_RESET & DM_SLICER_CFG_MARGIN_MASK) >> DM_SLICER_CFG_MARGIN_LSB
                         : (uint32_t)(s->margin * scale + 0.5);
+  if (!s->design) {
+    los_low = COLD_LOS_LOW;
+    los_high = COLD_LOS_HIGH;
+    margin = (uint32_t)(3 * scale / 8);
+  }
   uint32_t ctrl = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | (s->adapt_owner ? DM_CTRL_COEF_OWNER : 0);
 
   // the sequencer commits the shadow bank at MLSE enable under host ownership
@@ -305,6 +333,21 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) {
     fprintf(stderr, "run_loops: FFE design failed\n");
     return -1;
+  }
+
+  // cold start: one preset and scale for every profile
+  if (!s.design) {
+    int design_scale = scale;
+    memcpy(coef, cold_preset, sizeof(cold_preset));
+    if (s.preset_from >= 0) {
+      dm_chan_t *other = dm_chan_create(s.preset_from, s.seed, s.lanes);
+      if (!other || dm_chan_design_ffe(other, CURSOR, coef, &design_scale)) {
+        fprintf(stderr, "run_loops: FFE design of profile %d failed\n", s.preset_from);
+        return -1;
+      }
+      dm_chan_free(other);
+    }
+    scale = s.cold_scale;
   }
   if (s.scale_limit > 0 && scale > s.scale_limit) {
     if (dm_chan_design_ffe_scaled(chan, CURSOR, s.scale_limit, coef) < 0) {

@@ -228,7 +228,13 @@ module dm_tical_engine
   assign restart = (head_slice == '0);
 
   always_ff @(posedge clk) begin
-    if (sum_pass) begin
+    if (!rst_n) begin
+      all_sum_q       <= '0;
+      magnitude_sum_q <= '0;
+      skew_sum_q      <= '0;
+      gain_count_q    <= '0;
+      skew_count_q    <= '0;
+    end else if (sum_pass) begin
       all_sum_q <= (restart ? '0 : all_sum_q) + SLICE_SUM_W'(head_magnitude);
       magnitude_sum_q <= (restart ? '0 : magnitude_sum_q) +
           (gain_mask[head_slice] ? SLICE_SUM_W'(head_magnitude) : '0);
@@ -260,10 +266,17 @@ module dm_tical_engine
   end
 
   always_ff @(posedge clk) begin
-    read_slice_q     <= head_slice;
-    read_magnitude_q <= head_magnitude;
-    read_skew_q      <= head_skew;
-    read_offset_q    <= against(head_error[TICAL_ACC_W-1], head_error == '0);
+    if (!rst_n) begin
+      read_slice_q     <= '0;
+      read_magnitude_q <= '0;
+      read_skew_q      <= '0;
+      read_offset_q    <= '0;
+    end else begin
+      read_slice_q     <= head_slice;
+      read_magnitude_q <= head_magnitude;
+      read_skew_q      <= head_skew;
+      read_offset_q    <= against(head_error[TICAL_ACC_W-1], head_error == '0);
+    end
   end
 
   logic                             product_valid_q;
@@ -281,10 +294,17 @@ module dm_tical_engine
   end
 
   always_ff @(posedge clk) begin
-    product_slice_q <= read_slice_q;
-    gain_product_q <= GAIN_PRODUCT_W'(read_magnitude_q) * GAIN_PRODUCT_W'(gain_count_q);
-    skew_product_q <= SKEW_PRODUCT_W'(read_skew_q) * SKEW_PRODUCT_W'(signed'({1'b0, skew_count_q}));
-    product_offset_q <= read_offset_q;
+    if (!rst_n) begin
+      product_slice_q  <= '0;
+      gain_product_q   <= '0;
+      skew_product_q   <= '0;
+      product_offset_q <= '0;
+    end else begin
+      product_slice_q <= read_slice_q;
+      gain_product_q <= GAIN_PRODUCT_W'(read_magnitude_q) * GAIN_PRODUCT_W'(gain_count_q);
+      skew_product_q <= SKEW_PRODUCT_W'(read_skew_q) * SKEW_PRODUCT_W'(signed'({1'b0, skew_count_q}));
+      product_offset_q <= read_offset_q;
+    end
   end
 
   logic signed [GAIN_ERROR_W-1:0] gain_error;
@@ -310,7 +330,11 @@ module dm_tical_engine
   logic [        1:0]      trim_step_q;
 
   always_ff @(posedge clk) begin
-    if (product_valid_q) begin
+    if (!rst_n) begin
+      offset_steps_q <= '0;
+      gain_steps_q   <= '0;
+      trim_steps_q   <= '0;
+    end else if (product_valid_q) begin
       offset_steps_q[product_slice_q] <= offset_mask[product_slice_q] ? product_offset_q : 2'b00;
       gain_steps_q[product_slice_q]   <= gain_step;
       trim_steps_q[product_slice_q]   <= trim_step;
@@ -326,9 +350,15 @@ module dm_tical_engine
   end
 
   always_ff @(posedge clk) begin
-    step_slice_q <= product_slice_q;
-    gain_step_q  <= gain_step;
-    trim_step_q  <= trim_step;
+    if (!rst_n) begin
+      step_slice_q <= '0;
+      gain_step_q  <= '0;
+      trim_step_q  <= '0;
+    end else begin
+      step_slice_q <= product_slice_q;
+      gain_step_q  <= gain_step;
+      trim_step_q  <= trim_step;
+    end
   end
 
   // Common-mode sums of the stepped state
@@ -347,7 +377,10 @@ module dm_tical_engine
   assign total_restart = (step_slice_q == '0);
 
   always_ff @(posedge clk) begin
-    if (step_valid_q) begin
+    if (!rst_n) begin
+      gain_total_q <= '0;
+      trim_total_q <= '0;
+    end else if (step_valid_q) begin
       gain_total_q <= (total_restart ? '0 : gain_total_q) +
           (gain_mask[step_slice_q] ? GAIN_TOTAL_W'(gain_term) : '0);
       trim_total_q <= (total_restart ? '0 : trim_total_q) +
@@ -369,18 +402,28 @@ module dm_tical_engine
   localparam logic signed [TRIM_MEAN_W-1:0] TRIM_HALF = TRIM_MEAN_W'(1) <<< (TICAL_RECIP_SHIFT - 1);
 
   always_ff @(posedge clk) begin
-    gain_mean_product_q <= GAIN_MEAN_W'(gain_total_q) *
-        GAIN_MEAN_W'(signed'({1'b0, RECIP[gain_count_q]}));
-    trim_mean_product_q <= TRIM_MEAN_W'(trim_total_q) *
-        TRIM_MEAN_W'(signed'({1'b0, RECIP[skew_count_q]}));
+    if (!rst_n) begin
+      gain_mean_product_q <= '0;
+      trim_mean_product_q <= '0;
+    end else begin
+      gain_mean_product_q <= GAIN_MEAN_W'(gain_total_q) *
+          GAIN_MEAN_W'(signed'({1'b0, RECIP[gain_count_q]}));
+      trim_mean_product_q <= TRIM_MEAN_W'(trim_total_q) *
+          TRIM_MEAN_W'(signed'({1'b0, RECIP[skew_count_q]}));
+    end
   end
 
   assign gain_mean_rounded = (gain_mean_product_q + GAIN_HALF) >>> TICAL_RECIP_SHIFT;
   assign trim_mean_rounded = (trim_mean_product_q + TRIM_HALF) >>> TICAL_RECIP_SHIFT;
 
   always_ff @(posedge clk) begin
-    gain_mean_q <= gain_mean_rounded[GAIN_NEXT_W-1:0];
-    trim_mean_q <= trim_mean_rounded[TRIM_NEXT_W-1:0];
+    if (!rst_n) begin
+      gain_mean_q <= '0;
+      trim_mean_q <= '0;
+    end else begin
+      gain_mean_q <= gain_mean_rounded[GAIN_NEXT_W-1:0];
+      trim_mean_q <= trim_mean_rounded[TRIM_NEXT_W-1:0];
+    end
   end
 
   logic unused_mean;

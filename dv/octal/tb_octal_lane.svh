@@ -373,8 +373,8 @@
       level = sum / cycles;
     endtask
 
-    // The LOS levels are measured with the lane in reset, with the signal and
-    // without it, and go a third and half of the way from the noise up.
+    // The mean |sample| is measured with the lane in reset, with the signal
+    // and without it, and the cold-start LOS levels must lie between.
     task reset_lane();
       real signal;
       real noise;
@@ -387,16 +387,16 @@
       mean_level(64, noise);
       tb_octal_los(index, 0);
       run(8);
-      los_low  = int'(noise + (signal - noise) / 3.0);
-      los_high = int'(noise + (signal - noise) / 2.0);
-      if (los_high > 255 || los_low <= noise + 2.0)
-        error($sformatf("no LOS threshold between %.1f and %.1f", noise, signal));
+      los_low  = COLD_LOS_LOW;
+      los_high = COLD_LOS_HIGH;
+      if (los_high >= signal || los_low <= noise + 2.0)
+        error($sformatf("cold-start LOS levels not between %.1f and %.1f", noise, signal));
       rst_n   = 1;
       presetn = 1;
     endtask
 
-    // Preset published from the channel's full-response design, which also
-    // sets the slicer scale and margin. The shadow holds the 1 + alpha D
+    // Preset and slicer scale from the cold-start settings. The host's shadow
+    // holds the 1 + alpha D
     // design at the alpha of the SNR point, and the sequencer commits it at
     // MLSE enable with a level table from ADAPT_INIT. A shadow equal to the
     // preset leaves the long profile near 4e-3 after lock at its point.
@@ -406,10 +406,8 @@
       int  shift = int'($ln(real'(LANE_WIDTH_DEFAULT) / WIDTH) / $ln(2.0) + 0.5);
       real point_alpha;
 
-      // Full-response preset
-      if (tb_octal_design(index, CURSOR) != 0) error("channel FFE design failed");
-      for (int k = 0; k < TAPS; k++) preset[k] = tb_octal_design_coef(index, k);
-      scale = tb_octal_design_scale(index);
+      preset = COLD_PRESET;
+      scale  = COLD_SCALE;
 
       // 1 + alpha D shadow
       point_alpha = tb_octal_point_alpha(profile);

@@ -19,6 +19,15 @@ package tb_octal_pkg;
   localparam int TRIMS_W    = SLICES * TRIM_W;
   localparam int CURSOR     = 8;
 
+  // Cold-start settings of the datasheet, the same on every profile
+  localparam int COLD_SCALE    = 68;
+  localparam int COLD_LOS_LOW  = 16;
+  localparam int COLD_LOS_HIGH = 24;
+  localparam int COLD_PRESET[32] = '{
+      0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0
+  };
+
   typedef virtual tb_octal_if #(.LANES(WIDTH)) octal_vif_t;
 
   // ---------------------------------------------------------------------------

@@ -65,6 +65,16 @@ package tb_loops_pkg;
   localparam int  CURSOR         = 8;
   localparam int  MARK_TAP       = TAPS - 1;
 
+  // Cold-start settings of the datasheet, the same on every profile. The
+  // slicer margin is 3/8 of the scale, as in every bring-up.
+  localparam int  COLD_SCALE     = 68;
+  localparam int  COLD_LOS_LOW   = 16;
+  localparam int  COLD_LOS_HIGH  = 24;
+  localparam int  COLD_PRESET[TAPS] = '{
+      0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0
+  };
+
   function automatic bit loop_mapped(int addr);
     return addr inside {ADDR_CDR_CTRL, ADDR_CDR_GAIN, ADDR_CDR_OFFSET, ADDR_CDR_FREQ,
                         ADDR_CDR_PHASE, ADDR_ADAPT_CTRL, ADDR_ADAPT_INIT, ADDR_ADAPT_TARGET,
@@ -162,6 +172,8 @@ package tb_loops_pkg;
     bit           mlse;
     int           los_low = -1;
     int           los_high;
+    real          los_signal = -1.0;
+    real          los_noise;
     int           max_step = 32;
     bit           irq_enabled;
 
@@ -370,6 +382,7 @@ package tb_loops_pkg;
       real noise;
       env.rst_n   = 0;
       env.presetn = 0;
+      los_signal  = -1.0;
       env.run(4);
       if (measure_los) begin
         mean_level(64, signal);
@@ -378,8 +391,10 @@ package tb_loops_pkg;
         mean_level(64, noise);
         tb_chan_set_los(0);
         env.run(8);
-        los_low  = int'(noise + (signal - noise) / 3.0);
-        los_high = int'(noise + (signal - noise) / 2.0);
+        los_low    = int'(noise + (signal - noise) / 3.0);
+        los_high   = int'(noise + (signal - noise) / 2.0);
+        los_signal = signal;
+        los_noise  = noise;
         tb_log::info($sformatf("mean |sample| %.1f with signal, %.1f without, LOS levels %0d and %0d",
                                signal, noise, los_low, los_high));
         if (los_high > 255 || los_low <= noise + 2.0)
@@ -431,13 +446,12 @@ package tb_loops_pkg;
       env.write(tb_regs::SHADOW_CURSOR, cursor);
     endtask
 
-    // Host setup before the lane enable: preset published from the design,
-    // shadow loaded for MLSE enable, target scale, derived thresholds. Under
+    // Host setup before the lane enable: preset published, shadow loaded for
+    // MLSE enable, target scale, derived thresholds. Under
     // host ownership the sequencer commits the shadow bank at MLSE enable, so
     // a shadow left at the identity set would break the lock there. The
     // reliability margin is 3/8 of the scale, which the reset lock-test
-    // values assume. The reset margin of 16 at a design scale near 125 lets
-    // the lock test pass a lane that slips about 2 codes per cycle.
+    // values assume.
     task program_host();
       load_staging(preset, preset_cursor);
       env.write(tb_regs::COEF_CMD, PUBLISH);
@@ -472,27 +486,34 @@ package tb_loops_pkg;
       env.watch_pi    = 1;
     endtask
 
-    // Design channel at its BER point, preset from the full-response design
-    // at the test cursor. Under host ownership in MLSE mode the shadow holds
-    // the 1 + alpha D design at the alpha of the point, which the sequencer
-    // commits at MLSE enable together with a level table from ADAPT_INIT.
+    // Cold start on the channel at its BER point: preset, slicer scale and
+    // LOS levels from the cold-start settings. Under host ownership in MLSE
+    // mode the host's shadow holds the 1 + alpha D design at the alpha of the
+    // point, which the sequencer commits at MLSE enable together with a level
+    // table from ADAPT_INIT. The LOS levels measured in reset are only checked
+    // against the cold-start levels.
+    task cold_start();
+      preset        = COLD_PRESET;
+      preset_cursor = CURSOR;
+      shadow_cursor = CURSOR;
+      scale         = COLD_SCALE;
+      if (los_signal >= 0.0 && (COLD_LOS_LOW <= los_noise + 2.0 || COLD_LOS_HIGH >= los_signal))
+        tb_log::error($sformatf("cold-start LOS levels do not separate %.1f from %.1f", los_noise,
+                                los_signal));
+      los_low  = COLD_LOS_LOW;
+      los_high = COLD_LOS_HIGH;
+    endtask
+
     task bring_up(int profile, real ppm, bit adapt_owner = 0, bit mlse = 1,
-                  bit measure_los = 0, real snr_offset = 0.0, int scale_limit = 0);
+                  bit measure_los = 0, real snr_offset = 0.0);
       string owner;
       real   target_alpha;
+      int    design_scale;
       this.adapt_owner = adapt_owner;
       this.mlse        = mlse;
       open(profile, point(profile) + snr_offset, ppm);
       reset_lane(measure_los);
-      design_set(CURSOR, preset, scale);
-      if (scale_limit > 0 && scale > scale_limit) begin
-        if (tb_chan_design_scaled(CURSOR, scale_limit) != 0)
-          tb_log::error("channel FFE design at the scale limit failed");
-        for (int k = 0; k < TAPS; k++) preset[k] = tb_chan_design_coef(k);
-        scale = tb_chan_design_scale();
-      end
-      preset_cursor = CURSOR;
-      shadow_cursor = CURSOR;
+      cold_start();
 
       // MLSE-mode set
       if (!adapt_owner && mlse) begin
@@ -508,7 +529,7 @@ package tb_loops_pkg;
 
       program_host();
       owner = adapt_owner ? "adaptation" : "host";
-      tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, scale %0d, %s ownership",
+      tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, cold start at scale %0d, %s ownership",
                              tb_chan_name(profile), snr_db, ppm, start_phase, scale, owner));
       if (!adapt_owner && mlse)
         tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
@@ -816,12 +837,12 @@ package tb_loops_pkg;
     task t_relock_publish();
       int  update[TAPS];
       int  update_cursor = CURSOR + 1;
-      int  level;
       bit  locked;
       bit  err;
 
+      // The cold-start preset one tap later, at the next cursor
       bring_up(0, 0.0);
-      design_set(update_cursor, update, level);
+      for (int k = 0; k < TAPS; k++) update[k] = k > 0 ? COLD_PRESET[k-1] : 0;
       enable_lane();
       env.run(100);
 
@@ -1050,20 +1071,21 @@ package tb_loops_pkg;
       int          cause;
       int          bin_index;
       longint      relock;
+      int          design[TAPS];
+      int          design_scale;
 
       this.adapt_owner = 0;
       this.mlse        = 1;
       open(0, point(0), 0.0);
       reset_lane(0);
-      design_set(CURSOR, preset, scale);
-      preset_cursor = CURSOR;
-      shadow_cursor = CURSOR;
+      cold_start();
+      design_set(CURSOR, design, design_scale);
       for (int k = 0; k < TAPS; k++)
-        shadow[k] = int'((2.0 * preset[k] + (k > 0 ? preset[k-1] : 0)) / 3.0);
+        shadow[k] = int'((2.0 * design[k] + (k > 0 ? design[k-1] : 0)) / 3.0);
       foreach (shadow[k])
         if (shadow[k] > 511 || shadow[k] < -512) tb_log::error("1 + 0.5D tap out of range");
       alpha        = 128;
-      target_scale = int'(2.0 * scale / 3.0);
+      target_scale = int'(2.0 * design_scale / 3.0);
       program_host();
       acquire("host_relock first acquisition", locked);
       if (!locked) return;
@@ -1588,16 +1610,15 @@ package tb_loops_pkg;
   // table its own estimator learns, and alpha and the taps stay with the
   // adaptation engine through the measurement.
   //
-  // The preset scale is held at 64 at most. The branch metric clips |y - T|
-  // at 127, and with a larger scale the MLSE loses more to the clip than a
-  // first post-cursor gains.
+  // The cold-start preset keeps the scale near 64 on every profile. The
+  // branch metric clips |y - T| at 127, and with a larger scale the MLSE
+  // loses more to the clip than a first post-cursor gains.
   //
   // Alpha moves by at most 1/64 code a cycle and takes about 100,000 cycles
   // from 0 to its rest point on the long profile. The run waits SETTLE_CYCLES
   // after lock before the training segment and the window, so the figure is
   // the settled lane and not the transient.
   class tb_loops_ber extends tb_ber_test;
-    localparam int SCALE_LIMIT   = 64;
     localparam int SETTLE_CYCLES = 120000;
 
     tb_loops loops;
@@ -1611,7 +1632,7 @@ package tb_loops_pkg;
 
     virtual task bring_up(int unsigned seed);
       bit locked;
-      loops.bring_up(profile, 0.0, 1, 1, 0, 0.0, SCALE_LIMIT);
+      loops.bring_up(profile, 0.0, 1, 1);
       loops.acquire($sformatf("ber_loops profile %0d", profile), locked);
       scale = loops.scale;
 

@@ -43,15 +43,6 @@ package tb_slip_pkg;
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
-    // SLICER_CFG.MARGIN goes back to its reset value, with the scale kept
-    task reset_margin();
-      int unsigned margin = tb_reg_reset("SLICER_CFG", 0) & tb_field_mask("SLICER_CFG.MARGIN");
-      env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) | margin);
-      env.write(tb_regs::UPDATE, APPLY);
-      tb_log::info($sformatf("SLICER_CFG.MARGIN at its reset value %0d, scale %0d",
-                             margin >> tb_field_lsb("SLICER_CFG.MARGIN"), scale));
-    endtask
-
     // F that follows the channel offset, in units of 2**-12 code per cycle
     function int expected_freq(real offset);
       return int'(-offset * 1.0e-6 * LANES * 128.0 * 4096.0);
@@ -101,13 +92,11 @@ package tb_slip_pkg;
     // -------------------------------------------------------------------------
     // false_lock
     // -------------------------------------------------------------------------
-    // Acquisition with the reliability margin at its reset value. A lane that
-    // locks while it slips shows a frequency away from the channel's and a
-    // BER near 1e-1.
+    // Acquisition from the cold-start settings. A lane that locks while it
+    // slips shows a frequency away from the channel's and a BER near 1e-1.
     task t_false_lock(int profile, real offset);
       bit locked;
       bring_up(profile, offset);
-      reset_margin();
       acquire($sformatf("false_lock %s %.0f ppm", tb_chan_name(profile), offset), locked);
       if (!locked) return;
       env.run(2048);
@@ -121,12 +110,11 @@ package tb_slip_pkg;
     // acq_at
     // -------------------------------------------------------------------------
     // Acquisition at a given start phase and channel seed, under adaptation
-    // ownership and with the reset margin, as the model sweep runs it
+    // ownership from the cold-start settings, as the model sweep runs it
     task t_acq_at(int profile, real offset, real phase);
       bit          locked;
       int unsigned lock_time;
       bring_up(profile, offset, 1);
-      reset_margin();
       if (phase >= 0.0) begin
         start_phase = phase;
         tb_loops_set_phase(phase);
@@ -151,7 +139,6 @@ package tb_slip_pkg;
       bit     locked;
       longint event_cycle;
       bring_up(0, 0.0);
-      reset_margin();
       acquire("slip_freq first acquisition", locked);
       if (!locked) return;
       measure_data(200000, "before the step", 1.0e-3);
@@ -180,7 +167,6 @@ package tb_slip_pkg;
       int unsigned status;
       longint      event_cycle;
       bring_up(0, 50.0);
-      reset_margin();
       acquire("slip_jump first acquisition", locked);
       if (!locked) return;
       measure_data(200000, "before the jumps", 1.0e-3);

@@ -802,6 +802,37 @@ same cycle, and wins over one. While the sequencer is not disabled,
 cycle in locked minus the first cycle of wait for signal, for the last
 acquisition that reached locked.
 
+Cold start
+----------
+
+A host that does not know which channel is connected brings the lane up with
+the settings below, which are the same for every channel profile. Every
+other register keeps its reset value, and the host writes ``UPDATE.APPLY``
+after the shadowed fields and before the lane enable. The preset has a main
+tap of 150, so the FFE output of the short and jittery profiles sits near
+the level scale of 68, where the branch metric of the MLSE is not clipped.
+
+==================================  ==================================================
+Setting                             Value
+==================================  ==================================================
+Preset (staging bank, then          Taps 6 to 11 at 2, -18, 150, -22, 3 and -1, every
+``COEF_CMD.PUBLISH``)               other tap 0, cursor 8
+``SLICER_CFG.SCALE``                68
+``SLICER_CFG.MARGIN``               25
+``ADAPT_INIT.SCALE``                68
+``DP_CTRL.THR_DERIVED``             1
+``LOS_THRESH.LOW``                  16
+``LOS_THRESH.HIGH``                 24
+``CTRL.COEF_OWNER``                 1
+``SEQ_CTRL.AUTO``                   1
+``CTRL.LANE_EN``, ``OUT_EN``,       1, written last
+``PRBS_EN``
+==================================  ==================================================
+
+The LOS levels lie between the mean ``|c|`` of about 4 to 7 LSB that the
+channel profiles give without a signal and the 43 to 63 LSB they give with
+one.
+
 TI-ADC calibration
 ==================
 

@@ -161,14 +161,14 @@ Test                      Content
                           -63, -21, +21, +63, +100 and +147 ppm spread over them,
                           lock within 60,000 cycles, BER after lock over 10^6
                           symbols below 1e-3
-``acq_at_*``              Acquisition under adaptation ownership with the reset
-                          ``SLICER_CFG.MARGIN``, at the start phase, offset and
+``acq_at_*``              Acquisition under adaptation ownership from the
+                          cold-start settings, at the start phase, offset and
                           seed of the worst model run of each profile, lock
                           within 60,000 cycles, ``CDR_FREQ`` within a quarter
                           bin of the offset, BER after lock over 10^6 symbols
                           below 1e-3
-``false_lock_p0..p2``     Acquisition with the reset ``SLICER_CFG.MARGIN`` on
-                          each profile at -150 or +150 ppm, ``CDR_FREQ`` within
+``false_lock_p0..p2``     Acquisition from the cold-start settings on each
+                          profile at -150 or +150 ppm, ``CDR_FREQ`` within
                           a quarter bin of the offset after lock and after the
                           BER window, BER over 10^6 symbols below 1e-3
 ``cdr_wrap``              Closed loop at +150 and -150 ppm through more than 40 UI
@@ -207,7 +207,7 @@ Test                      Content
 ``ber_loops_p0..p2``      The BER tests with the lane's own loops running under
                           adaptation ownership, every adaptation and level field
                           at reset, the lane's learned level table, ``alpha``
-                          adapting, and the preset scale held at 64 at most. The
+                          adapting, and the cold-start preset and scale. The
                           training segment and the window start 120,000 cycles
                           after lock, when ``alpha`` has left its transient.
                           The lock is checked at that point and after the window.
@@ -262,21 +262,27 @@ Test                      Content
 In every loop test except ``octal/eight_lanes``, the scoreboard compares every
 observation point, beat, register read and ``pi_code`` with the bit-true model
 in every cycle while the sequencer runs, so these tests are also closed-loop
-exactness tests. The eight-lane testbench has no bit-true model. The loop
-tests program the search grid and gains for the lane width they run at,
-because the reset values suit width 224.
+exactness tests. The eight-lane testbench has no bit-true model. Every loop
+test and ``make acq-model`` start from the cold-start settings of the
+datasheet, the same on every profile. At width 32 the loop tests and the
+eight-lane test also program the search grid and gains for the lane width,
+because the reset values suit width 224. The tests of the sequencer on the
+ideal channel and on the design channel (``seq_timeouts``, ``seq_resets``,
+``seq_limits``, ``cdr_limits`` and ``throughput_relock``) set their own
+preset, scale and margins, because they test the sequencer's rules rather
+than an acquisition.
 
 Under host ownership in MLSE mode the loop tests bring the lane up as the
 datasheet describes for the host-owned flow. The preset bank holds the
-full-response design, which the slicer needs during acquisition. The shadow
+cold-start preset, which the slicer uses during acquisition. The shadow
 bank holds the design for the 1+alphaD target at the alpha of the profile's
 SNR point, and ``ADAPT_INIT`` holds its target scale and ``alpha`` (the
 point's alpha times 256, rounded). The sequencer commits that set at MLSE
 enable and initialises the level table from the same two values, and
 ``alpha`` stays there because the adaptation engine does not run. The slicer
-scale and margin stay those of the preset design. ``host_relock`` keeps its
-own 1+0.5D shadow set, and tests under adaptation ownership start from the
-preset with ``alpha`` at 0.
+scale and margin stay those of the cold start. ``host_relock`` keeps its own
+1+0.5D shadow set, derived from the channel's design, and tests under
+adaptation ownership start from the preset with ``alpha`` at 0.
 
 Formal proofs
 =============

@@ -508,7 +508,6 @@ package tb_loops_pkg;
                   bit measure_los = 0, real snr_offset = 0.0);
       string owner;
       real   target_alpha;
-      int    design_scale;
       this.adapt_owner = adapt_owner;
       this.mlse        = mlse;
       open(profile, point(profile) + snr_offset, ppm);
@@ -1071,21 +1070,21 @@ package tb_loops_pkg;
       int          cause;
       int          bin_index;
       longint      relock;
-      int          design[TAPS];
-      int          design_scale;
+      int          channel_coef[TAPS];
+      int          channel_scale;
 
       this.adapt_owner = 0;
       this.mlse        = 1;
       open(0, point(0), 0.0);
       reset_lane(0);
       cold_start();
-      design_set(CURSOR, design, design_scale);
+      design_set(CURSOR, channel_coef, channel_scale);
       for (int k = 0; k < TAPS; k++)
-        shadow[k] = int'((2.0 * design[k] + (k > 0 ? design[k-1] : 0)) / 3.0);
+        shadow[k] = int'((2.0 * channel_coef[k] + (k > 0 ? channel_coef[k-1] : 0)) / 3.0);
       foreach (shadow[k])
         if (shadow[k] > 511 || shadow[k] < -512) tb_log::error("1 + 0.5D tap out of range");
       alpha        = 128;
-      target_scale = int'(2.0 * design_scale / 3.0);
+      target_scale = int'(2.0 * channel_scale / 3.0);
       program_host();
       acquire("host_relock first acquisition", locked);
       if (!locked) return;

@@ -207,8 +207,12 @@ The slicer decides every FFE output against three thresholds::
 
 A value equal to a threshold takes the upper symbol. The thresholds are the
 ``SLICER_THR_*`` registers, or, when ``DP_CTRL.THR_DERIVED`` is 1, they are
-``-2L``, 0 and ``2L`` saturated to 10 bits, where ``L`` is
-``SLICER_CFG.SCALE``. The reliability flag is 1 when the distance from ``y``
+``-2L``, 0 and ``2L`` saturated to 10 bits. ``L`` is the slicer's scale,
+which is the adapted target scale ``L`` of the loops (see Target) while
+``SLICER_CFG.FOLLOW`` is 1 and ``SLICER_CFG.SCALE`` while it is 0. The
+adapted ``L`` in cycle ``c`` applies to vector ``c + 1`` like an active
+setting, so the thresholds follow the target as it adapts and need no
+setting per channel. The reliability flag is 1 when the distance from ``y``
 to the nearest threshold is at least ``SLICER_CFG.MARGIN``, so a margin of 0
 marks every symbol reliable.
 
@@ -692,9 +696,10 @@ reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
 Here ``a`` are the symbol values of the tap, and ``a[-1]`` is the last
 symbol of the previous valid vector on the selected tap (symbol 0 after
 ``rst_n``). On the late tap ``S`` is ``L`` and ``A`` is ``alpha``. On the
-early tap ``S`` is the active ``SLICER_CFG.SCALE``, which follows an apply
-in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
-decisions are judged on the slicer's own scale. This matters
+early tap ``A`` is 0 and ``S`` is the slicer's scale, ``L`` while the active
+``SLICER_CFG.FOLLOW`` is 1 and the active ``SLICER_CFG.SCALE`` otherwise,
+both following an apply in cycle ``t`` from cycle ``t + 1``, so the
+slicer's decisions are judged on the slicer's own scale. This matters
 under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
 bank and differ from the levels of the preset. The tap selection, ``S``
 and ``A`` are those of cycle ``c - 4``, because they and then the bounds are
@@ -717,7 +722,7 @@ A loop that slips with the wrong frequency in its integrator moves ``P``
 very little, and with a small reliability margin few flags are 0. The
 bounds do not depend on ``SLICER_CFG.MARGIN`` or ``MLSE_CFG.MARGIN``, and
 ``y`` leaves them for part of every slip, so the count detects it. The
-bounds need a preset whose levels lie near ``SLICER_CFG.SCALE``, and a
+bounds need a preset whose levels lie near the slicer's scale, and a
 shadow set whose levels lie near ``ADAPT_INIT.SCALE`` when the sequencer
 commits it.
 
@@ -729,7 +734,9 @@ frequency, and more than 23 % in a wrong search bin.
 For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
 ``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
-level scale of the preset's output. Under host ownership the host also
+level scale of the preset's output, and it is used only with
+``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` at its reset value the slicer
+takes ``L``, which starts from ``ADAPT_INIT.SCALE``. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
@@ -1372,6 +1379,7 @@ SLICER_THR_MID     9:0      THR              RW      0x000       Signed, 0, shad
 SLICER_THR_HI      9:0      THR              RW      0x080       Signed, 128, shadowed
 SLICER_CFG         8:0      SCALE            RW      64          Target level scale ``L``, shadowed
 SLICER_CFG         24:16    MARGIN           RW      16          Reliability margin, shadowed
+SLICER_CFG         31       FOLLOW           RW      1           Slicer scale is the adapted ``L``, shadowed
 PRBS_CFG           8:0      BURST            RW      64          Errors in one vector that unlock, 0 never
 PRBS_ERRORS        31:0     COUNT            RO      0           Saturating
 PRBS_BEATS         31:0     COUNT            RO      0           Saturating

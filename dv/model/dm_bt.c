@@ -691,6 +691,7 @@ void dm_bt_end(dm_bt_t *m, int tready) {
   stream_edge(m, tready);
   prbs_edge(m);
   bt_loops_edge(m);
+  if (cfg->follow) cfg->scale = m->loop.scale_acc >> 8;
   coef_edge(m);
   if (m->took_last) m->irq_events |= DM_IRQ_COMMIT_DONE;
   mlse_count_edge(m);

@@ -102,7 +102,8 @@ typedef struct {
   int      precode;
   int      thr_derived;
   int      thr[3];                  // lo, mid, hi
-  int      scale;
+  int      scale;                   // L in place of SCALE when follow is set
+  int      follow;
   int      margin;
   int      prbs_en;
   int      burst;
@@ -251,6 +252,7 @@ typedef struct {
   int      lock_limit;              // largest |y - t| of a reliable position
   int      lock_sym;                // last symbol of the selected tap, a' of position 0
   int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
+  int      lock_slicer_follow;
   int      lock_scale;              // scale and alpha registered for the bounds
   int      lock_alpha;
   int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before

@@ -230,7 +230,8 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 
 // A position counts when its reliability flag is 0 or its FFE output lies
 // more than S - 3S/8 from the target of its decisions, with S and alpha the
-// slicer's scale and 0 on the early tap and L and alpha on the late tap.
+// slicer's scale (L with SLICER_CFG.FOLLOW) and 0 on the early tap and L and
+// alpha on the late tap.
 // The scale and alpha are registered and then the bounds, so the bounds use
 // the tap selection and values of two cycles before. The active SLICER_CFG
 // reaches the sequencer in the cycle after the apply, which the model has
@@ -238,7 +239,9 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   bt_loops_t *l = &m->loop;
   int slicer_scale = l->lock_slicer_scale;
+  int slicer_follow = l->lock_slicer_follow;
   l->lock_slicer_scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
+  l->lock_slicer_follow = (m->act_slicer_cfg & DM_SLICER_CFG_FOLLOW) != 0;
   if (!m->rst_n) {
     memset(l->lock_target, 0, sizeof(l->lock_target));
     l->lock_limit = 0;
@@ -267,7 +270,7 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   int scale = l->lock_scale, alpha = l->lock_alpha;
   for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
   l->lock_limit = scale - ((3 * scale) >> 3);
-  l->lock_scale = l->late ? l->scale_acc >> 8 : slicer_scale;
+  l->lock_scale = l->late || slicer_follow ? l->scale_acc >> 8 : slicer_scale;
   l->lock_alpha = l->late ? l->alpha_acc >> 8 : 0;
   return count;
 }

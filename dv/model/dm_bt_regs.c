@@ -54,6 +54,7 @@ void bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg) {
   memcpy(cfg->thr, m->act_thr, sizeof(cfg->thr));
   cfg->scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
   cfg->margin = (int)((m->act_slicer_cfg & DM_SLICER_CFG_MARGIN_MASK) >> DM_SLICER_CFG_MARGIN_LSB);
+  cfg->follow = (m->act_slicer_cfg & DM_SLICER_CFG_FOLLOW) != 0;
   cfg->prbs_en = (m->ctrl & DM_CTRL_PRBS_EN) != 0;
   cfg->burst = (int)(m->prbs_cfg & DM_PRBS_CFG_BURST_MASK);
   cfg->los_low = (int)(m->los_thresh & DM_LOS_THRESH_LOW_MASK);
@@ -289,7 +290,7 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     }
     case DM_SLICER_CFG:
       m->slicer_cfg = merge(m->slicer_cfg, wdata, strb) &
-                      (DM_SLICER_CFG_SCALE_MASK | DM_SLICER_CFG_MARGIN_MASK);
+                      (DM_SLICER_CFG_SCALE_MASK | DM_SLICER_CFG_MARGIN_MASK | DM_SLICER_CFG_FOLLOW);
       return 0;
     case DM_PRBS_CFG:
       m->prbs_cfg = merge(m->prbs_cfg, wdata, strb) & DM_PRBS_CFG_BURST_MASK;

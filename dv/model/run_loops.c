@@ -46,6 +46,8 @@ typedef struct {
   long        skip;
   int         lanes;
   int         scale_limit;
+  int         preset_profile;
+  int         common_scale;
   long        trace_alpha;
   const char *points;
   int         overrides;
@@ -108,6 +110,8 @@ static void usage(void) {
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
           "  --skip N           count bits from N cycles after lock (0)\n"
           "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
+          "  --preset-profile N design the preset on profile N instead of the channel's own\n"
+          "  --scale N          ADAPT_INIT.SCALE and SLICER_CFG.SCALE, instead of the design's\n"
           "  --at C:NAME=VALUE  register written C cycles after the lane enable\n"
           "  --alpha-every N    print alpha, scale and the running BER every N cycles\n"
           "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
@@ -144,6 +148,7 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->points = "dv/tests/cases/snr_points.txt";
   s->ends = 10;
   s->lanes = LANES_MAX;
+  s->preset_profile = -1;
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
     if (!strcmp(key, "--trace")) {
@@ -171,6 +176,8 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--bits")) s->stop_bits = atoll(value);
     else if (!strcmp(key, "--skip")) s->skip = atol(value);
     else if (!strcmp(key, "--scale-limit")) s->scale_limit = atoi(value);
+    else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
+    else if (!strcmp(key, "--scale")) s->common_scale = atoi(value);
     else if (!strcmp(key, "--alpha-every")) s->trace_alpha = atol(value);
     else if (!strcmp(key, "--at")) {
       char name[64];
@@ -302,17 +309,20 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   dm_chan_set_phase_offset(chan, s.phase_ui);
 
   int coef[DM_CHAN_TAPS], scale = 0;
-  if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) {
+  dm_chan_t *design = s.preset_profile >= 0 ? dm_chan_create(s.preset_profile, s.seed, s.lanes) : chan;
+  if (!design || dm_chan_design_ffe(design, CURSOR, coef, &scale)) {
     fprintf(stderr, "run_loops: FFE design failed\n");
     return -1;
   }
   if (s.scale_limit > 0 && scale > s.scale_limit) {
-    if (dm_chan_design_ffe_scaled(chan, CURSOR, s.scale_limit, coef) < 0) {
+    if (dm_chan_design_ffe_scaled(design, CURSOR, s.scale_limit, coef) < 0) {
       fprintf(stderr, "run_loops: FFE design at the scale limit failed\n");
       return 1;
     }
     scale = s.scale_limit;
   }
+  if (design != chan) dm_chan_free(design);
+  if (s.common_scale > 0) scale = s.common_scale;
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
   program(&s, coef, scale);

@@ -983,7 +983,7 @@ static void test_regs(void) {
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_SLICER_CFG, 0x00AA0011u, 0x4, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);
-  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x00AA0040u, "byte 2 only");
+  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x80AA0040u, "byte 2 only");
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_CTRL, 0xFFFFFFFFu, 0x0, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);

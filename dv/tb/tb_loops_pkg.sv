@@ -163,6 +163,7 @@ package tb_loops_pkg;
     int           los_low = -1;
     int           los_high;
     int           max_step = 32;
+    int           follow;
     bit           irq_enabled;
 
     // Cycles of the run
@@ -176,6 +177,7 @@ package tb_loops_pkg;
       vif      = env.vif;
       seed     = 1;
       void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("FOLLOW=%d", follow));
       LANE_EN      = tb_field_mask("CTRL.LANE_EN");
       OUT_EN       = tb_field_mask("CTRL.OUT_EN");
       PRBS_EN      = tb_field_mask("CTRL.PRBS_EN");
@@ -444,7 +446,8 @@ package tb_loops_pkg;
       if (!adapt_owner) load_shadow(shadow, shadow_cursor);
       env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha));
       env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
-                tb_regs::field("SLICER_CFG.MARGIN", 3 * scale / 8));
+                tb_regs::field("SLICER_CFG.MARGIN", 3 * scale / 8) |
+                tb_regs::field("SLICER_CFG.FOLLOW", follow));
       env.write(tb_regs::DP_CTRL, THR_DERIVED);
       env.write(tb_regs::UPDATE, APPLY);
       if (los_low >= 0)

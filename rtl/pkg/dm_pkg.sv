@@ -273,6 +273,7 @@ package dm_pkg;
 
   typedef struct packed {
     logic                 derived;  // thresholds from the target scale
+    logic                 follow;   // scale is the adapted L, not SCALE
     logic [Y_W-1:0]       thr_lo;
     logic [Y_W-1:0]       thr_mid;
     logic [Y_W-1:0]       thr_hi;

@@ -59,6 +59,7 @@ module dm_regs
 
   localparam slicer_cfg_t SLICER_RESET = '{
       derived: 1'b0,
+      follow: FOLLOW_RESET,
       thr_lo: THR_LO_RESET,
       thr_mid: THR_MID_RESET,
       thr_hi: THR_HI_RESET,
@@ -125,6 +126,7 @@ module dm_regs
   logic         [         Y_W-1:0]             thr_hi_q;
   logic         [     SCALE_W-1:0]             scale_q;
   logic         [    MARGIN_W-1:0]             margin_q;
+  logic                                        follow_q;
   ingress_cfg_t                                ingress_q;
   los_cfg_t                                    los_cfg_q;
   logic         [PRBS_BURST_W-1:0]             burst_q;
@@ -263,6 +265,7 @@ module dm_regs
     word[REG_SLICER_THR_HI] = APB_DATA_W'(signed'(thr_hi_q));
     word[REG_SLICER_CFG][SLICER_SCALE_LSB+:SCALE_W] = scale_q;
     word[REG_SLICER_CFG][SLICER_MARGIN_LSB+:MARGIN_W] = margin_q;
+    word[REG_SLICER_CFG][SLICER_FOLLOW] = follow_q;
 
     // PRBS checker and output stream
     word[REG_PRBS_CFG][PRBS_BURST_W-1:0] = burst_q;
@@ -369,6 +372,7 @@ module dm_regs
       thr_hi_q       <= THR_HI_RESET;
       scale_q        <= SCALE_RESET;
       margin_q       <= MARGIN_RESET;
+      follow_q       <= FOLLOW_RESET;
       ingress_q      <= INGRESS_RESET;
       los_cfg_q      <= LOS_RESET;
       burst_q        <= BURST_RESET;
@@ -419,6 +423,7 @@ module dm_regs
       if (write[REG_SLICER_CFG]) begin
         scale_q  <= word_next[REG_SLICER_CFG][SLICER_SCALE_LSB+:SCALE_W];
         margin_q <= word_next[REG_SLICER_CFG][SLICER_MARGIN_LSB+:MARGIN_W];
+        follow_q <= word_next[REG_SLICER_CFG][SLICER_FOLLOW];
       end
 
       if (write[REG_PRBS_CFG]) begin
@@ -479,6 +484,7 @@ module dm_regs
       slicer_active_q.thr_hi  <= thr_hi_q;
       slicer_active_q.scale   <= scale_q;
       slicer_active_q.margin  <= margin_q;
+      slicer_active_q.follow  <= follow_q;
       ingress_active_q        <= ingress_q;
       mlse_active_q           <= mlse_cfg_q;
     end

@@ -439,6 +439,7 @@ package dm_regs_pkg;
   localparam int LOS_RELEASE_LSB = 16;
   localparam int SLICER_SCALE_LSB = 0;
   localparam int SLICER_MARGIN_LSB = 16;
+  localparam int SLICER_FOLLOW = 31;
 
   localparam int COEF_STATUS_PENDING = 0;
   localparam int COEF_STATUS_SOURCE = 1;
@@ -538,6 +539,7 @@ package dm_regs_pkg;
   localparam logic [Y_W-1:0] THR_HI_RESET = 10'h080;
   localparam logic [SCALE_W-1:0] SCALE_RESET = 9'd64;
   localparam logic [MARGIN_W-1:0] MARGIN_RESET = 9'd16;
+  localparam logic FOLLOW_RESET = 1'b1;
 
   localparam logic [PRBS_BURST_W-1:0] BURST_RESET = 9'd64;
 

@@ -96,8 +96,9 @@ module dm_seq
 
   // The slicer's decisions are judged against its own scale and the MLSE's
   // against the target, because under host ownership L may be set for the
-  // shadow bank and differ from the preset's levels.
-  assign lock_scale = tap_late ? target.scale : csr.slicer_cfg.scale;
+  // shadow bank and differ from the preset's levels. With FOLLOW set the
+  // slicer's scale is L as well.
+  assign lock_scale = (tap_late || csr.slicer_cfg.follow) ? target.scale : csr.slicer_cfg.scale;
   assign lock_alpha = tap_late ? target.alpha : '0;
 
   dm_seq_lock #(

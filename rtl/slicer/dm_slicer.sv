@@ -11,6 +11,7 @@ module dm_slicer
     input logic              rst_n,
           dm_ffe_if.snk      ffe_in,
           dm_csr_if.slicer   csr,
+          dm_target_if.unit  target,
           dm_decision_if.snk mlse_in,
           dm_decision_if.src early_tap,
           dm_decision_if.src late_tap
@@ -22,15 +23,16 @@ module dm_slicer
   dm_slicer_core #(
       .LANES(LANES)
   ) u_core (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (csr.slicer_cfg),
-      .in_valid (ffe_in.valid),
-      .in_y     (ffe_in.y),
-      .out_valid(early_tap.valid),
-      .out_y    (early_tap.y),
-      .out_sym  (early_tap.sym),
-      .out_rel  (early_tap.rel)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (csr.slicer_cfg),
+      .target_scale(target.scale),
+      .in_valid    (ffe_in.valid),
+      .in_y        (ffe_in.y),
+      .out_valid   (early_tap.valid),
+      .out_y       (early_tap.y),
+      .out_sym     (early_tap.sym),
+      .out_rel     (early_tap.rel)
   );
 
   assign early_tap.mlse = 1'b0;

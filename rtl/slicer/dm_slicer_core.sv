@@ -10,6 +10,7 @@ module dm_slicer_core
     input  logic                               clk,
     input  logic                               rst_n,
     input  slicer_cfg_t                        cfg,
+    input  logic        [SCALE_W-1:0]           target_scale,
     input  logic                               in_valid,
     input  logic        [LANES-1:0][  Y_W-1:0] in_y,
     output logic                               out_valid,
@@ -47,16 +48,25 @@ module dm_slicer_core
   // ---------------------------------------------------------------------------
   // The active settings travel beside the data so that a change lands on a
   // vector boundary. Every stage loads the current value during rst_n, so the
-  // first vector after reset sees settled settings.
+  // first vector after reset sees settled settings. With FOLLOW set the
+  // adapted L enters in place of SCALE and travels the same way.
+  slicer_cfg_t cfg_entry;
   slicer_cfg_t [RAW_STAGES-1:0] cfg_pipe;
+
+  always_comb begin
+    cfg_entry = cfg;
+    if (cfg.follow) begin
+      cfg_entry.scale = target_scale;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < RAW_STAGES; s++) begin
-        cfg_pipe[s] <= cfg;
+        cfg_pipe[s] <= cfg_entry;
       end
     end else begin
-      cfg_pipe[0] <= cfg;
+      cfg_pipe[0] <= cfg_entry;
       for (int s = 1; s < RAW_STAGES; s++) begin
         cfg_pipe[s] <= cfg_pipe[s-1];
       end
@@ -64,7 +74,9 @@ module dm_slicer_core
   end
 
   slicer_cfg_t cfg_late;
-  assign cfg_late = cfg_pipe[RAW_STAGES-1];
+  logic        unused_follow;
+  assign cfg_late      = cfg_pipe[RAW_STAGES-1];
+  assign unused_follow = cfg_late.follow;
 
   // ---------------------------------------------------------------------------
   // Thresholds

@@ -109,6 +109,7 @@ module dm_lane
       .rst_n    (rst_n),
       .ffe_in   (ffe_out),
       .csr      (csr),
+      .target   (target),
       .mlse_in  (mlse_out),
       .early_tap(early_tap),
       .late_tap (late_tap)

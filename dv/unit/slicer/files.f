@@ -4,6 +4,7 @@
 rtl/pkg/dm_pkg.sv
 rtl/if/dm_ffe_if.sv
 rtl/if/dm_csr_if.sv
+rtl/if/dm_target_if.sv
 rtl/if/dm_decision_if.sv
 rtl/common/dm_ram_1r1w.sv
 rtl/slicer/dm_slicer_core.sv

@@ -52,6 +52,7 @@ module tb_slicer #(
 
   dm_ffe_if #(.LANES(LANES)) ffe_in ();
   dm_csr_if csr ();
+  dm_target_if target ();
   dm_decision_if #(.LANES(LANES)) mlse_in ();
   dm_decision_if #(.LANES(LANES)) early_tap ();
   dm_decision_if #(.LANES(LANES)) late_tap ();
@@ -63,6 +64,7 @@ module tb_slicer #(
       .rst_n    (rst_n),
       .ffe_in   (ffe_in),
       .csr      (csr),
+      .target   (target),
       .mlse_in  (mlse_in),
       .early_tap(early_tap),
       .late_tap (late_tap)
@@ -179,6 +181,7 @@ module tb_slicer #(
     int mid;
     int hi;
     cfg.derived = 1'($urandom_range(0, 1));
+    cfg.follow  = 1'($urandom_range(0, 1));
 
     // register thresholds, mostly ordered
     lo = pick(Y_MIN, 0);
@@ -248,8 +251,9 @@ module tb_slicer #(
   // ---------------------------------------------------------------------------
   // Drive the inputs of one cycle
   // ---------------------------------------------------------------------------
-  slicer_cfg_t cfg_now;
-  logic        path_now;
+  slicer_cfg_t              cfg_now;
+  logic        [SCALE_W-1:0] scale_now;
+  logic                      path_now;
 
   task automatic drive(input int at);
     logic                               in_valid;
@@ -269,7 +273,18 @@ module tb_slicer #(
       switches++;
     end
     if (at == PATH_STOP) path_now = 1'b0;
+
+    // adapted L, moving by small steps with rare jumps
+    case ($urandom_range(0, 15))
+      0: scale_now = SCALE_W'(pick(0, SCALE_MAX));
+      1, 2: scale_now = scale_now + 1'b1;
+      3, 4: scale_now = scale_now - 1'b1;
+      default: ;
+    endcase
+
+    // the model takes L in place of SCALE where the DUT does
     cfg_hist[at] = cfg_now;
+    if (cfg_now.follow) cfg_hist[at].scale = scale_now;
     path_hist[at] = path_now;
 
     // FFE vector, valid once nine cycles run without reset
@@ -290,6 +305,8 @@ module tb_slicer #(
 
     rst_n          <= !reset_low(at);
     csr.slicer_cfg <= cfg_now;
+    target.scale   <= scale_now;
+    target.alpha   <= '0;
     csr.path_mlse  <= path_now;
     ffe_in.valid   <= in_valid;
     ffe_in.y       <= y;
@@ -395,6 +412,7 @@ module tb_slicer #(
     switches      = 0;
     changes       = 0;
     cfg_now       = random_cfg();
+    scale_now     = SCALE_W'(64);
     path_now      = 1'b0;
     drive(0);
     while (cycle < CYCLES) begin

@@ -207,8 +207,12 @@ The slicer decides every FFE output against three thresholds::
 
 A value equal to a threshold takes the upper symbol. The thresholds are the
 ``SLICER_THR_*`` registers, or, when ``DP_CTRL.THR_DERIVED`` is 1, they are
-``-2L``, 0 and ``2L`` saturated to 10 bits, where ``L`` is
-``SLICER_CFG.SCALE``. The reliability flag is 1 when the distance from ``y``
+``-2L``, 0 and ``2L`` saturated to 10 bits. ``L`` is the slicer's scale,
+which is the adapted target scale ``L`` of the loops (see Target) while
+``SLICER_CFG.FOLLOW`` is 1 and ``SLICER_CFG.SCALE`` while it is 0. The
+adapted ``L`` in cycle ``c`` applies to vector ``c + 1`` like an active
+setting, so the thresholds follow the target as it adapts and need no
+setting per channel. The reliability flag is 1 when the distance from ``y``
 to the nearest threshold is at least ``SLICER_CFG.MARGIN``, so a margin of 0
 marks every symbol reliable.
 
@@ -474,7 +478,19 @@ integer and 8 fraction bits, unsigned), and the loops use ``L = LA >> 8``
 and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 
 - ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
-  acquisition start.
+  acquisition start. While ``SEQ_CTRL.TRACK`` is 1, it is also loaded at the
+  edge ending every cycle of frequency search and phase lock with
+  ``256 * (TA >> 8)`` of that cycle, so ``L`` follows the scale tracker
+  until FFE training starts.
+- The scale tracker ``TA`` (9 integer and 8 fraction bits, unsigned) of the
+  sequencer is loaded like ``LA`` by ``rst_n`` and at every acquisition
+  start. For a valid early-tap vector in cycle ``c`` it forms ``M``, the sum
+  of ``|y[p]|`` over positions 0 to 31, and at the edge ending cycle ``c + 1``,
+  when that cycle is in frequency search or phase lock with ``TRACK`` at 1,
+  it takes ``TA = clamp(TA + round((M - 64 (TA >> 8)) / 32))``, limited to 0
+  to ``2**17 - 1``. Half the mean ``|y|`` of equally likely PAM4 symbols is
+  ``L``, so ``TA`` settles at the level scale of the preset's output on any
+  channel, with a time constant of about 128 cycles.
 - ``AA`` is cleared at every edge ending a cycle in slicer mode, and loaded
   with ``256 * ADAPT_INIT.ALPHA`` at the edge ending the first cycle of MLSE
   mode. The loops use the register values, so ``alpha`` is 0 in that first
@@ -720,9 +736,10 @@ reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
 Here ``a`` are the symbol values of the tap, and ``a[-1]`` is the last
 symbol of the previous valid vector on the selected tap (symbol 0 after
 ``rst_n``). On the late tap ``S`` is ``L`` and ``A`` is ``alpha``. On the
-early tap ``S`` is the active ``SLICER_CFG.SCALE``, which follows an apply
-in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
-decisions are judged on the slicer's own scale. This matters
+early tap ``A`` is 0 and ``S`` is the slicer's scale, ``L`` while the active
+``SLICER_CFG.FOLLOW`` is 1 and the active ``SLICER_CFG.SCALE`` otherwise,
+both following an apply in cycle ``t`` from cycle ``t + 1``, so the
+slicer's decisions are judged on the slicer's own scale. This matters
 under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
 bank and differ from the levels of the preset. The tap selection, ``S``
 and ``A`` are those of cycle ``c - 4``, because they and then the bounds are
@@ -745,7 +762,7 @@ A loop that slips with the wrong frequency in its integrator moves ``P``
 very little, and with a small reliability margin few flags are 0. The
 bounds do not depend on ``SLICER_CFG.MARGIN`` or ``MLSE_CFG.MARGIN``, and
 ``y`` leaves them for part of every slip, so the count detects it. The
-bounds need a preset whose levels lie near ``SLICER_CFG.SCALE``, and a
+bounds need a preset whose levels lie near the slicer's scale, and a
 shadow set whose levels lie near ``ADAPT_INIT.SCALE`` when the sequencer
 commits it.
 
@@ -757,7 +774,11 @@ frequency, and more than 23 % in a wrong search bin.
 For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
 ``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
-level scale of the preset's output. Under host ownership the host also
+level scale of the preset's output, and it is used only with
+``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` and ``SEQ_CTRL.TRACK`` at their
+reset values the slicer takes ``L``, which follows the scale tracker, so
+neither ``SLICER_CFG.SCALE`` nor ``ADAPT_INIT.SCALE`` depends on the
+channel. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
@@ -838,18 +859,19 @@ Cold start
 A host that does not know which channel is connected brings the lane up with
 the settings below, which are the same for every channel profile. Every
 other register keeps its reset value, and the host writes ``UPDATE.APPLY``
-after the shadowed fields and before the lane enable. The preset has a main
-tap of 150, so the FFE output of the short and jittery profiles sits near
-the level scale of 68, where the branch metric of the MLSE is not clipped.
+after the shadowed fields and before the lane enable. With
+``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values of 1 the
+slicer and ``L`` follow the scale tracker, so no scale is programmed. The
+preset has a main tap of 150, so the FFE output of the short and jittery
+profiles sits near a level scale of 64 to 72, where the branch metric of the
+MLSE is not clipped.
 
 ==================================  ==================================================
 Setting                             Value
 ==================================  ==================================================
 Preset (staging bank, then          Taps 6 to 11 at 2, -18, 150, -22, 3 and -1, every
 ``COEF_CMD.PUBLISH``)               other tap 0, cursor 8
-``SLICER_CFG.SCALE``                68
 ``SLICER_CFG.MARGIN``               25
-``ADAPT_INIT.SCALE``                68
 ``DP_CTRL.THR_DERIVED``             1
 ``LOS_THRESH.LOW``                  16
 ``LOS_THRESH.HIGH``                 24
@@ -1436,6 +1458,7 @@ SLICER_THR_MID     9:0      THR              RW      0x000       Signed, 0, shad
 SLICER_THR_HI      9:0      THR              RW      0x080       Signed, 128, shadowed
 SLICER_CFG         8:0      SCALE            RW      64          Target level scale ``L``, shadowed
 SLICER_CFG         24:16    MARGIN           RW      16          Reliability margin, shadowed
+SLICER_CFG         31       FOLLOW           RW      1           Slicer scale is the adapted ``L``, shadowed
 PRBS_CFG           8:0      BURST            RW      64          Errors in one vector that unlock, 0 never
 PRBS_ERRORS        31:0     COUNT            RO      0           Saturating
 PRBS_BEATS         31:0     COUNT            RO      0           Saturating
@@ -1487,6 +1510,7 @@ ADAPT_UPDATES      31:0     COUNT            RO      0           Saturating
 SEQ_CTRL           0        AUTO             RW      0           Sequencer runs the lane
 SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
 SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
+SEQ_CTRL           3        TRACK            RW      1           ``L`` follows the scale tracker while acquiring
 SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
 SEQ_LOCK           15:8     DRIFT            RW      16          Largest ``|D|`` of a good window, in codes
 SEQ_LOCK           31:16    THRESH           RW      1229        Largest count of a good window

@@ -172,6 +172,7 @@
 #define DM_SLICER_CFG_SCALE_MASK    0x000001FFu
 #define DM_SLICER_CFG_MARGIN_LSB    16
 #define DM_SLICER_CFG_MARGIN_MASK   0x01FF0000u
+#define DM_SLICER_CFG_FOLLOW        (1u << 31)
 
 #define DM_PRBS_CFG_BURST_LSB       0
 #define DM_PRBS_CFG_BURST_MASK      0x000001FFu
@@ -278,7 +279,8 @@
 #define DM_SEQ_CTRL_AUTO            (1u << 0)
 #define DM_SEQ_CTRL_MLSE            (1u << 1)
 #define DM_SEQ_CTRL_PRBS_LOL        (1u << 2)
-#define DM_SEQ_CTRL_MASK            0x00000007u
+#define DM_SEQ_CTRL_TRACK           (1u << 3)
+#define DM_SEQ_CTRL_MASK            0x0000000Fu
 
 #define DM_SEQ_LOCK_WIN_LOG2_LSB    0
 #define DM_SEQ_LOCK_WIN_LOG2_MASK   0x0000000Fu
@@ -454,7 +456,7 @@
 #define DM_SLICER_THR_LO_RESET      0xFFFFFF80u
 #define DM_SLICER_THR_MID_RESET     0x00000000u
 #define DM_SLICER_THR_HI_RESET      0x00000080u
-#define DM_SLICER_CFG_RESET         0x00100040u
+#define DM_SLICER_CFG_RESET         0x80100040u
 #define DM_PRBS_CFG_RESET           0x00000040u
 #define DM_PRBS_ERRORS_RESET        0x00000000u
 #define DM_PRBS_BEATS_RESET         0x00000000u
@@ -482,7 +484,7 @@
 #define DM_ADAPT_INIT_RESET         0x00000040u
 #define DM_ADAPT_TARGET_RESET       0x00000040u
 #define DM_ADAPT_UPDATES_RESET      0x00000000u
-#define DM_SEQ_CTRL_RESET           0x00000002u
+#define DM_SEQ_CTRL_RESET           0x0000000Au
 #define DM_SEQ_LOCK_RESET           0x04CD1008u
 #define DM_SEQ_FREQ_RESET           0x000B0DACu
 #define DM_SEQ_TIME_RESET           0x04100208u

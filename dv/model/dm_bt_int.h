@@ -30,6 +30,7 @@
 #define BT_SEQ_AUTO            0, DM_SEQ_CTRL_AUTO
 #define BT_SEQ_MLSE            1, DM_SEQ_CTRL_MLSE
 #define BT_SEQ_PRBS_LOL        2, DM_SEQ_CTRL_PRBS_LOL
+#define BT_SEQ_TRACK           3, DM_SEQ_CTRL_TRACK
 #define BT_SEQ_WIN_LOG2        DM_SEQ_LOCK_WIN_LOG2_LSB, DM_SEQ_LOCK_WIN_LOG2_MASK
 #define BT_SEQ_DRIFT           DM_SEQ_LOCK_DRIFT_LSB, DM_SEQ_LOCK_DRIFT_MASK
 #define BT_SEQ_THRESH          DM_SEQ_LOCK_THRESH_LSB, DM_SEQ_LOCK_THRESH_MASK
@@ -105,7 +106,8 @@ typedef struct {
   int      precode;
   int      thr_derived;
   int      thr[3];                  // lo, mid, hi
-  int      scale;
+  int      scale;                   // L in place of SCALE when follow is set
+  int      follow;
   int      margin;
   int      prbs_en;
   int      burst;
@@ -254,6 +256,7 @@ typedef struct {
   int      lock_limit;              // largest |y - t| of a reliable position
   int      lock_sym;                // last symbol of the selected tap, a' of position 0
   int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
+  int      lock_slicer_follow;
   int      lock_scale;              // scale and alpha registered for the bounds
   int      lock_alpha;
   int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
@@ -280,6 +283,9 @@ typedef struct {
   int32_t  acc[DM_BT_TAPS];         // CA[k]
   int      cursor;
   int32_t  scale_acc;               // LA
+  int32_t  track_acc;               // TA, mean |y| / 2 of the early tap
+  int      track_sum;               // sum of |y| over positions 0 to 31
+  int      track_valid;
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge

@@ -983,7 +983,7 @@ static void test_regs(void) {
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_SLICER_CFG, 0x00AA0011u, 0x4, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);
-  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x00AA0040u, "byte 2 only");
+  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x80AA0040u, "byte 2 only");
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_CTRL, 0xFFFFFFFFu, 0x0, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);
@@ -2087,7 +2087,7 @@ static void test_regs_loops(void) {
   } rw[] = {
     {DM_CDR_CTRL, 0x00002020u, 0x00003F71u},   {DM_CDR_GAIN, 0x0D050902u, 0x1F1F1F1Fu},
     {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x283286C2u, 0xFFFFFFF3u},
-    {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x00000002u, 0x00000007u},
+    {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x0000000Au, 0x0000000Fu},
     {DM_SEQ_LOCK, 0x04CD1008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
     {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},
   };

@@ -50,7 +50,7 @@ package tb_loops_pkg;
   localparam int unsigned RESET_CDR_GAIN    = 32'h0d05_0902;
   localparam int unsigned RESET_ADAPT_CTRL  = 32'h2832_86c2;
   localparam int unsigned RESET_ADAPT_INIT  = 32'h0000_0040;
-  localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_0002;
+  localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_000A;
   localparam int unsigned RESET_SEQ_LOCK    = 32'h04cd_1008;
   localparam int unsigned RESET_SEQ_FREQ    = 32'h000b_0dac;
   localparam int unsigned RESET_SEQ_TIME    = 32'h0410_0208;
@@ -65,9 +65,8 @@ package tb_loops_pkg;
   localparam int  CURSOR         = 8;
   localparam int  MARK_TAP       = TAPS - 1;
 
-  // Cold-start settings of the datasheet, the same on every profile. The
-  // slicer margin is 3/8 of the scale, as in every bring-up.
-  localparam int  COLD_SCALE     = 68;
+  // Cold-start settings of the datasheet, the same on every profile
+  localparam int  COLD_MARGIN    = 25;
   localparam int  COLD_LOS_LOW   = 16;
   localparam int  COLD_LOS_HIGH  = 24;
   localparam int  COLD_PRESET[TAPS] = '{
@@ -166,6 +165,7 @@ package tb_loops_pkg;
     int           preset_cursor;
     int           shadow_cursor;
     int           scale;
+    int           margin = -1;
     int           alpha;
     int           target_scale;
     bit           adapt_owner;
@@ -175,6 +175,8 @@ package tb_loops_pkg;
     real          los_signal = -1.0;
     real          los_noise;
     int           max_step = 32;
+    int           follow;
+    int           track;
     bit           irq_enabled;
 
     // Cycles of the run
@@ -188,6 +190,8 @@ package tb_loops_pkg;
       vif      = env.vif;
       seed     = 1;
       void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("FOLLOW=%d", follow));
+      void'($value$plusargs("TRACK=%d", track));
       LANE_EN      = tb_field_mask("CTRL.LANE_EN");
       OUT_EN       = tb_field_mask("CTRL.OUT_EN");
       PRBS_EN      = tb_field_mask("CTRL.PRBS_EN");
@@ -458,7 +462,8 @@ package tb_loops_pkg;
       if (!adapt_owner) load_shadow(shadow, shadow_cursor);
       env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha));
       env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
-                tb_regs::field("SLICER_CFG.MARGIN", 3 * scale / 8));
+                tb_regs::field("SLICER_CFG.MARGIN", margin >= 0 ? margin : 3 * scale / 8) |
+                tb_regs::field("SLICER_CFG.FOLLOW", follow));
       env.write(tb_regs::DP_CTRL, THR_DERIVED);
       env.write(tb_regs::UPDATE, APPLY);
       if (los_low >= 0)
@@ -475,7 +480,7 @@ package tb_loops_pkg;
         env.write(ADDR_CDR_GAIN, cdr_gain(2 - shift, 9 - shift, 5 - shift, 13 - shift));
       end
       if (adapt_owner) env.write(tb_regs::CTRL, COEF_OWNER);
-      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, mlse));
+      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, mlse) | put(3, 1, track));
     endtask
 
     task enable_lane();
@@ -486,8 +491,9 @@ package tb_loops_pkg;
       env.watch_pi    = 1;
     endtask
 
-    // Cold start on the channel at its BER point: preset, slicer scale and
-    // LOS levels from the cold-start settings. Under host ownership in MLSE
+    // Cold start on the channel at its BER point: preset, slicer margin and
+    // LOS levels from the cold-start settings, the slicer and L on the scale
+    // tracker, and the scale registers at reset. Under host ownership in MLSE
     // mode the host's shadow holds the 1 + alpha D design at the alpha of the
     // point, which the sequencer commits at MLSE enable together with a level
     // table from ADAPT_INIT. The LOS levels measured in reset are only checked
@@ -496,7 +502,10 @@ package tb_loops_pkg;
       preset        = COLD_PRESET;
       preset_cursor = CURSOR;
       shadow_cursor = CURSOR;
-      scale         = COLD_SCALE;
+      scale         = tb_reg_reset("ADAPT_INIT", 0) & tb_field_mask("ADAPT_INIT.SCALE");
+      margin        = COLD_MARGIN;
+      follow        = 1;
+      track         = 1;
       if (los_signal >= 0.0 && (COLD_LOS_LOW <= los_noise + 2.0 || COLD_LOS_HIGH >= los_signal))
         tb_log::error($sformatf("cold-start LOS levels do not separate %.1f from %.1f", los_noise,
                                 los_signal));
@@ -528,8 +537,8 @@ package tb_loops_pkg;
 
       program_host();
       owner = adapt_owner ? "adaptation" : "host";
-      tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, cold start at scale %0d, %s ownership",
-                             tb_chan_name(profile), snr_db, ppm, start_phase, scale, owner));
+      tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, cold start, %s ownership",
+                             tb_chan_name(profile), snr_db, ppm, start_phase, owner));
       if (!adapt_owner && mlse)
         tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
                                target_scale));

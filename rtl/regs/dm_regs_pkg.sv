@@ -439,6 +439,7 @@ package dm_regs_pkg;
   localparam int LOS_RELEASE_LSB = 16;
   localparam int SLICER_SCALE_LSB = 0;
   localparam int SLICER_MARGIN_LSB = 16;
+  localparam int SLICER_FOLLOW = 31;
 
   localparam int COEF_STATUS_PENDING = 0;
   localparam int COEF_STATUS_SOURCE = 1;
@@ -470,6 +471,7 @@ package dm_regs_pkg;
   localparam int SEQ_AUTO = 0;
   localparam int SEQ_MLSE = 1;
   localparam int SEQ_PRBS_LOL = 2;
+  localparam int SEQ_TRACK = 3;
   localparam int SEQ_WIN_LSB = 0;
   localparam int SEQ_DRIFT_LSB = 8;
   localparam int SEQ_THRESH_LSB = 16;
@@ -541,6 +543,7 @@ package dm_regs_pkg;
   localparam logic [Y_W-1:0] THR_HI_RESET = 10'h080;
   localparam logic [SCALE_W-1:0] SCALE_RESET = 9'd64;
   localparam logic [MARGIN_W-1:0] MARGIN_RESET = 9'd16;
+  localparam logic FOLLOW_RESET = 1'b1;
 
   localparam logic [PRBS_BURST_W-1:0] BURST_RESET = 9'd64;
 
@@ -609,6 +612,7 @@ package dm_regs_pkg;
       auto_en: 1'b0,
       mlse: 1'b1,
       prbs_lol: 1'b0,
+      track: 1'b1,
       win_log2: 4'd8,
       drift: 8'd16,
       thresh: 16'd1229,

@@ -478,7 +478,19 @@ integer and 8 fraction bits, unsigned), and the loops use ``L = LA >> 8``
 and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 
 - ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
-  acquisition start.
+  acquisition start. While ``SEQ_CTRL.TRACK`` is 1, it is also loaded at the
+  edge ending every cycle of frequency search and phase lock with
+  ``256 * (TA >> 8)`` of that cycle, so ``L`` follows the scale tracker
+  until FFE training starts.
+- The scale tracker ``TA`` (9 integer and 8 fraction bits, unsigned) of the
+  sequencer is loaded like ``LA`` by ``rst_n`` and at every acquisition
+  start. For a valid early-tap vector in cycle ``c`` it forms ``M``, the sum
+  of ``|y[p]|`` over positions 0 to 31, and at the edge ending cycle ``c + 1``,
+  when that cycle is in frequency search or phase lock with ``TRACK`` at 1,
+  it takes ``TA = clamp(TA + round((M - 64 (TA >> 8)) / 32))``, limited to 0
+  to ``2**17 - 1``. Half the mean ``|y|`` of equally likely PAM4 symbols is
+  ``L``, so ``TA`` settles at the level scale of the preset's output on any
+  channel, with a time constant of about 128 cycles.
 - ``AA`` is cleared at every edge ending a cycle in slicer mode, and loaded
   with ``256 * ADAPT_INIT.ALPHA`` at the edge ending the first cycle of MLSE
   mode. The loops use the register values, so ``alpha`` is 0 in that first
@@ -735,8 +747,10 @@ For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
 ``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
 level scale of the preset's output, and it is used only with
-``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` at its reset value the slicer
-takes ``L``, which starts from ``ADAPT_INIT.SCALE``. Under host ownership the host also
+``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` and ``SEQ_CTRL.TRACK`` at their
+reset values the slicer takes ``L``, which follows the scale tracker, so
+neither ``SLICER_CFG.SCALE`` nor ``ADAPT_INIT.SCALE`` depends on the
+channel. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
@@ -1428,6 +1442,7 @@ ADAPT_UPDATES      31:0     COUNT            RO      0           Saturating
 SEQ_CTRL           0        AUTO             RW      0           Sequencer runs the lane
 SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
 SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
+SEQ_CTRL           3        TRACK            RW      1           ``L`` follows the scale tracker while acquiring
 SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
 SEQ_LOCK           15:8     DRIFT            RW      16          Largest ``|D|`` of a good window, in codes
 SEQ_LOCK           31:16    THRESH           RW      1229        Largest count of a good window

@@ -273,7 +273,8 @@
 #define DM_SEQ_CTRL_AUTO            (1u << 0)
 #define DM_SEQ_CTRL_MLSE            (1u << 1)
 #define DM_SEQ_CTRL_PRBS_LOL        (1u << 2)
-#define DM_SEQ_CTRL_MASK            0x00000007u
+#define DM_SEQ_CTRL_TRACK           (1u << 3)
+#define DM_SEQ_CTRL_MASK            0x0000000Fu
 
 #define DM_SEQ_LOCK_WIN_LOG2_LSB    0
 #define DM_SEQ_LOCK_WIN_LOG2_MASK   0x0000000Fu
@@ -477,7 +478,7 @@
 #define DM_ADAPT_INIT_RESET         0x00000040u
 #define DM_ADAPT_TARGET_RESET       0x00000040u
 #define DM_ADAPT_UPDATES_RESET      0x00000000u
-#define DM_SEQ_CTRL_RESET           0x00000002u
+#define DM_SEQ_CTRL_RESET           0x0000000Au
 #define DM_SEQ_LOCK_RESET           0x04CD1008u
 #define DM_SEQ_FREQ_RESET           0x000B0DACu
 #define DM_SEQ_TIME_RESET           0x04100208u

@@ -27,6 +27,7 @@
 #define BT_SEQ_AUTO            0, DM_SEQ_CTRL_AUTO
 #define BT_SEQ_MLSE            1, DM_SEQ_CTRL_MLSE
 #define BT_SEQ_PRBS_LOL        2, DM_SEQ_CTRL_PRBS_LOL
+#define BT_SEQ_TRACK           3, DM_SEQ_CTRL_TRACK
 #define BT_SEQ_WIN_LOG2        DM_SEQ_LOCK_WIN_LOG2_LSB, DM_SEQ_LOCK_WIN_LOG2_MASK
 #define BT_SEQ_DRIFT           DM_SEQ_LOCK_DRIFT_LSB, DM_SEQ_LOCK_DRIFT_MASK
 #define BT_SEQ_THRESH          DM_SEQ_LOCK_THRESH_LSB, DM_SEQ_LOCK_THRESH_MASK
@@ -279,6 +280,9 @@ typedef struct {
   int32_t  acc[DM_BT_TAPS];         // CA[k]
   int      cursor;
   int32_t  scale_acc;               // LA
+  int32_t  track_acc;               // TA, mean |y| / 2 of the early tap
+  int      track_sum;               // sum of |y| over positions 0 to 31
+  int      track_valid;
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_bt_int.h"
 
+#include <stdlib.h>
 #include <string.h>
 
 // -----------------------------------------------------------------------------
@@ -163,6 +164,7 @@ void bt_loops_create(dm_bt_t *m) {
   l->seen = l->reg;
   l->state = DM_STATE_DISABLED;
   l->scale_acc = 256 * BT_FIELD(l->reg.adapt_init, BT_INIT_SCALE);
+  l->track_acc = l->scale_acc;
   l->position = 1;
   l->last_reload = -1000;
   for (int i = 0; i < HIST_RING; i++) m->path_hist[i] = -1;
@@ -394,6 +396,29 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   } else {
     l->commit_count = (l->commit_count + 1) & 0xFFFF;
   }
+}
+
+// -----------------------------------------------------------------------------
+// Scale tracker, edge ending the current cycle
+// -----------------------------------------------------------------------------
+// TA moves toward half the mean |y| of positions 0 to 31 of the early tap,
+// which is L for equally likely PAM4 symbols. The sum of a valid vector is
+// registered and taken at the next edge.
+static void track_edge(dm_bt_t *m, const bt_vec_t *early, int tracking) {
+  bt_loops_t *l = &m->loop;
+  int32_t next = l->track_acc;
+  if (tracking && l->track_valid) {
+    int error = l->track_sum - 64 * (l->track_acc >> 8);
+    next = (int32_t)clamp64(l->track_acc + dm_bt_round_shift(error, 5), 0, (1 << 17) - 1);
+  }
+  if (!m->rst_n || (l->state == DM_STATE_WAIT_SIGNAL && l->first))
+    next = 256 * BT_FIELD(l->seen.adapt_init, BT_INIT_SCALE);
+  l->track_acc = next;
+
+  l->track_valid = m->rst_n && early;
+  l->track_sum = 0;
+  if (early)
+    for (int p = 0; p < 32; p++) l->track_sum += abs(early->y[p]);
 }
 
 // -----------------------------------------------------------------------------
@@ -671,7 +696,14 @@ void bt_loops_edge(dm_bt_t *m) {
   if (l->first && l->state == DM_STATE_MLSE_ENABLE)
     bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
 
+  // L follows the scale tracker in frequency search and phase lock
+  int tracking = m->rst_n && BT_FIELD(l->seen.seq_ctrl, BT_SEQ_TRACK) &&
+                 (l->state == DM_STATE_FREQ_SEARCH || l->state == DM_STATE_PHASE_LOCK);
+  int track_scale = l->track_acc >> 8;
+  track_edge(m, early, tracking);
+
   adapt_edge(m, late, scale, alpha);
+  if (tracking) l->scale_acc = 256 * track_scale;
   cdr_edge(m, det);
   seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0);
 

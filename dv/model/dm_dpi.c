@@ -572,6 +572,7 @@ static const field_entry_t fields[] = {
   {"SEQ_CTRL.AUTO",              DM_SEQ_CTRL_AUTO},
   {"SEQ_CTRL.MLSE",              DM_SEQ_CTRL_MLSE},
   {"SEQ_CTRL.PRBS_LOL",          DM_SEQ_CTRL_PRBS_LOL},
+  {"SEQ_CTRL.TRACK",             DM_SEQ_CTRL_TRACK},
   {"SEQ_LOCK.WIN_LOG2",          DM_SEQ_LOCK_WIN_LOG2_MASK},
   {"SEQ_LOCK.THRESH",            DM_SEQ_LOCK_THRESH_MASK},
   {"SEQ_FREQ.STEP",              DM_SEQ_FREQ_STEP_MASK},

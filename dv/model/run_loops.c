@@ -48,6 +48,7 @@ typedef struct {
   int         scale_limit;
   int         preset_profile;
   int         common_scale;
+  int         common;
   long        trace_alpha;
   const char *points;
   int         overrides;
@@ -112,6 +113,8 @@ static void usage(void) {
           "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
           "  --preset-profile N design the preset on profile N instead of the channel's own\n"
           "  --scale N          ADAPT_INIT.SCALE and SLICER_CFG.SCALE, instead of the design's\n"
+          "  --common on|off    leave ADAPT_INIT, SLICER_CFG.SCALE and SEQ_CTRL.TRACK at reset,\n"
+          "                     so the slicer and L follow the tracked scale (off)\n"
           "  --at C:NAME=VALUE  register written C cycles after the lane enable\n"
           "  --alpha-every N    print alpha, scale and the running BER every N cycles\n"
           "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
@@ -178,6 +181,7 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--scale-limit")) s->scale_limit = atoi(value);
     else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
     else if (!strcmp(key, "--scale")) s->common_scale = atoi(value);
+    else if (!strcmp(key, "--common")) s->common = !strcmp(value, "on");
     else if (!strcmp(key, "--alpha-every")) s->trace_alpha = atol(value);
     else if (!strcmp(key, "--at")) {
       char name[64];
@@ -266,13 +270,19 @@ static void program(const settings_t *s, const int *coef, int scale) {
     for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
     queue(DM_SHADOW_CURSOR, CURSOR);
   }
-  queue(DM_ADAPT_INIT, (uint32_t)scale);
-  queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  if (s->common) {
+    queue(DM_SLICER_CFG, (DM_SLICER_CFG_RESET & ~DM_SLICER_CFG_MARGIN_MASK) |
+                             margin << DM_SLICER_CFG_MARGIN_LSB);
+  } else {
+    queue(DM_ADAPT_INIT, (uint32_t)scale);
+    queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  }
   queue(DM_DP_CTRL, DM_DP_CTRL_THR_DERIVED);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_LOS_THRESH, (uint32_t)los_low | (uint32_t)los_high << DM_LOS_THRESH_HIGH_LSB);
   queue(DM_CTRL, ctrl);
-  queue(DM_SEQ_CTRL, 1u | (s->mlse ? 2u : 0u));
+  queue(DM_SEQ_CTRL, DM_SEQ_CTRL_AUTO | (s->mlse ? DM_SEQ_CTRL_MLSE : 0u) |
+                        (s->common ? DM_SEQ_CTRL_TRACK : 0u));
 
   // At a reduced width the lane tests keep the search grid at 30 ppm per bin
   // and lower every gain shift by log2 of the width ratio

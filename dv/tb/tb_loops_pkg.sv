@@ -50,7 +50,7 @@ package tb_loops_pkg;
   localparam int unsigned RESET_CDR_GAIN    = 32'h0d05_0902;
   localparam int unsigned RESET_ADAPT_CTRL  = 32'h0000_86c2;
   localparam int unsigned RESET_ADAPT_INIT  = 32'h0000_0040;
-  localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_0002;
+  localparam int unsigned RESET_SEQ_CTRL    = 32'h0000_000A;
   localparam int unsigned RESET_SEQ_LOCK    = 32'h04cd_1008;
   localparam int unsigned RESET_SEQ_FREQ    = 32'h000b_0dac;
   localparam int unsigned RESET_SEQ_TIME    = 32'h0410_0208;
@@ -164,6 +164,7 @@ package tb_loops_pkg;
     int           los_high;
     int           max_step = 32;
     int           follow;
+    int           track;
     bit           irq_enabled;
 
     // Cycles of the run
@@ -178,6 +179,7 @@ package tb_loops_pkg;
       seed     = 1;
       void'($value$plusargs("SEED=%d", seed));
       void'($value$plusargs("FOLLOW=%d", follow));
+      void'($value$plusargs("TRACK=%d", track));
       LANE_EN      = tb_field_mask("CTRL.LANE_EN");
       OUT_EN       = tb_field_mask("CTRL.OUT_EN");
       PRBS_EN      = tb_field_mask("CTRL.PRBS_EN");
@@ -464,7 +466,7 @@ package tb_loops_pkg;
         env.write(ADDR_CDR_GAIN, cdr_gain(2 - shift, 9 - shift, 5 - shift, 13 - shift));
       end
       if (adapt_owner) env.write(tb_regs::CTRL, COEF_OWNER);
-      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, mlse));
+      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, mlse) | put(3, 1, track));
     endtask
 
     task enable_lane();

@@ -20,6 +20,8 @@ interface dm_seq_if;
   logic               path_mlse;    // path select request
   logic               freq_preset;  // pulse, load the frequency integrator
   logic [FREQ_W-1:0]  freq_bin;     // signed frequency integrator preset
+  logic               scale_load;   // load L from scale_init
+  logic [SCALE_W-1:0] scale_init;
 
   modport seq(
       output active,
@@ -35,7 +37,9 @@ interface dm_seq_if;
       output mlse_en,
       output path_mlse,
       output freq_preset,
-      output freq_bin
+      output freq_bin,
+      output scale_load,
+      output scale_init
   );
 
   modport unit(
@@ -52,7 +56,9 @@ interface dm_seq_if;
       input mlse_en,
       input path_mlse,
       input freq_preset,
-      input freq_bin
+      input freq_bin,
+      input scale_load,
+      input scale_init
   );
 
 endinterface

@@ -170,11 +170,13 @@ package dm_pkg;
   localparam int SEQ_LOCK_POSITIONS = 32;  // positions 0 to 31 feed the lock test
   localparam int SEQ_MLSE_FILL     = 64;   // cycles from MLSE on to the path move
   localparam int SEQ_CDR_HOLD      = 64;   // cycles after the move with the detector at 0
+  localparam int SEQ_TRACK_SHIFT   = 5;    // tracker gain, about 1/128 of the error per cycle
 
   typedef struct packed {
     logic                      auto_en;
     logic                      mlse;
     logic                      prbs_lol;
+    logic                      track;        // L follows the mean |y| while acquiring
     logic [SEQ_WIN_W-1:0]      win_log2;
     logic [SEQ_DRIFT_W-1:0]    drift;
     logic [SEQ_THRESH_W-1:0]   thresh;

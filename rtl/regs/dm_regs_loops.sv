@@ -80,6 +80,7 @@ module dm_regs_loops
     word[SEQ_CTRL][SEQ_AUTO] = seq_q.auto_en;
     word[SEQ_CTRL][SEQ_MLSE] = seq_q.mlse;
     word[SEQ_CTRL][SEQ_PRBS_LOL] = seq_q.prbs_lol;
+    word[SEQ_CTRL][SEQ_TRACK] = seq_q.track;
     word[SEQ_LOCK][SEQ_WIN_LSB+:SEQ_WIN_W] = seq_q.win_log2;
     word[SEQ_LOCK][SEQ_DRIFT_LSB+:SEQ_DRIFT_W] = seq_q.drift;
     word[SEQ_LOCK][SEQ_THRESH_LSB+:SEQ_THRESH_W] = seq_q.thresh;
@@ -149,6 +150,7 @@ module dm_regs_loops
         seq_q.auto_en  <= word_next[SEQ_CTRL][SEQ_AUTO];
         seq_q.mlse     <= word_next[SEQ_CTRL][SEQ_MLSE];
         seq_q.prbs_lol <= word_next[SEQ_CTRL][SEQ_PRBS_LOL];
+        seq_q.track    <= word_next[SEQ_CTRL][SEQ_TRACK];
       end
 
       if (write[SEQ_LOCK]) begin

@@ -468,6 +468,7 @@ package dm_regs_pkg;
   localparam int SEQ_AUTO = 0;
   localparam int SEQ_MLSE = 1;
   localparam int SEQ_PRBS_LOL = 2;
+  localparam int SEQ_TRACK = 3;
   localparam int SEQ_WIN_LSB = 0;
   localparam int SEQ_DRIFT_LSB = 8;
   localparam int SEQ_THRESH_LSB = 16;
@@ -605,6 +606,7 @@ package dm_regs_pkg;
       auto_en: 1'b0,
       mlse: 1'b1,
       prbs_lol: 1'b0,
+      track: 1'b1,
       win_log2: 4'd8,
       drift: 8'd16,
       thresh: 16'd1229,

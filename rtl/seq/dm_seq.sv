@@ -41,7 +41,6 @@ module dm_seq
       loop_csr.adapt_cfg.mu,
       loop_csr.adapt_cfg.mu_target,
       loop_csr.adapt_cfg.commit_log2,
-      loop_csr.adapt_cfg.init_scale,
       coef.commit_done,
       coef.commit_src
   };
@@ -421,6 +420,67 @@ module dm_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Scale tracker
+  // ---------------------------------------------------------------------------
+  // TA follows half the mean |y| of positions 0 to 31 of the early tap, which
+  // is L for equally likely PAM4 symbols whatever the preset's gain. The sum
+  // of a vector is registered and taken at the next edge.
+  localparam int TRACK_SUM_W = Y_W + $clog2(SEQ_LOCK_POSITIONS);
+  localparam int TRACK_ERR_W = TRACK_SUM_W + 2;
+  localparam int TRACK_NEXT_W = TARGET_SCALE_W + 2;
+  localparam logic [TARGET_SCALE_W-1:0] TRACK_MAX = '1;
+
+  logic [     Y_W-1:0] magnitude [SEQ_LOCK_POSITIONS];
+  logic [TRACK_SUM_W-1:0] track_sum;
+  logic [TRACK_SUM_W-1:0] track_sum_q;
+  logic                   track_valid_q;
+  logic [TARGET_SCALE_W-1:0] track_acc_q;
+  logic                      tracking;
+
+  always_comb begin
+    track_sum = '0;
+    for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
+      magnitude[p] = early_tap.y[p][Y_W-1] ? -early_tap.y[p] : early_tap.y[p];
+      track_sum    = track_sum + TRACK_SUM_W'(magnitude[p]);
+    end
+  end
+
+  logic signed [ TRACK_ERR_W-1:0] track_error;
+  logic signed [ TRACK_ERR_W-1:0] track_step;
+  logic signed [TRACK_NEXT_W-1:0] track_next;
+
+  assign track_error = TRACK_ERR_W'(track_sum_q) -
+                       TRACK_ERR_W'({track_acc_q[TARGET_SCALE_W-1-:SCALE_W], 6'b0});
+  assign track_step = (track_error + TRACK_ERR_W'(1 << (SEQ_TRACK_SHIFT - 1))) >>> SEQ_TRACK_SHIFT;
+  assign track_next = TRACK_NEXT_W'(track_acc_q) + TRACK_NEXT_W'(track_step);
+
+  assign tracking = rst_n && cfg.track && state_q inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_sum_q   <= '0;
+      track_valid_q <= 1'b0;
+    end else begin
+      track_sum_q   <= track_sum;
+      track_valid_q <= early_tap.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq.acq_start) begin
+      track_acc_q <= {loop_csr.adapt_cfg.init_scale, {TARGET_FRAC{1'b0}}};
+    end else if (tracking && track_valid_q) begin
+      if (track_next < 0) begin
+        track_acc_q <= '0;
+      end else if (track_next > TRACK_NEXT_W'(TRACK_MAX)) begin
+        track_acc_q <= TRACK_MAX;
+      end else begin
+        track_acc_q <= track_next[TARGET_SCALE_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Controls
   // ---------------------------------------------------------------------------
   logic mlse_on;
@@ -455,6 +515,11 @@ module dm_seq
   assign seq.path_mlse = tap_late;
   assign seq.freq_preset = restart_q && state_q == SEQ_FREQ_SEARCH;
   assign seq.freq_bin = preset;
+
+  // L is loaded at the acquisition start and follows the tracker while it runs
+  assign seq.scale_load = seq.acq_start || tracking;
+  assign seq.scale_init = tracking ? track_acc_q[TARGET_SCALE_W-1-:SCALE_W] :
+                                     loop_csr.adapt_cfg.init_scale;
 
   assign coef.adapt_enable = adapt_allow;
   assign coef.seq_preset = seq.acq_start;

@@ -494,7 +494,11 @@ GB.
   512 and trim 0, so a lane reset with `CAL_CTRL.ENABLE` at 1 restarts the
   calibration from those values rather than keeping its corrections. It was
   kept through `rst_n` before, and `make xcheck-tical_engine` then failed
-  from X pessimism in the netlist's load of constant bits. The calibration
+  from X pessimism in the netlist's load of constant bits. With seed 2 the
+  level sum of the engine then stayed unknown at the first update, so the
+  engine's data pipeline is reset as well, which changes no value the lane
+  uses. The netlist grew from 46,190 to 46,828 cells with the same 1,903
+  flops. The calibration
   has not been synthesized or laid out again since this change, so its rows
   in the synthesis and layout tables predate it.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and

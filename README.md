@@ -155,11 +155,13 @@ OpenROAD flow scripts with ASAP7, as installed on the build machine.
 Each figure below names the target that measured it, and comes from one
 `.ci/run` on a clean clone unless the row says otherwise. Rows marked w32
 ran on the lane built at width 32. The data-path tests load coefficients and
-the level table from the host. The loop tests program the preset, the slicer
-thresholds and margin from the channel's FFE design and then leave the lane
-to the sequencer. Under host ownership they also load the shadow bank with
-the 1+alphaD design of the profile, which the sequencer commits at MLSE
-enable. In every single-lane test the scoreboard compares `pi_code`, every
+the level table from the host. The loop tests start from the cold-start
+settings of the datasheet, the same on every profile, and then leave the
+lane to the sequencer. Under host ownership they also load the shadow bank
+with the 1+alphaD design of the profile, which the sequencer commits at MLSE
+enable. The loop rows of the table were measured before the cold-start
+settings, with the preset, slicer scale and margin of each channel's own
+design, and the full-width ones have not been run since. In every single-lane test the scoreboard compares `pi_code`, every
 observation point, every beat and every register read with the bit-true
 model in every cycle, and no test showed a mismatch. The eight-lane test has
 no bit-true model and checks each lane against its own transmitter and

@@ -377,6 +377,22 @@ GB.
 
 ## Known issues
 
+- From the cold-start settings of the datasheet the long profile does not
+  lock. The cold-start preset does not open the long channel's eye for the
+  lock test in the search, and the sequencer has no list of presets to try,
+  so no long-profile run of `make acq-model` locks and `false_lock_p1` finds
+  no bin at width 32. The full-width long-profile tests and the eight-lane
+  test, which has two long-profile lanes, are listed as known issues on the
+  strength of those runs and were not run. Under host ownership the scale
+  tracker leaves `L` at the tracked scale of the preset at MLSE enable
+  rather than at the `ADAPT_INIT.SCALE` of the host's set, so `host_relock`
+  times out in training and MLSE enable and never locks. At width 32, from
+  the cold-start settings with the acquisition gear and the scale tracker
+  merged, `false_lock_p0`, `false_lock_p2`, `slip_freq`, `slip_jump`,
+  `los_relock`, `relock_commit`, `relock_publish`, `drift`, `cdr_wrap`,
+  `alpha_adapt`, `cal_conv_p0`, `cal_los` and `cal_sat_slice` pass. Their
+  locks come at 8,626 to 8,831 cycles and their BERs after lock are 8.2e-5
+  to 2.0e-4.
 - The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
   its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
   but it is not built. No transmit RTL, model or test is in this release.
@@ -439,8 +455,8 @@ GB.
   jitter out. The alpha of each profile is the best on a grid of 1/16 over
   2x10^6 symbols, and the BER is flat near it, so another seed could pick a
   neighbouring value.
-- The loop tests other than `ber_loops_*` use design scales of up to 125 for
-  the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
+- Before the cold-start settings the loop tests other than `ber_loops_*`
+  used design scales of up to 125 for the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
   at such scales, and the 1+alphaD designs keep adjacent levels at most 144
   apart.
 - The lock test judges early-tap decisions against `SLICER_CFG.SCALE` and

@@ -390,9 +390,11 @@ GB.
   the cold-start settings with the acquisition gear and the scale tracker
   merged, `false_lock_p0`, `false_lock_p2`, `slip_freq`, `slip_jump`,
   `los_relock`, `relock_commit`, `relock_publish`, `drift`, `cdr_wrap`,
-  `alpha_adapt`, `cal_conv_p0`, `cal_los` and `cal_sat_slice` pass. Their
-  locks come at 8,626 to 8,831 cycles and their BERs after lock are 8.2e-5
-  to 2.0e-4.
+  `alpha_adapt`, `cal_conv_p0`, `cal_los` and `cal_sat_slice` pass. They
+  lock within 7,748 to 8,831 cycles under host ownership and within 22,004
+  under adaptation ownership, where the acquisition gear runs first. Their
+  BERs after lock are 8.2e-5 to 2.0e-4, apart from the window with a
+  saturated slice in `cal_sat_slice`.
 - The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
   its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
   but it is not built. No transmit RTL, model or test is in this release.

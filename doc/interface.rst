@@ -477,8 +477,9 @@ accumulators ``LA`` (9 integer and 8 fraction bits, unsigned) and ``AA`` (8
 integer and 8 fraction bits, unsigned), and the loops use ``L = LA >> 8``
 and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 
-- ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
-  acquisition start. While ``SEQ_CTRL.TRACK`` is 1, it is also loaded at the
+- ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n``, at every
+  acquisition start and with the sequencer's shadow commit request under
+  host ownership. While ``SEQ_CTRL.TRACK`` is 1, it is also loaded at the
   edge ending every cycle of frequency search and phase lock with
   ``256 * (TA >> 8)`` of that cycle, so ``L`` follows the scale tracker
   until FFE training starts.
@@ -646,10 +647,14 @@ reload at that edge wins, and ``rst_n`` drops both terms. There is no tap
 ``C + 1`` when ``C`` is 31.
 
 The sequencer loads the level table at MLSE enable with the same
-``ADAPT_INIT.ALPHA`` that ``AA`` starts from, and the estimator learns while
-``alpha`` adapts (see Level estimator), so the table follows ``alpha`` as it
-moves. ``LEVEL_CTRL.STEP`` at 5 lets every entry keep up with the fastest
-``alpha`` of ``MU_TARGET`` 6.
+``ADAPT_INIT.ALPHA`` that ``AA`` starts from. Under host ownership the load
+waits until the shadow set committed in the first cycle of MLSE enable
+reaches the FFE output, 11 cycles later (the apply delay of 2 cycles and
+the ingress and FFE latency of 9), and ``L`` is then the host's
+``ADAPT_INIT.SCALE``, so the table matches the committed set from its first
+vector. The estimator learns while ``alpha`` adapts (see Level
+estimator), so the table follows ``alpha`` as it moves. ``LEVEL_CTRL.STEP``
+at 5 lets every entry keep up with the fastest ``alpha`` of ``MU_TARGET`` 6.
 
 From ``ADAPT_INIT.ALPHA`` 0 at ``MU_TARGET`` 6, ``alpha`` comes within
 about 10/256 of its rest point some 100,000 cycles after lock on the long
@@ -804,9 +809,11 @@ Cycle                                           Action
 ==============================================  ==========================================================
 First cycle of wait for signal                  Preset load request, ``F`` cleared, early tap, slicer path
 First cycle of every frequency search bin       ``F`` preset to the bin
-First cycle of MLSE enable                      MLSE on, level table ``INIT`` from ``L`` and
-                                                ``ADAPT_INIT.ALPHA``, shadow commit request under host
-                                                ownership
+First cycle of MLSE enable                      MLSE on. Under adaptation ownership level table
+                                                ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
+                                                host ownership shadow commit request, ``LA`` loaded
+                                                with ``256 * ADAPT_INIT.SCALE``
+Cycle 11 of MLSE enable, under host ownership   Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
 Cycle 64 of MLSE enable, and later              Path select on the MLSE, clock recovery on the late tap
 Locked                                          ``STATUS.LOCKED``, the ``tuser`` lock bit
 ==============================================  ==========================================================

@@ -84,6 +84,7 @@
 #define DRIFT_LIMIT    (1 << 19)             // P is limited to +-2**19 for the lock test
 #define ADAPT_HOLD     64                    // cycles without updates after a reload
 #define MLSE_FILL      64                    // cycles from MLSE on to the path move
+#define SET_AT_FFE     11                    // commit request to its set at the FFE output
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -283,6 +284,7 @@ typedef struct {
   int32_t  track_acc;               // TA, mean |y| / 2 of the early tap
   int      track_sum;               // sum of |y| over positions 0 to 31
   int      track_valid;
+  int      host_set;                // MLSE enable began under host ownership
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge

@@ -693,8 +693,17 @@ void bt_loops_edge(dm_bt_t *m) {
       m->last_commit_req = m->cycle;
     }
   }
-  if (l->first && l->state == DM_STATE_MLSE_ENABLE)
+
+  // Under host ownership the table waits for the committed set at the FFE
+  // output, cycle 11 of MLSE enable, and L takes the host's scale with the
+  // commit
+  int host_commit = m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff == 0;
+  if (m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE) l->host_set = m->owner_eff == 0;
+  int host_init = l->state == DM_STATE_MLSE_ENABLE && !l->moved && l->timer == SET_AT_FFE &&
+                  l->host_set;
+  if ((l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff != 0) || host_init)
     bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
+  if (!m->rst_n) l->host_set = 0;
 
   // L follows the scale tracker in frequency search and phase lock
   int tracking = m->rst_n && BT_FIELD(l->seen.seq_ctrl, BT_SEQ_TRACK) &&
@@ -704,6 +713,7 @@ void bt_loops_edge(dm_bt_t *m) {
 
   adapt_edge(m, late, scale, alpha);
   if (tracking) l->scale_acc = 256 * track_scale;
+  if (host_commit) l->scale_acc = 256 * BT_FIELD(l->seen.adapt_init, BT_INIT_SCALE);
   cdr_edge(m, det);
   seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0);
 

@@ -1767,11 +1767,17 @@ static void test_seq_acquisition(void) {
   loop_cycle(&r, 0, 0);
   CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_SHADOW, "shadow commit at MLSE enable");
   loop_cycle(&r, 0, 0);
-  int table = 1;
-  for (int i = 0; i < 16; i++) table &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(64, 32, i);
-  CHECK(table, "level table INIT with L 64 and alpha 32");
   CHECK(dm_bt_target_alpha(r.m) == 32, "alpha loaded in MLSE mode, got %d", dm_bt_target_alpha(r.m));
-  for (int i = 0; i < 61; i++) loop_cycle(&r, 0, 0);
+
+  // under host ownership the table waits for the committed set at the FFE output
+  int table = 0, wait = 0;
+  for (; wait < 20 && !table; wait++) {
+    table = 1;
+    for (int i = 0; i < 16; i++) table &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(64, 32, i);
+    if (!table) loop_cycle(&r, 0, 0);
+  }
+  CHECK(table && wait == 12, "level table INIT with L 64 and alpha 32 after %d cycles", wait);
+  for (int i = 0; i < 61 - (wait - 1); i++) loop_cycle(&r, 0, 0);
   CHECK(!(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE), "path on the slicer in cycle 63");
   CHECK(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE, "path moved in cycle 64");
   n = loop_until_change(&r, 1000);

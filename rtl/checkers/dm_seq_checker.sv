@@ -207,16 +207,27 @@ module dm_seq_checker
   a_mlse_states :
   assert property (mlse_en |-> state inside {SEQ_MLSE_ENABLE, SEQ_LOCKED});
 
-  a_mlse_start :
-  assert property (seq_init |-> state == SEQ_MLSE_ENABLE && !path_mlse && $past(
-      state
-  ) == SEQ_TRAIN);
+  // The level table is initialised in the first cycle of MLSE enable, or under
+  // host ownership once the shadow set committed there reaches the FFE output
+  localparam int SET_AT_FFE = APPLY_DELAY + INGRESS_LATENCY + FFE_LATENCY;
 
-  a_shadow_with_init :
-  assert property (seq_shadow |-> seq_init);
+  logic [SET_AT_FFE-1:0] shadow_seen;
+
+  always @(posedge clk) begin
+    shadow_seen <= {shadow_seen[SET_AT_FFE-2:0], seq_shadow};
+  end
+
+  a_mlse_start :
+  assert property (seq_init |-> state == SEQ_MLSE_ENABLE && !path_mlse &&
+                   ($past(state) == SEQ_TRAIN || shadow_seen[SET_AT_FFE-1]));
+
+  a_shadow_then_init :
+  assert property (seq_shadow |-> !seq_init ##SET_AT_FFE
+                   (seq_init || !rst_n || state != SEQ_MLSE_ENABLE));
 
   a_path_after_fill :
-  assert property (seq_init |-> !path_mlse [* SEQ_MLSE_FILL] ##1 (path_mlse || state != SEQ_MLSE_ENABLE));
+  assert property (seq_init && $past(state) == SEQ_TRAIN |->
+                   !path_mlse [* SEQ_MLSE_FILL] ##1 (path_mlse || state != SEQ_MLSE_ENABLE));
 
   a_preset_in_search :
   assert property (freq_preset |-> state == SEQ_FREQ_SEARCH);

@@ -516,8 +516,9 @@ module dm_seq
   assign seq.freq_preset = restart_q && state_q == SEQ_FREQ_SEARCH;
   assign seq.freq_bin = preset;
 
-  // L is loaded at the acquisition start and follows the tracker while it runs
-  assign seq.scale_load = seq.acq_start || tracking;
+  // L is loaded at the acquisition start and with the host's shadow commit,
+  // and follows the tracker while it runs
+  assign seq.scale_load = seq.acq_start || tracking || coef.seq_shadow;
   assign seq.scale_init = tracking ? track_acc_q[TARGET_SCALE_W-1-:SCALE_W] :
                                      loop_csr.adapt_cfg.init_scale;
 
@@ -525,7 +526,27 @@ module dm_seq
   assign coef.seq_preset = seq.acq_start;
   assign coef.seq_shadow = mlse_start && coef.owner == OWNER_HOST;
 
-  assign level.seq_init = mlse_start;
+  // Under host ownership the table waits until the committed shadow set
+  // reaches the FFE output, and is built from the host's scale and alpha
+  // that L and alpha take with the commit.
+  localparam logic [SEQ_TIMER_W-1:0] SET_AT_FFE = SEQ_TIMER_W'(APPLY_DELAY + INGRESS_LATENCY +
+                                                               FFE_LATENCY);
+
+  logic host_set_q;
+  logic host_init;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_set_q <= 1'b0;
+    end else if (mlse_start) begin
+      host_set_q <= coef.owner == OWNER_HOST;
+    end
+  end
+
+  assign host_init = state_q == SEQ_MLSE_ENABLE && !moved_q &&
+                     timer_q == SET_AT_FFE && host_set_q;
+
+  assign level.seq_init = (mlse_start && coef.owner != OWNER_HOST) || host_init;
   assign level.seq_scale = target.scale;
   assign level.seq_alpha = loop_csr.adapt_cfg.init_alpha;
 

@@ -237,6 +237,16 @@ flags of positions 0 to 31 of the selected tap in a registered popcount, and
 sums the proportional terms of the clock recovery updates into a 36-bit
 drift sum, so the compare is exact for any window length.
 
+The scale tracker sums ``|y|`` over the same 32 positions of the early tap
+in one registered adder tree and moves ``TA`` by the rounded difference to
+``64 (TA >> 8)`` over 32 in the next cycle. It drives the load port of
+``LA`` in the adaptation engine, which also takes ``ADAPT_INIT.SCALE`` at
+the acquisition start and at the host's shadow commit, so ``L`` needs no
+second accumulator and the product ``L alpha`` is formed as for any load.
+The slicer takes ``L`` into its settings pipeline in place of
+``SLICER_CFG.SCALE``, so a new ``L`` reaches the comparators with the
+vector it belongs to.
+
 Calibration and monitor
 =======================
 

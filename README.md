@@ -441,10 +441,11 @@ GB.
   the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
   at such scales, and the 1+alphaD designs keep adjacent levels at most 144
   apart.
-- The lock test judges early-tap decisions against `SLICER_CFG.SCALE` and
-  late-tap decisions against the target scale and alpha. A preset or a
-  host-owned shadow set whose levels are about 20 % off that scale stops the
-  acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
+- The lock test judges early-tap decisions against the slicer's scale
+  (the tracked `L` at the reset values of `SLICER_CFG.FOLLOW` and
+  `SEQ_CTRL.TRACK`, `SLICER_CFG.SCALE` otherwise) and late-tap decisions
+  against the target scale and alpha. A preset or a host-owned shadow set
+  whose levels are about 20 % off that scale stops the acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).

@@ -92,6 +92,7 @@
 #define DITHER_SETTLE  256                   // cycles before a count
 #define DITHER_COUNT   4096                  // cycles of a count
 #define DITHER_POSITIONS 32                  // positions counted per vector
+#define SET_AT_FFE     11                    // commit request to its set at the FFE output
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -291,6 +292,7 @@ typedef struct {
   int32_t  track_acc;               // TA, mean |y| / 2 of the early tap
   int      track_sum;               // sum of |y| over positions 0 to 31
   int      track_valid;
+  int      host_set;                // MLSE enable began under host ownership
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge

@@ -458,9 +458,9 @@ GB.
   2x10^6 symbols, and the BER is flat near it, so another seed could pick a
   neighbouring value.
 - Before the cold-start settings the loop tests other than `ber_loops_*`
-  used design scales of up to 125 for the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
-  at such scales, and the 1+alphaD designs keep adjacent levels at most 144
-  apart.
+  used design scales of up to 125 for the preset. The branch metric clips
+  `|y - T|` at 127, so alpha costs BER at such scales, and the 1+alphaD
+  designs keep adjacent levels at most 144 apart.
 - The lock test judges early-tap decisions against the slicer's scale
   (the tracked `L` at the reset values of `SLICER_CFG.FOLLOW` and
   `SEQ_CTRL.TRACK`, `SLICER_CFG.SCALE` otherwise) and late-tap decisions

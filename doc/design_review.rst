@@ -143,23 +143,27 @@ Review of the own loops
 =======================
 
 The redesign of the loops for a cold start was reviewed against the
-requirements. Its cases are listed below. A fix that is not built says so,
-and its coverage stays empty until a test covers it.
+requirements. Its cases are listed below, with the tests and runs that cover
+each one.
 
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
 O1    Alpha adapted on slicer decisions closes the slicer's eye   High      Alpha is held at 0 while the slicer path is selected,       The adaptation checker's assertion that the alpha
       once it passes 1/3, so the decisions that drive it go                 under either ownership, and adapts only on MLSE decisions   accumulator is 0 in slicer mode, in every lane test, and
-      wrong and alpha stalls short of its rest point                        after MLSE enable, with the acquisition gear                ``alpha_adapt`` and ``drift`` at width 32 from the cold-
-                                                                                                                                        start settings
-O2    Under host ownership, alpha and the target scale adapted    High      The programmed ``ADAPT_INIT.SCALE`` and
-      or tracked in training mismatch the host's set at MLSE                ``ADAPT_INIT.ALPHA`` are to be taken with the commit of
-      enable, so the lock test judges the committed set on the              the host's set at MLSE enable. Not built. With the scale
-      wrong levels                                                          tracker on, ``host_relock`` fails from the cold-start
-                                                                            settings (known issue)
-O3    One common alpha bound or bias fits one profile at most,    High      Alpha is to follow a criterion that tracks the BER of the
-      because the gap between the minimum-MSE and the minimum-              connected channel. Not built. ``make alpha-model`` shows
-      BER alpha differs between channels                                    gaps of +0.06, +0.28 and +0.13 on the three profiles, so
-                                                                            the model does not show equal gaps
+      wrong and alpha stalls short of its rest point                        after MLSE enable, with the acquisition gear                ``host_relock`` (``ADAPT_TARGET.ALPHA`` read 0 after a
+                                                                                                                                        relock into slicer mode), ``alpha_adapt`` and ``drift`` at
+                                                                                                                                        width 32 from the cold-start settings
+O2    Under host ownership, alpha and the target scale adapted    High      Under host ownership ``L`` is loaded from                   ``host_relock`` at width 32 from the cold-start settings
+      or tracked in training mismatch the host's set at MLSE                ``ADAPT_INIT.SCALE`` with the sequencer's shadow commit     with the scale tracker on (1+0.5D set at
+      enable, so the lock test judges the committed set on the              request at MLSE enable, ``alpha`` starts from               ``ADAPT_INIT.ALPHA`` 128 and two thirds of the design scale,
+      wrong levels                                                          ``ADAPT_INIT.ALPHA``, and the level table is initialised    locked before and after a relock, ``ADAPT_TARGET.ALPHA``
+                                                                            once the committed set reaches the FFE output, 11 cycles    read 128 after each lock)
+                                                                            later
+O3    One common alpha bound or bias fits one profile at most,    High      An ``alpha`` dither on the rate of low-margin MLSE          No lane test runs with ``DITHER`` at 1
+      because the gap between the minimum-MSE and the minimum-              decisions, which has its minimum close to the BER minimum
+      BER alpha differs between channels                                    on every profile (``ADAPT_CTRL.DITHER``, 0 at reset).
+                                                                            ``make alpha-model`` shows gaps of +0.06, +0.28 and +0.13
+                                                                            on the three profiles, so the model does not show equal
+                                                                            gaps
 ====  ==========================================================  ========  ==========================================================  ============================================================

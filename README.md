@@ -383,18 +383,16 @@ GB.
   so no long-profile run of `make acq-model` locks and `false_lock_p1` finds
   no bin at width 32. The full-width long-profile tests and the eight-lane
   test, which has two long-profile lanes, are listed as known issues on the
-  strength of those runs and were not run. Under host ownership the scale
-  tracker leaves `L` at the tracked scale of the preset at MLSE enable
-  rather than at the `ADAPT_INIT.SCALE` of the host's set, so `host_relock`
-  times out in training and MLSE enable and never locks. At width 32, from
-  the cold-start settings with the acquisition gear and the scale tracker
-  merged, `false_lock_p0`, `false_lock_p2`, `slip_freq`, `slip_jump`,
-  `los_relock`, `relock_commit`, `relock_publish`, `drift`, `cdr_wrap`,
-  `alpha_adapt`, `cal_conv_p0`, `cal_los` and `cal_sat_slice` pass. They
-  lock within 7,748 to 8,831 cycles under host ownership and within 22,004
-  under adaptation ownership, where the acquisition gear runs first. Their
-  BERs after lock are 8.2e-5 to 2.0e-4, apart from the window with a
-  saturated slice in `cal_sat_slice`.
+  strength of those runs and were not run. At width 32, from the cold-start
+  settings with the acquisition gear, the scale tracker and the host set
+  taken at MLSE enable, `false_lock_p0`, `false_lock_p2`, `slip_freq`,
+  `slip_jump`, `los_relock`, `relock_commit`, `relock_publish`,
+  `host_relock`, `drift`, `cdr_wrap`, `alpha_adapt`, `cal_conv_p0`,
+  `cal_los` and `cal_sat_slice` pass. They lock within 7,748 to 8,831
+  cycles under host ownership and within 22,004 under adaptation ownership,
+  where the acquisition gear runs first. Their BERs after lock are 8.0e-5
+  to 3.4e-4, apart from the window with a saturated slice in
+  `cal_sat_slice`.
 - The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
   its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
   but it is not built. No transmit RTL, model or test is in this release.

@@ -246,10 +246,26 @@ samples with the design at the profile's alpha.
 The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
 offset uniform over -150 to +150 ppm plus 10 runs at each end, at the BER
-point of each profile and with every register at its reset value except the
-channel settings, under adaptation ownership. Every run locked within the
-60,000-cycle limit. On the long profile every run missed the BER limit
-after lock, because alpha starts at 0 at MLSE enable (a known issue).
+point of each profile, under adaptation ownership. It starts from the
+cold-start settings of the datasheet, the same on every profile, with every
+other register at its reset value. The sweep below ran with the acquisition
+gear and the scale tracker merged, before the alpha dither (off at reset)
+and the host set taken at MLSE enable (host ownership only) were merged. No
+long-profile run locks, because the cold-start preset does not open the long
+channel's eye in the search (a known issue). The short and jittery profiles
+lock in every run, and 7 and 11 of their runs miss the BER limit after lock
+by up to 1.4 times. A missed run that did not lock counts as a lock time
+above 60,000 cycles.
+
+| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
+|---|---|---|---|---|---|---|---|---|
+| short | 220 | 7 | 28,192 | 38,432 | 38,432 | 38,432 | 1.39e-3 | `make acq-model` |
+| long | 220 | 220 | no lock | no lock | no lock | no lock | no lock | `make acq-model` |
+| jittery | 220 | 11 | 30,240 | 38,432 | 38,432 | 38,432 | 1.36e-3 | `make acq-model` |
+
+The same sweep before the cold-start settings, with the preset, slicer scale
+and reset margin of each channel's own design and without the gear, is
+given below.
 
 | Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
 |---|---|---|---|---|---|---|---|---|

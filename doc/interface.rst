@@ -207,8 +207,12 @@ The slicer decides every FFE output against three thresholds::
 
 A value equal to a threshold takes the upper symbol. The thresholds are the
 ``SLICER_THR_*`` registers, or, when ``DP_CTRL.THR_DERIVED`` is 1, they are
-``-2L``, 0 and ``2L`` saturated to 10 bits, where ``L`` is
-``SLICER_CFG.SCALE``. The reliability flag is 1 when the distance from ``y``
+``-2L``, 0 and ``2L`` saturated to 10 bits. ``L`` is the slicer's scale,
+which is the adapted target scale ``L`` of the loops (see Target) while
+``SLICER_CFG.FOLLOW`` is 1 and ``SLICER_CFG.SCALE`` while it is 0. The
+adapted ``L`` in cycle ``c`` applies to vector ``c + 1`` like an active
+setting, so the thresholds follow the target as it adapts and need no
+setting per channel. The reliability flag is 1 when the distance from ``y``
 to the nearest threshold is at least ``SLICER_CFG.MARGIN``, so a margin of 0
 marks every symbol reliable.
 
@@ -473,8 +477,21 @@ accumulators ``LA`` (9 integer and 8 fraction bits, unsigned) and ``AA`` (8
 integer and 8 fraction bits, unsigned), and the loops use ``L = LA >> 8``
 and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 
-- ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n`` and at every
-  acquisition start.
+- ``LA`` is loaded with ``256 * ADAPT_INIT.SCALE`` by ``rst_n``, at every
+  acquisition start and with the sequencer's shadow commit request under
+  host ownership. While ``SEQ_CTRL.TRACK`` is 1, it is also loaded at the
+  edge ending every cycle of frequency search and phase lock with
+  ``256 * (TA >> 8)`` of that cycle, so ``L`` follows the scale tracker
+  until FFE training starts.
+- The scale tracker ``TA`` (9 integer and 8 fraction bits, unsigned) of the
+  sequencer is loaded like ``LA`` by ``rst_n`` and at every acquisition
+  start. For a valid early-tap vector in cycle ``c`` it forms ``M``, the sum
+  of ``|y[p]|`` over positions 0 to 31, and at the edge ending cycle ``c + 1``,
+  when that cycle is in frequency search or phase lock with ``TRACK`` at 1,
+  it takes ``TA = clamp(TA + round((M - 64 (TA >> 8)) / 32))``, limited to 0
+  to ``2**17 - 1``. Half the mean ``|y|`` of equally likely PAM4 symbols is
+  ``L``, so ``TA`` settles at the level scale of the preset's output on any
+  channel, with a time constant of about 128 cycles.
 - ``AA`` is cleared at every edge ending a cycle in slicer mode, and loaded
   with ``256 * ADAPT_INIT.ALPHA`` at the edge ending the first cycle of MLSE
   mode. The loops use the register values, so ``alpha`` is 0 in that first
@@ -634,10 +651,14 @@ reload at that edge wins, and ``rst_n`` drops both terms. There is no tap
 ``C + 1`` when ``C`` is 31.
 
 The sequencer loads the level table at MLSE enable with the same
-``ADAPT_INIT.ALPHA`` that ``AA`` starts from, and the estimator learns while
-``alpha`` adapts (see Level estimator), so the table follows ``alpha`` as it
-moves. ``LEVEL_CTRL.STEP`` at 5 lets every entry keep up with the fastest
-``alpha`` of ``MU_TARGET`` 6.
+``ADAPT_INIT.ALPHA`` that ``AA`` starts from. Under host ownership the load
+waits until the shadow set committed in the first cycle of MLSE enable
+reaches the FFE output, 11 cycles later (the apply delay of 2 cycles and
+the ingress and FFE latency of 9), and ``L`` is then the host's
+``ADAPT_INIT.SCALE``, so the table matches the committed set from its first
+vector. The estimator learns while ``alpha`` adapts (see Level
+estimator), so the table follows ``alpha`` as it moves. ``LEVEL_CTRL.STEP``
+at 5 lets every entry keep up with the fastest ``alpha`` of ``MU_TARGET`` 6.
 
 From ``ADAPT_INIT.ALPHA`` 0 at ``MU_TARGET`` 6, ``alpha`` comes within
 about 10/256 of its rest point some 100,000 cycles after lock on the long
@@ -782,9 +803,10 @@ reliability flag is 0 or when its ``y`` lies outside the bounds ``t - B`` to
 Here ``a`` are the symbol values of the tap, and ``a[-1]`` is the last
 symbol of the previous valid vector on the selected tap (symbol 0 after
 ``rst_n``). On the late tap ``S`` is ``L`` and ``A`` is ``alpha``. On the
-early tap ``S`` is the active ``SLICER_CFG.SCALE``, which follows an apply
-in cycle ``t`` from cycle ``t + 1``, and ``A`` is 0, so the slicer's
-decisions are judged on the slicer's own scale. This matters
+early tap ``A`` is 0 and ``S`` is the slicer's scale, ``L`` while the active
+``SLICER_CFG.FOLLOW`` is 1 and the active ``SLICER_CFG.SCALE`` otherwise,
+both following an apply in cycle ``t`` from cycle ``t + 1``, so the
+slicer's decisions are judged on the slicer's own scale. This matters
 under host ownership, where ``ADAPT_INIT.SCALE`` can be set for the shadow
 bank and differ from the levels of the preset. The tap selection, ``S``
 and ``A`` are those of cycle ``c - 4``, because they and then the bounds are
@@ -807,7 +829,7 @@ A loop that slips with the wrong frequency in its integrator moves ``P``
 very little, and with a small reliability margin few flags are 0. The
 bounds do not depend on ``SLICER_CFG.MARGIN`` or ``MLSE_CFG.MARGIN``, and
 ``y`` leaves them for part of every slip, so the count detects it. The
-bounds need a preset whose levels lie near ``SLICER_CFG.SCALE``, and a
+bounds need a preset whose levels lie near the slicer's scale, and a
 shadow set whose levels lie near ``ADAPT_INIT.SCALE`` when the sequencer
 commits it.
 
@@ -819,7 +841,11 @@ frequency, and more than 23 % in a wrong search bin.
 For a channel the host programs the FFE preset through the staging bank,
 ``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
 ``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
-level scale of the preset's output. Under host ownership the host also
+level scale of the preset's output, and it is used only with
+``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` and ``SEQ_CTRL.TRACK`` at their
+reset values the slicer takes ``L``, which follows the scale tracker, so
+neither ``SLICER_CFG.SCALE`` nor ``ADAPT_INIT.SCALE`` depends on the
+channel. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
@@ -875,9 +901,11 @@ Cycle                                           Action
 ==============================================  ==========================================================
 First cycle of wait for signal                  Preset load request, ``F`` cleared, early tap, slicer path
 First cycle of every frequency search bin       ``F`` preset to the bin
-First cycle of MLSE enable                      MLSE on, level table ``INIT`` from ``L`` and
-                                                ``ADAPT_INIT.ALPHA``, shadow commit request under host
-                                                ownership
+First cycle of MLSE enable                      MLSE on. Under adaptation ownership level table
+                                                ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
+                                                host ownership shadow commit request, ``LA`` loaded
+                                                with ``256 * ADAPT_INIT.SCALE``
+Cycle 11 of MLSE enable, under host ownership   Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
 Cycle 64 of MLSE enable, and later              Path select on the MLSE, clock recovery on the late tap
 Locked                                          ``STATUS.LOCKED``, the ``tuser`` lock bit
 ==============================================  ==========================================================
@@ -893,6 +921,38 @@ same cycle, and wins over one. While the sequencer is not disabled,
 ``STATUS.LOCKED`` is 1 exactly in locked. ``SEQ_LOCK_TIME`` holds the first
 cycle in locked minus the first cycle of wait for signal, for the last
 acquisition that reached locked.
+
+Cold start
+----------
+
+A host that does not know which channel is connected brings the lane up with
+the settings below, which are the same for every channel profile. Every
+other register keeps its reset value, and the host writes ``UPDATE.APPLY``
+after the shadowed fields and before the lane enable. With
+``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values of 1 the
+slicer and ``L`` follow the scale tracker, so no scale is programmed. The
+preset has a main tap of 150, so the FFE output of the short and jittery
+profiles sits near a level scale of 64 to 72, where the branch metric of the
+MLSE is not clipped.
+
+==================================  ==================================================
+Setting                             Value
+==================================  ==================================================
+Preset (staging bank, then          Taps 6 to 11 at 2, -18, 150, -22, 3 and -1, every
+``COEF_CMD.PUBLISH``)               other tap 0, cursor 8
+``SLICER_CFG.MARGIN``               25
+``DP_CTRL.THR_DERIVED``             1
+``LOS_THRESH.LOW``                  16
+``LOS_THRESH.HIGH``                 24
+``CTRL.COEF_OWNER``                 1
+``SEQ_CTRL.AUTO``                   1
+``CTRL.LANE_EN``, ``OUT_EN``,       1, written last
+``PRBS_EN``
+==================================  ==================================================
+
+The LOS levels lie between the mean ``|c|`` of about 4 to 7 LSB that the
+channel profiles give without a signal and the 43 to 63 LSB they give with
+one.
 
 TI-ADC calibration
 ==================
@@ -1035,10 +1095,9 @@ mean ``|x|``, the level spacing of a PAM4 eye.
 Loads, manual slices and freeze
 -------------------------------
 
-In every cycle with ``t < N``, in the cycle with ``t = N + 71`` and in every
-cycle with ``rst_n`` low, each slice whose ``CAL_SLICE.MANUAL`` is 1, and
-every slice while ``ENABLE`` is 0, loads its state from ``CAL_SLICE``
-(16 times the register value). A load wins over the update at the same
+In every cycle with ``t < N`` and in the cycle with ``t = N + 71``, each
+slice whose ``CAL_SLICE.MANUAL`` is 1, and every slice while ``ENABLE`` is
+0, loads its state from ``CAL_SLICE`` (16 times the register value). A load wins over the update at the same
 edge. A manual slice therefore carries its register values on the ports,
 takes no part in any sum or mean, and starts from them when ``MANUAL`` is
 cleared. A register change made during processing waits for the update
@@ -1066,10 +1125,14 @@ Resets
 ------
 
 ``rst_n`` restarts the period and clears the sums, the saturation status,
-``CAL_UPDATES`` and ``L``. An update in progress is dropped. The correction
-state is kept through ``rst_n``, like the trims, and only loads as above.
-``presetn`` resets the registers, so ``ENABLE`` is 0 and every slice loads
-offset 0, gain 512 and trim 0.
+``CAL_UPDATES`` and ``L``. An update in progress is dropped. In every cycle
+with ``rst_n`` low the correction state of every slice is offset 0, gain 512
+and trim 0, whatever ``CAL_SLICE`` holds, and the loads above start in the
+first cycle after it. With ``ENABLE`` at 1 the ingress and ``skew_trim``
+therefore carry these values until the first update, except on manual
+slices, which load their own values in that first cycle. ``presetn`` resets
+the registers, so ``ENABLE`` is 0 and every slice loads offset 0, gain 512
+and trim 0.
 
 Convergence
 -----------
@@ -1464,6 +1527,7 @@ SLICER_THR_MID     9:0      THR              RW      0x000       Signed, 0, shad
 SLICER_THR_HI      9:0      THR              RW      0x080       Signed, 128, shadowed
 SLICER_CFG         8:0      SCALE            RW      64          Target level scale ``L``, shadowed
 SLICER_CFG         24:16    MARGIN           RW      16          Reliability margin, shadowed
+SLICER_CFG         31       FOLLOW           RW      1           Slicer scale is the adapted ``L``, shadowed
 PRBS_CFG           8:0      BURST            RW      64          Errors in one vector that unlock, 0 never
 PRBS_ERRORS        31:0     COUNT            RO      0           Saturating
 PRBS_BEATS         31:0     COUNT            RO      0           Saturating
@@ -1516,6 +1580,7 @@ ADAPT_UPDATES      31:0     COUNT            RO      0           Saturating
 SEQ_CTRL           0        AUTO             RW      0           Sequencer runs the lane
 SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
 SEQ_CTRL           2        PRBS_LOL         RW      0           PRBS checker loss counts as a bad window
+SEQ_CTRL           3        TRACK            RW      1           ``L`` follows the scale tracker while acquiring
 SEQ_LOCK           3:0      WIN_LOG2         RW      8           Window of ``2**WIN_LOG2`` cycles, 4 to 15
 SEQ_LOCK           15:8     DRIFT            RW      16          Largest ``|D|`` of a good window, in codes
 SEQ_LOCK           31:16    THRESH           RW      1229        Largest count of a good window
@@ -1645,8 +1710,8 @@ sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
 strobes allow. The addresses of the range 0x700 to 0x7FC that name no
 register complete with ``PSLVERR``.
 
-``CAL_STATUS``, ``CAL_SATURATED`` and ``CAL_UPDATES`` are reset by ``rst_n``.
-``CAL_VALUE`` reads back its offset sign-extended through bit 7 and its trim
+``CAL_STATUS``, ``CAL_SATURATED``, ``CAL_UPDATES`` and ``CAL_VALUE`` are
+reset by ``rst_n``. ``CAL_VALUE`` reads back its offset sign-extended through bit 7 and its trim
 sign-extended through bit 15, and shows the calibration ports whether or not
 ``ENABLE`` is 1. Addresses of the range 0x800 to 0x9FC that name no register
 complete with ``PSLVERR``.

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_bt_int.h"
 
+#include <stdlib.h>
 #include <string.h>
 
 // -----------------------------------------------------------------------------
@@ -163,6 +164,7 @@ void bt_loops_create(dm_bt_t *m) {
   l->seen = l->reg;
   l->state = DM_STATE_DISABLED;
   l->scale_acc = 256 * BT_FIELD(l->reg.adapt_init, BT_INIT_SCALE);
+  l->track_acc = l->scale_acc;
   l->position = 1;
   l->last_reload = -1000;
   for (int i = 0; i < HIST_RING; i++) m->path_hist[i] = -1;
@@ -230,7 +232,8 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 
 // A position counts when its reliability flag is 0 or its FFE output lies
 // more than S - 3S/8 from the target of its decisions, with S and alpha the
-// slicer's scale and 0 on the early tap and L and alpha on the late tap.
+// slicer's scale (L with SLICER_CFG.FOLLOW) and 0 on the early tap and L and
+// alpha on the late tap.
 // The scale and alpha are registered and then the bounds, so the bounds use
 // the tap selection and values of two cycles before. The active SLICER_CFG
 // reaches the sequencer in the cycle after the apply, which the model has
@@ -238,7 +241,9 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   bt_loops_t *l = &m->loop;
   int slicer_scale = l->lock_slicer_scale;
+  int slicer_follow = l->lock_slicer_follow;
   l->lock_slicer_scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
+  l->lock_slicer_follow = (m->act_slicer_cfg & DM_SLICER_CFG_FOLLOW) != 0;
   if (!m->rst_n) {
     memset(l->lock_target, 0, sizeof(l->lock_target));
     l->lock_limit = 0;
@@ -267,7 +272,7 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   int scale = l->lock_scale, alpha = l->lock_alpha;
   for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
   l->lock_limit = scale - ((3 * scale) >> 3);
-  l->lock_scale = l->late ? l->scale_acc >> 8 : slicer_scale;
+  l->lock_scale = l->late || slicer_follow ? l->scale_acc >> 8 : slicer_scale;
   l->lock_alpha = l->late ? l->alpha_acc >> 8 : 0;
   return count;
 }
@@ -467,6 +472,29 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   } else {
     l->commit_count = (l->commit_count + 1) & 0xFFFF;
   }
+}
+
+// -----------------------------------------------------------------------------
+// Scale tracker, edge ending the current cycle
+// -----------------------------------------------------------------------------
+// TA moves toward half the mean |y| of positions 0 to 31 of the early tap,
+// which is L for equally likely PAM4 symbols. The sum of a valid vector is
+// registered and taken at the next edge.
+static void track_edge(dm_bt_t *m, const bt_vec_t *early, int tracking) {
+  bt_loops_t *l = &m->loop;
+  int32_t next = l->track_acc;
+  if (tracking && l->track_valid) {
+    int error = l->track_sum - 64 * (l->track_acc >> 8);
+    next = (int32_t)clamp64(l->track_acc + dm_bt_round_shift(error, 5), 0, (1 << 17) - 1);
+  }
+  if (!m->rst_n || (l->state == DM_STATE_WAIT_SIGNAL && l->first))
+    next = 256 * BT_FIELD(l->seen.adapt_init, BT_INIT_SCALE);
+  l->track_acc = next;
+
+  l->track_valid = m->rst_n && early;
+  l->track_sum = 0;
+  if (early)
+    for (int p = 0; p < 32; p++) l->track_sum += abs(early->y[p]);
 }
 
 // -----------------------------------------------------------------------------
@@ -741,10 +769,27 @@ void bt_loops_edge(dm_bt_t *m) {
       m->last_commit_req = m->cycle;
     }
   }
-  if (l->first && l->state == DM_STATE_MLSE_ENABLE)
+
+  // Under host ownership the table waits for the committed set at the FFE
+  // output, cycle 11 of MLSE enable, and L takes the host's scale with the
+  // commit
+  int host_commit = m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff == 0;
+  if (m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE) l->host_set = m->owner_eff == 0;
+  int host_init = l->state == DM_STATE_MLSE_ENABLE && !l->moved && l->timer == SET_AT_FFE &&
+                  l->host_set;
+  if ((l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff != 0) || host_init)
     bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
+  if (!m->rst_n) l->host_set = 0;
+
+  // L follows the scale tracker in frequency search and phase lock
+  int tracking = m->rst_n && BT_FIELD(l->seen.seq_ctrl, BT_SEQ_TRACK) &&
+                 (l->state == DM_STATE_FREQ_SEARCH || l->state == DM_STATE_PHASE_LOCK);
+  int track_scale = l->track_acc >> 8;
+  track_edge(m, early, tracking);
 
   adapt_edge(m, late, scale, alpha);
+  if (tracking) l->scale_acc = 256 * track_scale;
+  if (host_commit) l->scale_acc = 256 * BT_FIELD(l->seen.adapt_init, BT_INIT_SCALE);
   cdr_edge(m, det);
   seq_edge(m, (now->status & DM_STATUS_LOS) != 0, (now->status & DM_STATUS_PRBS_LOCK) != 0,
            l->gear_count != 0);

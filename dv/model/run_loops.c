@@ -26,6 +26,18 @@
 #define HIST_BIN       5000
 
 // -----------------------------------------------------------------------------
+// Cold-start settings, the same on every profile
+// -----------------------------------------------------------------------------
+#define COLD_MARGIN    25
+#define COLD_LOS_LOW   16
+#define COLD_LOS_HIGH  24
+
+static const int cold_preset[DM_BT_TAPS] = {
+  0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
+  0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0,
+};
+
+// -----------------------------------------------------------------------------
 // Settings
 // -----------------------------------------------------------------------------
 typedef struct {
@@ -57,6 +69,9 @@ typedef struct {
   uint32_t    timed_value[OVERRIDES_MAX];
   int         sweep;
   int         ends;
+  int         design;
+  int         preset_profile;
+  int         common_scale;
   long        event_after;
   double      event_ppm;
   double      event_jump;
@@ -103,8 +118,12 @@ static void usage(void) {
           "  --cycles N         cycles after the lane enable (80000)\n"
           "  --owner host|adapt shadow bank owner (adapt)\n"
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
+          "  --start cold|design  cold-start settings, or the channel's own design (cold)\n"
+          "  --preset-profile N design the preset on profile N instead of the channel's own,\n"
+          "                     or instead of the cold-start preset\n"
+          "  --scale N          ADAPT_INIT.SCALE and SLICER_CFG.SCALE with --start design\n"
           "  --margin X|reset   SLICER_CFG.MARGIN as a fraction of the design scale (0.375),\n"
-          "                     or its reset value\n"
+          "                     or its reset value, with --start design\n"
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
           "  --skip N           count bits from N cycles after lock (0)\n"
           "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
@@ -144,6 +163,7 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->points = "dv/tests/cases/snr_points.txt";
   s->ends = 10;
   s->lanes = LANES_MAX;
+  s->preset_profile = -1;
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
     if (!strcmp(key, "--trace")) {
@@ -165,6 +185,9 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--sweep")) s->sweep = atoi(value);
     else if (!strcmp(key, "--ends")) s->ends = atoi(value);
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
+    else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
+    else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
+    else if (!strcmp(key, "--scale")) s->common_scale = atoi(value);
     else if (!strcmp(key, "--event")) s->event_after = atol(value);
     else if (!strcmp(key, "--event-ppm")) s->event_ppm = atof(value), s->event_ppm_given = 1;
     else if (!strcmp(key, "--event-jump")) s->event_jump = atof(value);
@@ -249,6 +272,11 @@ static void program(const settings_t *s, const int *coef, int scale) {
   uint32_t margin = s->margin == MARGIN_RESET
                         ? (DM_SLICER_CFG_RESET & DM_SLICER_CFG_MARGIN_MASK) >> DM_SLICER_CFG_MARGIN_LSB
                         : (uint32_t)(s->margin * scale + 0.5);
+  if (!s->design) {
+    los_low = COLD_LOS_LOW;
+    los_high = COLD_LOS_HIGH;
+    margin = COLD_MARGIN;
+  }
   uint32_t ctrl = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | (s->adapt_owner ? DM_CTRL_COEF_OWNER : 0);
 
   // the sequencer commits the shadow bank at MLSE enable under host ownership
@@ -259,13 +287,19 @@ static void program(const settings_t *s, const int *coef, int scale) {
     for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
     queue(DM_SHADOW_CURSOR, CURSOR);
   }
-  queue(DM_ADAPT_INIT, (uint32_t)scale);
-  queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  if (s->design) {
+    queue(DM_ADAPT_INIT, (uint32_t)scale);
+    queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  } else {
+    queue(DM_SLICER_CFG, (DM_SLICER_CFG_RESET & ~DM_SLICER_CFG_MARGIN_MASK) |
+                             margin << DM_SLICER_CFG_MARGIN_LSB);
+  }
   queue(DM_DP_CTRL, DM_DP_CTRL_THR_DERIVED);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_LOS_THRESH, (uint32_t)los_low | (uint32_t)los_high << DM_LOS_THRESH_HIGH_LSB);
   queue(DM_CTRL, ctrl);
-  queue(DM_SEQ_CTRL, 1u | (s->mlse ? 2u : 0u));
+  queue(DM_SEQ_CTRL, DM_SEQ_CTRL_AUTO | (s->mlse ? DM_SEQ_CTRL_MLSE : 0u) |
+                        (s->design ? 0u : DM_SEQ_CTRL_TRACK));
 
   // At a reduced width the lane tests keep the search grid at 30 ppm per bin
   // and lower every gain shift by log2 of the width ratio
@@ -302,17 +336,23 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   dm_chan_set_phase_offset(chan, s.phase_ui);
 
   int coef[DM_CHAN_TAPS], scale = 0;
-  if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) {
+  dm_chan_t *design = s.preset_profile >= 0 ? dm_chan_create(s.preset_profile, s.seed, s.lanes) : chan;
+  if (!design || dm_chan_design_ffe(design, CURSOR, coef, &scale)) {
     fprintf(stderr, "run_loops: FFE design failed\n");
     return -1;
   }
   if (s.scale_limit > 0 && scale > s.scale_limit) {
-    if (dm_chan_design_ffe_scaled(chan, CURSOR, s.scale_limit, coef) < 0) {
+    if (dm_chan_design_ffe_scaled(design, CURSOR, s.scale_limit, coef) < 0) {
       fprintf(stderr, "run_loops: FFE design at the scale limit failed\n");
       return 1;
     }
     scale = s.scale_limit;
   }
+  if (design != chan) dm_chan_free(design);
+  if (s.common_scale > 0) scale = s.common_scale;
+
+  // cold start: one preset for every profile
+  if (!s.design && s.preset_profile < 0) memcpy(coef, cold_preset, sizeof(cold_preset));
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
   program(&s, coef, scale);

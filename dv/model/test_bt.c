@@ -983,7 +983,7 @@ static void test_regs(void) {
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_SLICER_CFG, 0x00AA0011u, 0x4, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);
-  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x00AA0040u, "byte 2 only");
+  CHECK(rig_read(&r, NULL, DM_SLICER_CFG, &err) == 0x80AA0040u, "byte 2 only");
   dm_bt_begin(r.m, 1, 1);
   dm_bt_apb(r.m, 1, DM_CTRL, 0xFFFFFFFFu, 0x0, &prdata, &mask, &err, &known);
   dm_bt_end(r.m, 1);
@@ -1767,11 +1767,17 @@ static void test_seq_acquisition(void) {
   loop_cycle(&r, 0, 0);
   CHECK(dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_SHADOW, "shadow commit at MLSE enable");
   loop_cycle(&r, 0, 0);
-  int table = 1;
-  for (int i = 0; i < 16; i++) table &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(64, 32, i);
-  CHECK(table, "level table INIT with L 64 and alpha 32");
   CHECK(dm_bt_target_alpha(r.m) == 32, "alpha loaded in MLSE mode, got %d", dm_bt_target_alpha(r.m));
-  for (int i = 0; i < 61; i++) loop_cycle(&r, 0, 0);
+
+  // under host ownership the table waits for the committed set at the FFE output
+  int table = 0, wait = 0;
+  for (; wait < 20 && !table; wait++) {
+    table = 1;
+    for (int i = 0; i < 16; i++) table &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(64, 32, i);
+    if (!table) loop_cycle(&r, 0, 0);
+  }
+  CHECK(table && wait == 12, "level table INIT with L 64 and alpha 32 after %d cycles", wait);
+  for (int i = 0; i < 61 - (wait - 1); i++) loop_cycle(&r, 0, 0);
   CHECK(!(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE), "path on the slicer in cycle 63");
   CHECK(loop_read(&r, DM_STATUS) & DM_STATUS_PATH_MLSE, "path moved in cycle 64");
   n = loop_until_change(&r, 1000);
@@ -2087,7 +2093,7 @@ static void test_regs_loops(void) {
   } rw[] = {
     {DM_CDR_CTRL, 0x00002020u, 0x00003F71u},   {DM_CDR_GAIN, 0x0D050902u, 0x1F1F1F1Fu},
     {DM_CDR_OFFSET, 0, 0x0000FFFFu},           {DM_ADAPT_CTRL, 0x383386C2u, 0xFFFFFFF7u},
-    {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x00000002u, 0x00000007u},
+    {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x0000000Au, 0x0000000Fu},
     {DM_SEQ_LOCK, 0x04CD1008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
     {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},
   };
@@ -2348,12 +2354,14 @@ static void test_cal_update(void) {
 
   cal_state_t st;
   for (int s = 0; s < 32; s++) cal_load(&st, s, DM_CAL_SLICE_RESET);
+  CHECK(cal_ports_match(r.m, &st), "ports reset by rst_n");
+  int los = cal_run(&r, start, start);
   cal_load(&st, 12, manual_word);
-  CHECK(cal_ports_match(r.m, &st), "ports at the start");
+  CHECK(cal_ports_match(r.m, &st), "manual slice loaded in the first cycle");
 
   // first period: LOS from rst_n, status and level taken, no update
   cal_sums_t sum;
-  int los = cal_run(&r, start, start + length - 1);
+  los |= cal_run(&r, start, start + length - 1);
   CHECK(los, "LOS in the first accumulation");
   cal_sums(r.m, start, length, start + 6, 0, hit_level, &sum);
   cal_run(&r, 0, start + period - 2);
@@ -2494,26 +2502,25 @@ static void test_cal_meet(void) {
   CHECK(loaded, "every slice loads CAL_SLICE");
   dm_bt_free(r.m);
 
-  // rst_n in processing drops the update and keeps the corrections
+  // rst_n in processing drops the update and resets the corrections
   rig_open(&r, 32);
   cal_settle(&r, ctrl, &start);
   cal_run(&r, 0, start + period - 1);
   CHECK(dm_bt_cal_updates(r.m) == 1, "first update");
   cal_run(&r, 0, start + period + 16 + 30);
-  cal_state_t kept;
-  for (int s = 0; s < 32; s++) {
-    kept.offset[s] = dm_bt_cal_offset(r.m, s);
-    kept.gain[s] = dm_bt_cal_gain(r.m, s);
-    kept.trim[s] = dm_bt_cal_trim(r.m, s);
-  }
+  int moved = 0;
+  for (int s = 0; s < 32; s++)
+    moved |= dm_bt_cal_offset(r.m, s) != 0 || dm_bt_cal_gain(r.m, s) != 512 ||
+             dm_bt_cal_trim(r.m, s) != 0;
+  CHECK(moved, "corrections moved before the reset");
   r.rst_n = 0;
   cal_cycle(&r, 0, 0, 0);
   r.rst_n = 1;
-  int same = 1;
+  int cleared = 1;
   for (int s = 0; s < 32; s++)
-    same &= kept.offset[s] == dm_bt_cal_offset(r.m, s) && kept.gain[s] == dm_bt_cal_gain(r.m, s) &&
-            kept.trim[s] == dm_bt_cal_trim(r.m, s);
-  CHECK(same, "corrections kept through rst_n");
+    cleared &= dm_bt_cal_offset(r.m, s) == 0 && dm_bt_cal_gain(r.m, s) == 512 &&
+               dm_bt_cal_trim(r.m, s) == 0;
+  CHECK(cleared, "corrections reset by rst_n");
   CHECK(dm_bt_cal_updates(r.m) == 0 && dm_bt_cal_level(r.m) == 0 && dm_bt_cal_period(r.m) == 0,
         "status cleared and the period restarted");
 

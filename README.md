@@ -155,11 +155,13 @@ OpenROAD flow scripts with ASAP7, as installed on the build machine.
 Each figure below names the target that measured it, and comes from one
 `.ci/run` on a clean clone unless the row says otherwise. Rows marked w32
 ran on the lane built at width 32. The data-path tests load coefficients and
-the level table from the host. The loop tests program the preset, the slicer
-thresholds and margin from the channel's FFE design and then leave the lane
-to the sequencer. Under host ownership they also load the shadow bank with
-the 1+alphaD design of the profile, which the sequencer commits at MLSE
-enable. In every single-lane test the scoreboard compares `pi_code`, every
+the level table from the host. The loop tests start from the cold-start
+settings of the datasheet, the same on every profile, and then leave the
+lane to the sequencer. Under host ownership they also load the shadow bank
+with the 1+alphaD design of the profile, which the sequencer commits at MLSE
+enable. The loop rows of the table were measured before the cold-start
+settings, with the preset, slicer scale and margin of each channel's own
+design, and the full-width ones have not been run since. In every single-lane test the scoreboard compares `pi_code`, every
 observation point, every beat and every register read with the bit-true
 model in every cycle, and no test showed a mismatch. The eight-lane test has
 no bit-true model and checks each lane against its own transmitter and
@@ -207,7 +209,7 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in 15 of the 16 runs that have one. `xcheck-tical_engine` fails from X pessimism, a known issue. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change and on the six adaptation and calibration runs | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
@@ -244,10 +246,26 @@ samples with the design at the profile's alpha.
 The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
 offset uniform over -150 to +150 ppm plus 10 runs at each end, at the BER
-point of each profile and with every register at its reset value except the
-channel settings, under adaptation ownership. Every run locked within the
-60,000-cycle limit. On the long profile every run missed the BER limit
-after lock, because alpha starts at 0 at MLSE enable (a known issue).
+point of each profile, under adaptation ownership. It starts from the
+cold-start settings of the datasheet, the same on every profile, with every
+other register at its reset value. The sweep below ran with the acquisition
+gear and the scale tracker merged, before the alpha dither (off at reset)
+and the host set taken at MLSE enable (host ownership only) were merged. No
+long-profile run locks, because the cold-start preset does not open the long
+channel's eye in the search (a known issue). The short and jittery profiles
+lock in every run, and 7 and 11 of their runs miss the BER limit after lock
+by up to 1.4 times. A missed run that did not lock counts as a lock time
+above 60,000 cycles.
+
+| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
+|---|---|---|---|---|---|---|---|---|
+| short | 220 | 7 | 28,192 | 38,432 | 38,432 | 38,432 | 1.39e-3 | `make acq-model` |
+| long | 220 | 220 | no lock | no lock | no lock | no lock | no lock | `make acq-model` |
+| jittery | 220 | 11 | 30,240 | 38,432 | 38,432 | 38,432 | 1.36e-3 | `make acq-model` |
+
+The same sweep before the cold-start settings, with the preset, slicer scale
+and reset margin of each channel's own design and without the gear, is
+given below.
 
 | Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
 |---|---|---|---|---|---|---|---|---|
@@ -375,6 +393,22 @@ GB.
 
 ## Known issues
 
+- From the cold-start settings of the datasheet the long profile does not
+  lock. The cold-start preset does not open the long channel's eye for the
+  lock test in the search, and the sequencer has no list of presets to try,
+  so no long-profile run of `make acq-model` locks and `false_lock_p1` finds
+  no bin at width 32. The full-width long-profile tests and the eight-lane
+  test, which has two long-profile lanes, are listed as known issues on the
+  strength of those runs and were not run. At width 32, from the cold-start
+  settings with the acquisition gear, the scale tracker and the host set
+  taken at MLSE enable, `false_lock_p0`, `false_lock_p2`, `slip_freq`,
+  `slip_jump`, `los_relock`, `relock_commit`, `relock_publish`,
+  `host_relock`, `drift`, `cdr_wrap`, `alpha_adapt`, `cal_conv_p0`,
+  `cal_los` and `cal_sat_slice` pass. They lock within 7,748 to 8,831
+  cycles under host ownership and within 22,004 under adaptation ownership,
+  where the acquisition gear runs first. Their BERs after lock are 8.0e-5
+  to 3.4e-4, apart from the window with a saturated slice in
+  `cal_sat_slice`.
 - The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
   its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
   but it is not built. No transmit RTL, model or test is in this release.
@@ -437,14 +471,15 @@ GB.
   jitter out. The alpha of each profile is the best on a grid of 1/16 over
   2x10^6 symbols, and the BER is flat near it, so another seed could pick a
   neighbouring value.
-- The loop tests other than `ber_loops_*` use design scales of up to 125 for
-  the preset. The branch metric clips `|y - T|` at 127, so alpha costs BER
-  at such scales, and the 1+alphaD designs keep adjacent levels at most 144
-  apart.
-- The lock test judges early-tap decisions against `SLICER_CFG.SCALE` and
-  late-tap decisions against the target scale and alpha. A preset or a
-  host-owned shadow set whose levels are about 20 % off that scale stops the
-  acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
+- Before the cold-start settings the loop tests other than `ber_loops_*`
+  used design scales of up to 125 for the preset. The branch metric clips
+  `|y - T|` at 127, so alpha costs BER at such scales, and the 1+alphaD
+  designs keep adjacent levels at most 144 apart.
+- The lock test judges early-tap decisions against the slicer's scale
+  (the tracked `L` at the reset values of `SLICER_CFG.FOLLOW` and
+  `SEQ_CTRL.TRACK`, `SLICER_CFG.SCALE` otherwise) and late-tap decisions
+  against the target scale and alpha. A preset or a host-owned shadow set
+  whose levels are about 20 % off that scale stops the acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).
@@ -490,17 +525,17 @@ GB.
   next-state logic, so the datasheet asks for four cycles. Random inputs do
   not reach the sequencer's deeper states in the check's window, and `rst_n`
   and `presetn` are only released together.
-- `make xcheck-tical_engine` fails. With the per-slice sums stubbed, one bit
-  of `cal_offset` is X in the first cycle after reset in the slower
-  stimulus, and four bits of the correction state stay X to the end of the
-  window. The netlist forms the next state of such a bit as (a or Q)
-  and (not Q or c), with a and c low while the state loads from the
-  registers. That is 0 in silicon and X in a four-valued simulation that
-  starts from X. The whole calibration at width 32 (`make
-  xcheck-tical_whole`) passes. Its engine is mapped differently, with the
-  state bit also feeding back through both polarities, and whether another
-  stimulus shows the same pessimism there was not checked. The check does
-  not tell such pessimism from a real unknown.
+- The calibration correction state is reset by `rst_n` to offset 0, gain
+  512 and trim 0, so a lane reset with `CAL_CTRL.ENABLE` at 1 restarts the
+  calibration from those values rather than keeping its corrections. It was
+  kept through `rst_n` before, and `make xcheck-tical_engine` then failed
+  from X pessimism in the netlist's load of constant bits. With seed 2 the
+  level sum of the engine then stayed unknown at the first update, so the
+  engine's data pipeline is reset as well, which changes no value the lane
+  uses. The netlist grew from 46,190 to 46,828 cells with the same 1,903
+  flops. The calibration
+  has not been synthesized or laid out again since this change, so its rows
+  in the synthesis and layout tables predate it.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

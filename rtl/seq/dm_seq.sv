@@ -430,10 +430,10 @@ module dm_seq
   localparam int TRACK_NEXT_W = TARGET_SCALE_W + 2;
   localparam logic [TARGET_SCALE_W-1:0] TRACK_MAX = '1;
 
-  logic [     Y_W-1:0] magnitude [SEQ_LOCK_POSITIONS];
-  logic [TRACK_SUM_W-1:0] track_sum;
-  logic [TRACK_SUM_W-1:0] track_sum_q;
-  logic                   track_valid_q;
+  logic [           Y_W-1:0] magnitude     [SEQ_LOCK_POSITIONS];
+  logic [   TRACK_SUM_W-1:0] track_sum;
+  logic [   TRACK_SUM_W-1:0] track_sum_q;
+  logic                      track_valid_q;
   logic [TARGET_SCALE_W-1:0] track_acc_q;
   logic                      tracking;
 
@@ -449,6 +449,7 @@ module dm_seq
   logic signed [ TRACK_ERR_W-1:0] track_step;
   logic signed [TRACK_NEXT_W-1:0] track_next;
 
+  // 64 L is the sum of 2L over the 32 positions
   assign track_error = TRACK_ERR_W'(track_sum_q) -
                        TRACK_ERR_W'({track_acc_q[TARGET_SCALE_W-1-:SCALE_W], 6'b0});
   assign track_step = (track_error + TRACK_ERR_W'(1 << (SEQ_TRACK_SHIFT - 1))) >>> SEQ_TRACK_SHIFT;

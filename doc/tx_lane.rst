@@ -206,12 +206,12 @@ slot. The FFE set is copied at the end of cycle ``t + 6`` and the table at
 the end of cycle ``t + 10``. Until then the commit is pending. The table
 lists the commit timing.
 
-=================  =================  =================  ==================  ====================
-Commit             Pending            Active readback    First slot          ``IRQ_STATUS`` bit
-=================  =================  =================  ==================  ====================
-FFE set            ``t+1`` to ``t+6``   From ``t+7``        ``t+1``             ``FFE_DONE``, ``t+7``
-Predistortion      ``t+1`` to ``t+10``  From ``t+11``       ``t+1``             ``PD_DONE``, ``t+11``
-=================  =================  =================  ==================  ====================
+=============  ====================  ===============  ==========  =========================
+Commit         Pending               Active readback  First slot  ``IRQ_STATUS`` bit
+=============  ====================  ===============  ==========  =========================
+FFE set        ``t+1`` to ``t+6``    From ``t+7``     ``t+1``     ``FFE_DONE``, ``t+7``
+Predistortion  ``t+1`` to ``t+10``   From ``t+11``    ``t+1``     ``PD_DONE``, ``t+11``
+=============  ====================  ===============  ==========  =========================
 
 The commit timing is the same whether or not the lane runs. While a commit is
 pending, a write to that bank's shadow registers with a byte strobe set and

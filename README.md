@@ -1,10 +1,13 @@
-# Domaso-DSP receive lane
+# Domaso-DSP receive and transmit lanes
 
-Domaso-DSP is one receive lane of a 1.6T optical-module DSP. It is a
-107.52 GBd PAM4 receiver that takes 224 eight-bit ADC samples per cycle at
-480 MHz and delivers 448 decoded bits and 224 reliability flags per cycle on
-an AXI4-Stream master. The RTL is hand-written SystemVerilog, and the
-testbench checks it against a C reference model over DPI-C.
+Domaso-DSP is one lane pair of a 1.6T optical-module DSP. The receive lane
+`dm_lane` is a 107.52 GBd PAM4 receiver that takes 224 eight-bit ADC samples
+per cycle at 480 MHz and delivers 448 decoded bits and 224 reliability flags
+per cycle on an AXI4-Stream master. The transmit lane `dm_tx_lane` takes 448
+Gray-coded bits per cycle on an AXI4-Stream slave and drives a 224-way
+time-interleaved DAC with 224 eight-bit codes per cycle. The RTL is
+hand-written SystemVerilog, and the testbenches check it against a C
+reference model over DPI-C.
 
 ```
  adc_sample -> ingress -> FFE -+-> slicer -> delay line -+-> path -> decoder -> stream -> m_axis_*
@@ -21,17 +24,25 @@ testbench checks it against a C reference model over DPI-C.
                   ^
  ingress output -> TI-ADC calibration -> ingress offset and gain, skew_trim
  early, late tap -> monitor: histogram, SNR, disagreements, event counters
+
+ s_axis_* -> stream in -> encoder -------------> FFE -----------> predistortion -> output -> dac_code
+ (448)       underflow    stream, PRBS31,        8 taps           16 segments       squelch   (224 x 8)
+             fill         pattern, Gray,         cursor           17 breakpoints    valid
+                          1/(1+D) precoding      active/shadow    active/shadow
+ APB4 ------> dm_tx_regs -- shadowed source, commits, underflow counter, interrupts ---> irq
 ```
 
-## Release 1.0
+## Release state
 
-This is release 1.0 of the lane. Every unit in the diagram is built, checked
-in the lane tests against the bit-true model in every cycle, synthesized on
-ASAP7 and laid out on its own, and every layout run meets setup and hold at
-both corners at 480 MHz. The measured results, the layout table and the
-known issues below belong to this release. The known issues include the
-targets it does not meet: the BER and the acquisition on the long profile
-with the lane's own loops from a cold start.
+Release 1.0 was the receive lane alone. This tree adds the transmit lane
+with its model, tests, proofs, synthesis and layout, and the redesign of the
+receive lane's own loops for a cold start (an acquisition gear, a scale
+tracker that the slicer thresholds follow, the host's alpha and scale taken
+with the commit at MLSE enable, alpha held at 0 on the slicer path, and an
+alpha dither that is off at reset). It is not named release 1.1, because
+the closure listed under known issues is not complete. The known issues
+include the targets that are not met: acquisition on the long profile from
+the cold-start settings, and the own-loop BER ratios.
 
 ## Features
 
@@ -71,13 +82,21 @@ The following units are built and tested in this release.
   vector, with windows captured at the FFE input and held in a RAM until
   their decisions arrive, the main and first precursor taps held, the target
   scale by sign-sign LMS, and alpha from the error signs of adjacent
-  positions, with tap C+1 pulled by every alpha step. `ADAPT_CTRL.ALPHA_EN`
-  is 1 at reset.
+  positions, with tap C+1 pulled by every alpha step. Alpha steps only on
+  MLSE decisions and is 0 on the slicer path. An acquisition gear raises the
+  tap and target steps for a programmable time after MLSE enable, and an
+  alpha dither on the rate of low-margin MLSE decisions can follow it
+  (`ADAPT_CTRL.DITHER`, 0 at reset). `ADAPT_CTRL.ALPHA_EN` is 1 at reset.
 - A link sequencer: wait for signal, a stepped frequency search with a lock
   test on unreliable flags, on a registered bound around the target of each
   decision and on the proportional phase movement, phase lock, FFE training,
   MLSE enable with the level table initialised, locked, and relock on loss
-  of signal, loss of lock, a timeout or a command.
+  of signal, loss of lock, a timeout or a command. A scale tracker sets the
+  target scale from the mean magnitude of the FFE output during search and
+  phase lock, and the slicer thresholds follow the target scale
+  (`SLICER_CFG.FOLLOW`), so no scale setting depends on the channel. Under
+  host ownership the host's alpha and scale are taken with the commit at
+  MLSE enable, and lock waits for the end of the acquisition gear.
 - TI-ADC background calibration: offset, gain and timing skew of every
   slice estimated from one decimated sample per slice and vector, sign-step
   updates at vector boundaries, the common mode removed over the updating
@@ -92,6 +111,31 @@ The following units are built and tested in this release.
 - An APB4 register file with shadowed fields and W1C interrupts, described
   for software in `sw/dm_lane_regs.h`.
 
+The transmit lane has the following units.
+
+- A stream input with `s_axis_tready` high whenever the lane is enabled and
+  out of reset, and underflows counted only after the first beat of data
+  mode, filled from the pattern, counted and flagged by a sticky interrupt.
+- An encoder with the source selected at a vector boundary among the
+  stream, a PRBS31 generator with a programmable seed that advances 448 bits
+  per cycle by a constant state-advance matrix, and a repeating 64-bit
+  pattern, then Gray encoding and optional 1/(1+D) mod-4 precoding as a
+  pipelined alternating prefix sum with the carried symbol entering last.
+- An 8-tap symbol FFE with a selectable cursor, 9-bit signed taps, an exact
+  sum with rounding and saturation, and a window across vector boundaries.
+- A DAC predistortion of 16 linear segments with 17 breakpoint codes,
+  interpolated per position and saturated to the DAC range.
+- Active and shadow FFE sets and predistortion tables, committed atomically
+  at a vector boundary and reset by `presetn` only.
+- An output register with a valid bit through the pipeline and squelch to
+  code 0 while disabled, in reset and until the first valid vector.
+- An APB4 register file in its own 4 KB space, described for software in
+  `sw/dm_tx_regs.h`.
+
+The transmit lane's datasheet is `doc/tx_lane.rst`, and its DAC model and
+the loopback through the receive lane are described with the channel
+profiles.
+
 The datasheet is in `doc/`. It holds the interface with every port and
 register, the architecture, the channel profiles used by the tests, the test
 plan and the design review.
@@ -103,21 +147,28 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 any of them fails. CI calls it through `.ci/run`, which installs the Debian
 packages it needs and checks that the HDL tools are present.
 
-- `make lint`: Verilator `-Wall` and slang on the lane at widths 224 and 32.
-- `make elab`: Yosys reads the lane at both widths and finds no latch,
+- `make lint`: Verilator `-Wall` and slang on both lanes at widths 224 and
+  32.
+- `make elab`: Yosys reads both lanes at both widths and finds no latch,
   combinational loop, undriven or multiply driven net. It also runs
   `make boundary`, which lists every unit output that feeds another unit
   without a flip-flop and fails on one missing from
   `syn/boundary_exceptions.txt`.
 - `make formal`: SymbiYosys proofs of the FFE bank swap and ownership,
-  sequencer progress, output stream order and path select at small sizes.
+  sequencer progress, output stream order and path select at small sizes,
+  and of the transmit lane's commits, bank timing, stream order, underflow
+  count and output flow.
 - `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`,
   each applied to a copy of the tree and run against its test.
 - `make test`: the C model self-tests, the unit testbenches, the lane tests
   and the eight-lane test. The tests that measure a target of the
   requirements run on the full-width lane (`dv/tests/tests.list`), and the
   others on the lane built at width 32 (`dv/tests/tests_w32.list`), as the
-  test plan explains. Tests listed in `dv/tests/known_issues.list` are
+  test plan explains. The transmit lane's tests follow the same split
+  (`dv/tests/tx_tests.list` and `dv/tests/tx_tests_w32.list`), and the
+  loopback from the transmit lane through the DAC, channel and ADC models
+  into the receive lane runs at width 32 (`dv/tests/loopback.list`, also
+  `make loopback`). Tests listed in `dv/tests/known_issues.list` are
   reported but do not fail the target.
 - `make coverage`: merges the line, branch and cover-point counts that the
   unit tests and the width-32 lane tests leave, and reports them per unit
@@ -409,9 +460,18 @@ GB.
   where the acquisition gear runs first. Their BERs after lock are 8.0e-5
   to 3.4e-4, apart from the window with a saturated slice in
   `cal_sat_slice`.
-- The transmit lane `dm_tx_lane` is specified in `doc/tx_lane.rst`, with
-  its package `dm_tx_pkg` and its unit interfaces in `rtl/if/dm_tx_*.sv`,
-  but it is not built. No transmit RTL, model or test is in this release.
+- The transmit lane's bank-timing proofs check one or two of the 32
+  positions each (a proof over four positions gave no answer in 600 s), hold
+  precoding off, and check PRBS31 vectors for presence only. The chain from
+  beat to DAC is proved in parts joined at the unit boundaries. The lane
+  tests compare every position with the bit-true model in every cycle.
+- No transmit test reaches `UNDERFLOWS` saturation at 2**32 - 1. It is
+  excluded from coverage with that reason.
+- The predistortion figures keep every target `y/4` within the reach of the
+  DAC model (about 100.5 LSB at code 127 with its default figures), because
+  no table can reach targets beyond it.
+- The loopback runs the transmit lane with its reset FFE set only, and its
+  BER-point runs have precoding off.
 - `make alpha-model` shows in the double-precision model that the gap
   between the BER-minimising alpha and the alpha that minimum-MSE
   adaptation with the main and first precursor taps held settles at differs

@@ -643,6 +643,14 @@ $(call syn_unit_line, seq,         dm_seq_wrap,         224,   ,              )
 $(call syn_unit_line, tical,       dm_tical_wrap,       224,   ,              rtl/tical/*.sv rtl/if/dm_tical_csr_if.sv)
 $(call syn_unit_line, monitor,     dm_monitor_wrap,     224,   ,              rtl/monitor/*.sv rtl/if/dm_monitor_csr_if.sv)
 
+# The transmit units read the transmit file list beside the receive one.
+$(call syn_unit_line, tx_stream_in, dm_tx_stream_in_wrap, 224, ,             $(TX_SRCS))
+$(call syn_unit_line, tx_encoder,  dm_tx_encoder_wrap,  224,   ,              $(TX_SRCS))
+$(call syn_unit_line, tx_ffe,      dm_tx_ffe_wrap,      224,   ,              $(TX_SRCS))
+$(call syn_unit_line, tx_predist,  dm_tx_predist_wrap,  224,   ,              $(TX_SRCS))
+$(call syn_unit_line, tx_out,      dm_tx_out_wrap,      224,   ,              $(TX_SRCS))
+$(call syn_unit_line, tx_regs,     dm_tx_regs_wrap,     224,   ,              $(TX_SRCS))
+
 #                    name           count  cells    area (um2)  slack (ps)  how
 $(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
 $(call syn_given_line, mlse_blocks,    7,     1070478, 125730.8,   271,        one block from synth-mlse less its shared logic times 7)
@@ -783,6 +791,12 @@ $(call pnr_unit_line, tical_measure, dm_tical_measure_wrap, 32, ,              r
 $(call pnr_unit_line, monitor,      dm_monitor_wrap,     32,    ,              rtl/monitor/*.sv rtl/if/dm_monitor_csr_if.sv)
 $(call pnr_unit_line, seq,          dm_seq_wrap,         32,    ,              )
 $(call pnr_unit_line, regs,         dm_regs_wrap,        32,    ,              )
+$(call pnr_unit_line, tx_stream_in, dm_tx_stream_in_wrap, 32,  ,              $(TX_SRCS))
+$(call pnr_unit_line, tx_encoder,   dm_tx_encoder_wrap,  32,    ,              $(TX_SRCS))
+$(call pnr_unit_line, tx_ffe,       dm_tx_ffe_wrap,      32,    ,              $(TX_SRCS))
+$(call pnr_unit_line, tx_predist,   dm_tx_predist_wrap,  32,    ,              $(TX_SRCS))
+$(call pnr_unit_line, tx_out,       dm_tx_out_wrap,      32,    ,              $(TX_SRCS))
+$(call pnr_unit_line, tx_regs,      dm_tx_regs_wrap,     32,    ,              $(TX_SRCS))
 
 pnr: FORCE
 	@rc=0; for unit in $(PNR_UNITS); do \

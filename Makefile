@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test xcheck xcheck-lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -909,6 +909,73 @@ netlist-test: FORCE
 	@result=$$(cat $(BUILD)/test/netlist/$(NETLIST_TEST).res); echo "$$result  netlist/$(NETLIST_TEST)"; \
 	[ "$$result" = PASS ]
 
+# ---- Transmit netlist test ---------------------------------------------------
+
+# The transmit lane at width 32 goes through the same synthesis step, and the
+# transmit testbench runs one of its width-32 tests on the netlist. The netlist
+# top is renamed dm_tx_lane_netlist and dv/netlist/dm_tx_lane_shell.sv takes
+# the name dm_tx_lane, because the testbench sets LANE_WIDTH on the lane. The
+# testbench compares the ports only, so it needs no netlist build of its own.
+# The cell models are those of the receive netlist test. Outside CI.
+NETLIST_TX_DIR     := $(BUILD)/netlist_tx
+NETLIST_TX_V       := $(abspath $(NETLIST_TX_DIR))/orfs/results/asap7/dm_tx_lane_w32/base/1_2_yosys.v
+NETLIST_TX_STAT    := $(abspath $(NETLIST_TX_DIR))/orfs/reports/asap7/dm_tx_lane_w32/base/synth_stat.txt
+NETLIST_TX_SIM     := $(NETLIST_TX_DIR)/sim
+NETLIST_TX_TEST    ?= tx_stream
+NETLIST_TX_TIMEOUT ?= 3600
+NETLIST_TX_ENV      = SYN_TOP=dm_tx_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(TX_SRCS)"
+NETLIST_TX_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
+                      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_TX_DIR))/orfs
+NETLIST_TX_SRCS     = $(abspath $(NETLIST_TX_DIR)/netlist.vlt rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv \
+                        dv/netlist/dm_tx_lane_shell.sv $(NETLIST_TX_DIR)/lane.v)
+
+$(NETLIST_TX_V): $(TX_RTL_F) $$(wildcard $$(TX_SRCS)) syn/config.mk syn/constraint.sdc syn/canonicalize.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(NETLIST_TX_DIR)/orfs
+	@mkdir -p $(NETLIST_TX_DIR)
+	@echo "synth dm_tx_lane LANE_WIDTH=32: log $(NETLIST_TX_DIR)/synth.log"
+	@$(NETLIST_TX_ENV) /usr/bin/time -v -o $(NETLIST_TX_DIR)/synth_usage.txt $(NETLIST_TX_FLOW) synth \
+	  > $(NETLIST_TX_DIR)/synth.log 2>&1 \
+	  || { tail -n 30 $(NETLIST_TX_DIR)/synth.log; echo "synth dm_tx_lane LANE_WIDTH=32: FAILED"; exit 1; }
+
+$(NETLIST_TX_DIR)/lane.v: $(NETLIST_TX_V) $(NETLIST_DIR)/cells.v dv/netlist/expand_cells.py
+	@python3 dv/netlist/expand_cells.py $(NETLIST_DIR)/cells.v $< $@.tmp
+	@grep -q -E '^module dm_tx_lane\(' $@.tmp || { echo "$@: no module dm_tx_lane in the netlist"; exit 1; }
+	@sed -E 's/^module dm_tx_lane\(/module dm_tx_lane_netlist(/' $@.tmp > $@
+	@rm -f $@.tmp
+
+$(NETLIST_TX_DIR)/netlist.vlt: $(NETLIST_TX_DIR)/lane.v dv/netlist/gen_vlt.py
+	@python3 dv/netlist/gen_vlt.py $< dm_tx_lane_netlist $@
+
+$(NETLIST_TX_SIM): $(NETLIST_TX_DIR)/lane.v $(NETLIST_TX_DIR)/netlist.vlt dv/netlist/dm_tx_lane_shell.sv \
+                   rtl/pkg/dm_pkg.sv rtl/pkg/dm_tx_pkg.sv $(TX_TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+                   $$(wildcard $$(TX_TB_SRCS))
+	@test -n "$(TX_TB_F)" || { echo "build tb_tx_lane on the netlist: no transmit testbench list"; exit 1; }
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build tb_tx_lane on the netlist: log $(@D)/build.log"
+	+@{ /usr/bin/time -v -o $(@D)/verilator_usage.txt verilator $(VL_SIM_FLAGS) --top-module tb_tx_lane \
+	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 --timescale 1ns/10ps \
+	    $(NETLIST_TX_SRCS) $(call f_opt,$(TX_TB_F)) $(abspath $(MODEL_OBJS)) \
+	  && /usr/bin/time -v -o $(@D)/compile_usage.txt \
+	    $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_tx_lane.mk $(vl_jobs); } > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; echo "build tb_tx_lane on the netlist: FAILED, log $(@D)/build.log"; exit 1; }
+
+$(BUILD)/test/netlist_tx/%.res: FORCE $(NETLIST_TX_SIM)
+	@$(call run_sim,$(NETLIST_TX_SIM),$(call tx_test_args,$*),$(NETLIST_TX_TIMEOUT))
+
+netlist-test-tx: FORCE
+	@$(MAKE) --no-print-directory $(BUILD)/test/netlist_tx/$(NETLIST_TX_TEST).res
+	@echo "netlist $(NETLIST_TX_V)"
+	@echo "synthesis $$($(call usage,$(NETLIST_TX_DIR)/synth_usage.txt))," \
+	  "$$(awk '/=== design hierarchy ===/ { found = 1 } found && $$3 == "dm_tx_lane" { print $$1; exit }' $(NETLIST_TX_STAT))" \
+	  "cells in the lane with every instance counted"
+	@echo "Verilator $$($(call usage,$(NETLIST_TX_DIR)/sim/verilator_usage.txt))," \
+	  "C++ compile $$($(call usage,$(NETLIST_TX_DIR)/sim/compile_usage.txt))"
+	@grep -E '^(SUMMARY|FIGURE)' $(BUILD)/test/netlist_tx/$(NETLIST_TX_TEST).log || true
+	@result=$$(cat $(BUILD)/test/netlist_tx/$(NETLIST_TX_TEST).res); echo "$$result  netlist_tx/$(NETLIST_TX_TEST)"; \
+	[ "$$result" = PASS ]
+
 # ---- Reset from unknown values ------------------------------------------------
 
 # Every unit of the layout list is synthesized by the stock flow at its layout
@@ -968,6 +1035,18 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(un
 XCHECK_UNITS := $(PNR_UNITS) adapt_whole tical_whole
 $(eval $(call xcheck_unit,adapt_whole,dm_adapt_wrap,32,,))
 $(eval $(call xcheck_unit,tical_whole,dm_tical_wrap,32,,rtl/tical/*.sv rtl/if/dm_tical_csr_if.sv))
+
+# The transmit lane is small enough to check whole at width 32 over the full
+# window with both stimuli, from the netlist of netlist-test-tx.
+XCHECK_UNITS += tx_lane
+XCHECK_ROWS  += $(XCHECK_DIR)/tx_lane/row.md
+
+xcheck-tx_lane: FORCE
+	@$(MAKE) --no-print-directory $(NETLIST_TX_V)
+	@rm -rf $(XCHECK_DIR)/tx_lane
+	@mkdir -p $(XCHECK_DIR)/tx_lane
+	@$(xcheck_sim) --unit tx_lane --top dm_tx_lane --size "dm_tx_lane LANE_WIDTH=32" --window $(XCHECK_WINDOW) \
+	  --netlist $(NETLIST_TX_V) --work $(XCHECK_DIR)/tx_lane
 
 xcheck: FORCE
 	@rc=0; for unit in $(XCHECK_UNITS); do \

@@ -17,9 +17,9 @@ export VERILOG_DEFINES    = -D DM_ASAP7_MACROS
 export SDC_FILE           = $(abspath $(SYN_DIR)/constraint.sdc)
 export SYNTH_BLACKBOXES   = $(SYN_BLACKBOXES)
 
-# The wrappers take the width as LANES. A top without that parameter, such as
-# the one-position FFE wrapper, ignores it.
-ifeq ($(SYN_TOP),dm_lane)
+# The wrappers take the width as LANES and the two lane tops as LANE_WIDTH. A
+# top without that parameter, such as the one-position FFE wrapper, ignores it.
+ifneq ($(filter dm_lane dm_tx_lane,$(SYN_TOP)),)
 export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)
 else
 export VERILOG_TOP_PARAMS = LANES $(SYN_WIDTH)

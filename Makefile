@@ -655,17 +655,27 @@ $(call syn_unit_line, tx_regs,     dm_tx_regs_wrap,     224,   ,              $(
 $(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
 $(call syn_given_line, mlse_blocks,    7,     1070478, 125730.8,   271,        one block from synth-mlse less its shared logic times 7)
 
-synth: FORCE
-	@$(MAKE) --no-print-directory boundary
-	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS)
-	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
+# The transmit lane gets a table and a total of its own.
+TX_SYN_ROWS := $(filter $(BUILD)/synth/unit_tx_%,$(SYN_ROWS))
+SYN_ROWS    := $(filter-out $(TX_SYN_ROWS),$(SYN_ROWS))
+
+# Arguments: rows, table file
+define syn_table
 	@echo "| unit | cells | area (um2) | worst slack (ps) | how |"
 	@echo "|---|---|---|---|---|"
-	@cat $(SYN_ROWS) | tee $(BUILD)/synth/units.md
+	@cat $(1) | tee $(2)
 	@awk -F'|' '{ cells += $$3; area += $$4; gsub(/ /, "", $$5); \
 	              if ($$5 != "-" && (worst == "" || $$5 + 0 < worst + 0)) worst = $$5 } \
-	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' \
-	  $(BUILD)/synth/units.md
+	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' $(2)
+endef
+
+synth: FORCE
+	@$(MAKE) --no-print-directory boundary
+	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS) $(TX_SYN_ROWS)
+	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
+	$(call syn_table,$(SYN_ROWS),$(BUILD)/synth/units.md)
+	@echo "Transmit lane, same conditions:"
+	$(call syn_table,$(TX_SYN_ROWS),$(BUILD)/synth/tx_units.md)
 	@$(MAKE) --no-print-directory boundary-timing
 
 # ---- Timing between units ---------------------------------------------------

@@ -980,8 +980,8 @@ netlist-test-tx: FORCE
 	@echo "synthesis $$($(call usage,$(NETLIST_TX_DIR)/synth_usage.txt))," \
 	  "$$(awk '/=== design hierarchy ===/ { found = 1 } found && $$3 == "dm_tx_lane" { print $$1; exit }' $(NETLIST_TX_STAT))" \
 	  "cells in the lane with every instance counted"
-	@echo "Verilator $$($(call usage,$(NETLIST_TX_DIR)/sim/verilator_usage.txt))," \
-	  "C++ compile $$($(call usage,$(NETLIST_TX_DIR)/sim/compile_usage.txt))"
+	@echo "Verilator $$($(call usage,$(NETLIST_TX_DIR)/verilator_usage.txt))," \
+	  "C++ compile $$($(call usage,$(NETLIST_TX_DIR)/compile_usage.txt))"
 	@grep -E '^(SUMMARY|FIGURE)' $(BUILD)/test/netlist_tx/$(NETLIST_TX_TEST).log || true
 	@result=$$(cat $(BUILD)/test/netlist_tx/$(NETLIST_TX_TEST).res); echo "$$result  netlist_tx/$(NETLIST_TX_TEST)"; \
 	[ "$$result" = PASS ]

@@ -38,9 +38,16 @@ set_propagated_clock [get_clocks clk]
 
 # The buffer limit is raised from the default 20 % of the instances to 40 %.
 # Every output driven straight from a flop needs about one hold buffer, and
-# the FFE shared logic has 1,600 such outputs at width 32.
+# the FFE shared logic has 1,600 such outputs at width 32. A unit that is
+# little more than output flops, such as the DAC output register, needs two
+# per output and sets a higher limit in HOLD_BUFFER_PERCENT.
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+  set buffer_percent $::env(HOLD_BUFFER_PERCENT)
+} else {
+  set buffer_percent 40
+}
 estimate_parasitics -placement
-repair_timing_helper -max_buffer_percent 40
+repair_timing_helper -max_buffer_percent $buffer_percent
 
 set result [catch { detailed_placement } msg]
 if {$result != 0} {

@@ -91,9 +91,9 @@ endif
 export PLACE_DENSITY      = 0.55
 
 # The DAC output register drives all 256 outputs at width 32 straight from a
-# flop, and the hold repair needs about two buffers per output, more than 40 %
+# flop, and the hold repair needs two or more buffers per output, more than 40 %
 # of its instances.
 ifeq ($(SYN_TOP),dm_tx_out_wrap)
-export HOLD_BUFFER_PERCENT = 150
+export HOLD_BUFFER_PERCENT = 100
 endif
 

@@ -261,6 +261,8 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
+| Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
+| Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
@@ -376,6 +378,21 @@ flattened cells and flip-flops unchanged in Yosys.
 | Monitor | 31,611 | 5,824.5 | +786 | whole unit |
 | Total in the lane | 11,706,764 | 1,376,381.0 | +240 | sum of the rows |
 
+The transmit units were synthesized the same way at `LANE_WIDTH` 224, each
+alone (`make synth-unit-tx_<name>`, part of `make synth`). The FFE and the
+predistortion keep a copy of the tap multiples or the table for every group
+of 32 positions, so that no net fans out to the whole width.
+
+| Unit | Cells | Area (um2) | Worst slack (ps) | How |
+|---|---|---|---|---|
+| Transmit stream input | 1,515 | 260.8 | +1,433 | whole unit |
+| Encoder with PRBS31 | 15,317 | 2,303.8 | +1,118 | whole unit |
+| Transmit FFE | 247,432 | 31,012.0 | +1,065 | whole unit |
+| Predistortion | 233,013 | 26,495.8 | +879 | whole unit |
+| DAC output register | 4,181 | 904.4 | +1,455 | whole unit |
+| Transmit register file | 4,171 | 579.6 | +815 | whole unit |
+| Total in the transmit lane | 505,629 | 61,556.4 | +815 | sum of the rows |
+
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only. Every row keeps at least 10 % of the period
 (208 ps) of setup slack.
@@ -435,9 +452,17 @@ Every run routed every net, and the cell counts leave out tap cells.
 | TI-ADC calibration, engine and rounding | `dm_tical_wrap`, `LANES` 32, sums stubbed | 44,452 | 12,945.4 | 40.5 % | +241.1 | +23.6 | +1,100.2 | +7.6 | 0 | `make pnr-tical_engine` |
 | TI-ADC calibration, per-slice sums | `dm_tical_measure_wrap`, `LANES` 32 | 44,624 | 13,173.8 | 41.2 % | +63.1 | +23.5 | +878.7 | +8.9 | 0 | `make pnr-tical_measure` |
 | Monitor and its histogram RAM (2 RAM macros) | `dm_monitor_wrap`, `LANES` 32 | 38,785 | 14,319.5 | 41.3 % | +802.9 | +42.6 | +1,280.5 | +2.8 | 0 | `make pnr-monitor` |
+| Transmit stream input | `dm_tx_stream_in_wrap`, `LANES` 32 | 522 | 102.5 | 61.2 % | +1,030.2 | +21.2 | +1,149.0 | +11.2 | 0 | `make pnr-tx_stream_in` |
+| Transmit encoder with PRBS31 | `dm_tx_encoder_wrap`, `LANES` 32 | 2,224 | 746.6 | 43.7 % | +1,144.6 | +22.9 | +1,420.5 | +10.9 | 0 | `make pnr-tx_encoder` |
+| DAC output register | `dm_tx_out_wrap`, `LANES` 32 | 1,713 | 321.4 | 66.8 % | +1,208.0 | +17.5 | +1,448.9 | +8.8 | 0 | `make pnr-tx_out` |
+| Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
-Every unit of the lane is in the table, and every run meets the criteria
-above. The register file runs at 15 % utilization, because its 5,348 ports
+Every unit of the receive lane is in the table, and every run meets the
+criteria above. Of the transmit lane, the FFE and the predistortion
+(about 36,000 cells each at width 32) have no layout result, a known issue.
+The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
+`syn/config.mk`, because the hold repair of the CTS step stopped at its
+buffer limit at the default of 40. The register file runs at 15 % utilization, because its 5,348 ports
 need a die edge of 514 um. The calibration runs are above the 40,000 cells
 of one run, as explained above, and their detailed routing peaked at 12.0
 GB.

@@ -299,7 +299,8 @@ module dm_seq_checker
                          one_if_zero(cfg.dwell) * window +
                          one_if_zero(cfg.phase_timeout) * window +
                          one_if_zero(cfg.train) * window +
-                         STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window;
+                         STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
+                         (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
 
   a_acquire_bound :
   assert property (transient |-> acquire < acquire_bound);

@@ -177,6 +177,7 @@ package tb_loops_pkg;
     int           max_step = 32;
     int           follow;
     int           track;
+    int           dither;
     bit           irq_enabled;
 
     // Cycles of the run
@@ -192,6 +193,7 @@ package tb_loops_pkg;
       void'($value$plusargs("SEED=%d", seed));
       void'($value$plusargs("FOLLOW=%d", follow));
       void'($value$plusargs("TRACK=%d", track));
+      void'($value$plusargs("DITHER=%d", dither));
       LANE_EN      = tb_field_mask("CTRL.LANE_EN");
       OUT_EN       = tb_field_mask("CTRL.OUT_EN");
       PRBS_EN      = tb_field_mask("CTRL.PRBS_EN");
@@ -465,6 +467,7 @@ package tb_loops_pkg;
                 tb_regs::field("SLICER_CFG.MARGIN", margin >= 0 ? margin : 3 * scale / 8) |
                 tb_regs::field("SLICER_CFG.FOLLOW", follow));
       env.write(tb_regs::DP_CTRL, THR_DERIVED);
+      if (dither) env.write(ADDR_ADAPT_CTRL, RESET_ADAPT_CTRL | tb_field_mask("ADAPT_CTRL.DITHER"));
       env.write(tb_regs::UPDATE, APPLY);
       if (los_low >= 0)
         env.write(tb_regs::LOS_THRESH, tb_regs::field("LOS_THRESH.LOW", los_low) |

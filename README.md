@@ -256,8 +256,8 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | Monitor SNR against a double-precision 10 log10(S/E) of the same samples, w32 | Largest difference 0.0027 dB over 59 results (datasheet bound 0.01 dB) | `make test` (w32/mon_snr) |
 | Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
 | Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
-| Unit outputs feeding another unit without a flip-flop, width 32 | 53, each listed with its depth, none unlisted | `make boundary` |
-| Setup paths through those 53 outputs (1,064 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement | Worst slack +399 ps (sequencer state through `csr.mlse_en` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
+| Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
+| Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on the tree with the own-loop changes | Worst slack +495 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 5 of 5 unbounded: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR) | `make formal` |
 | Mutants, 75 deliberate one-line faults on copies of the RTL | 66 killed, 7 proved equivalent by eqy, 2 waived, 0 open, each on the cheapest test that catches it | `make mutants` |
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |

@@ -30,18 +30,6 @@ module eq_tical_engine_top
     output logic signed          [         SLICES-1:0][  TICAL_TRIM_W-1:0] trim_state
 );
 
-  // Stretch every low pulse of rst_n to at least three cycles at the engine.
-  // A shorter reset on the first sum-pass step lets the m064 mutant clear
-  // the common-mode totals, and the proof matches the totals only without it.
-  logic [1:0] reset_hold_q;
-  logic       engine_rst_n;
-
-  always_ff @(posedge clk) begin
-    reset_hold_q <= {reset_hold_q[0], rst_n};
-  end
-
-  assign engine_rst_n = rst_n && reset_hold_q[0] && reset_hold_q[1];
-
   dm_tical_csr_if csr ();
 
   assign csr.cfg    = csr_cfg;
@@ -52,7 +40,7 @@ module eq_tical_engine_top
 
   dm_tical_engine u_engine (
       .clk           (clk),
-      .rst_n         (engine_rst_n),
+      .rst_n         (rst_n),
       .los           (los),
       .csr           (csr),
       .accumulate    (accumulate),

@@ -632,11 +632,9 @@ GB.
   `make mutants` takes the largest share, since 17 of the 75 mutants need a
   lane test and build the width-32 lane again, one mutant after another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)
-  is proved equivalent by eqy for resets of at least three cycles, which its
-  harness enforces and the datasheet's four-cycle minimum covers. A reset of
-  one or two cycles was left out of the proof, because the mean multiplier
-  left it undecided. Mutant m021 (reset value of the path bit of
-  the late tap) and m040 (reset value of the sequencer's MLSE route flag)
+  is proved equivalent by eqy for resets of any length, now that the
+  engine's data pipeline is reset. Mutant m021 (reset value of the path bit
+  of the late tap) and m040 (reset value of the sequencer's MLSE route flag)
   are waived with their reasons in `dv/mutants/survivors.tsv`.
 - `dm_ffe_coef` relies on the APB spacing of host strobes. A host commit
   pending after losing to the sequencer's shadow commit would take effect

@@ -41,10 +41,13 @@ module dm_adapt_wrap
     input  logic                                    seq_path_mlse,
     input  logic                                    seq_freq_preset,
     input  logic        [ FREQ_W-1:0]               seq_freq_bin,
+    input  logic                                    seq_scale_load,
+    input  logic        [SCALE_W-1:0]               seq_scale_init,
     input  adapt_cfg_t                              loop_csr_adapt_cfg,
     output logic        [COUNT_W-1:0]               loop_csr_adapt_updates,
     output logic        [SCALE_W-1:0]               target_scale,
-    output logic        [ALPHA_W-1:0]               target_alpha
+    output logic        [ALPHA_W-1:0]               target_alpha,
+    output logic                                    target_acquire
 );
 
   dm_sample_if #(.LANES(LANES)) samples ();
@@ -85,6 +88,8 @@ module dm_adapt_wrap
   assign seq.path_mlse      = seq_path_mlse;
   assign seq.freq_preset    = seq_freq_preset;
   assign seq.freq_bin       = seq_freq_bin;
+  assign seq.scale_load     = seq_scale_load;
+  assign seq.scale_init     = seq_scale_init;
 
   assign loop_csr.adapt_cfg = loop_csr_adapt_cfg;
 
@@ -110,5 +115,6 @@ module dm_adapt_wrap
 
   assign target_scale           = target.scale;
   assign target_alpha           = target.alpha;
+  assign target_acquire         = target.acquire;
 
 endmodule

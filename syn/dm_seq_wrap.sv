@@ -34,6 +34,7 @@ module dm_seq_wrap
     output logic                                      loop_csr_seq_relock,
     input  logic          [   SCALE_W-1:0]            target_scale,
     input  logic          [   ALPHA_W-1:0]            target_alpha,
+    input  logic                                      target_acquire,
     output logic                                      coef_adapt_enable,
     output logic                                      coef_seq_preset,
     output logic                                      coef_seq_shadow,
@@ -58,7 +59,9 @@ module dm_seq_wrap
     output logic                                      seq_mlse_en,
     output logic                                      seq_path_mlse,
     output logic                                      seq_freq_preset,
-    output logic          [    FREQ_W-1:0]            seq_freq_bin
+    output logic          [    FREQ_W-1:0]            seq_freq_bin,
+    output logic                                      seq_scale_load,
+    output logic          [   SCALE_W-1:0]            seq_scale_init
 );
 
   dm_decision_if #(.LANES(LANES)) early_tap ();
@@ -95,6 +98,7 @@ module dm_seq_wrap
 
   assign target.scale        = target_scale;
   assign target.alpha        = target_alpha;
+  assign target.acquire      = target_acquire;
 
   assign coef.owner          = coef_owner;
   assign coef.commit_done    = coef_commit_done;
@@ -147,5 +151,7 @@ module dm_seq_wrap
   assign seq_path_mlse          = seq.path_mlse;
   assign seq_freq_preset        = seq.freq_preset;
   assign seq_freq_bin           = seq.freq_bin;
+  assign seq_scale_load         = seq.scale_load;
+  assign seq_scale_init         = seq.scale_init;
 
 endmodule

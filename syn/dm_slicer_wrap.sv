@@ -13,6 +13,7 @@ module dm_slicer_wrap
     input  logic        [LANES-1:0][  Y_W-1:0] ffe_in_y,
     input  slicer_cfg_t                        csr_slicer_cfg,
     input  logic                               csr_path_mlse,
+    input  logic        [SCALE_W-1:0]          target_scale,
     input  logic                               mlse_in_valid,
     input  logic                               mlse_in_mlse,
     input  logic        [LANES-1:0][  Y_W-1:0] mlse_in_y,
@@ -35,12 +36,15 @@ module dm_slicer_wrap
   dm_decision_if #(.LANES(LANES)) mlse_in ();
   dm_decision_if #(.LANES(LANES)) early_tap ();
   dm_decision_if #(.LANES(LANES)) late_tap ();
+  dm_target_if target ();
 
   assign ffe_in.valid   = ffe_in_valid;
   assign ffe_in.y       = ffe_in_y;
 
   assign csr.slicer_cfg = csr_slicer_cfg;
   assign csr.path_mlse  = csr_path_mlse;
+
+  assign target.scale   = target_scale;
 
   assign mlse_in.valid  = mlse_in_valid;
   assign mlse_in.mlse   = mlse_in_mlse;
@@ -55,6 +59,7 @@ module dm_slicer_wrap
       .rst_n    (rst_n),
       .ffe_in   (ffe_in),
       .csr      (csr),
+      .target   (target),
       .mlse_in  (mlse_in),
       .early_tap(early_tap),
       .late_tap (late_tap)

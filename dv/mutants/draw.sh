@@ -2,20 +2,25 @@
 # =============================================================================
 # draw.sh : draw one-line RTL mutants into the mutant table
 # =============================================================================
-# Usage: dv/mutants/draw.sh [-s seed] [count] [unit...]
+# Usage: dv/mutants/draw.sh [-s seed] [-r revision] [count] [unit...]
 # Naming units draws only from their folders under rtl/, which is how a new
 # unit's share joins the table. Rows are only ever appended, and a line
 # already in the table is not drawn again. Without -s the shuffle is seeded
-# from the number of rows already present, as the first draws were.
+# from the number of rows already present, as the first draws were. With -r
+# only the lines added or changed since that git revision are candidates.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 seed=""
-if [[ ${1:-} == -s ]]; then
-  seed=$2
+since=""
+while [[ ${1:-} == -s || ${1:-} == -r ]]; do
+  case $1 in
+    -s) seed=$2 ;;
+    -r) since=$2 ;;
+  esac
   shift 2
-fi
+done
 count=${1:-30}
 units=("${@:2}")
 table=dv/mutants/mutants.tsv
@@ -84,6 +89,21 @@ candidates=$(
     !used[$1 ":" $2]'
 )
 
+# ---- Changed lines -----------------------------------------------------------
+
+if [[ -n $since ]]; then
+  changed=$(git diff -U0 "$since" -- rtl/ | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      split($3, span, ",")
+      start = substr(span[1], 2)
+      length_of = (span[2] == "") ? 1 : span[2]
+      for (i = 0; i < length_of; i++) print file "\t" start + i
+    }')
+  candidates=$(awk -F'\t' 'NR == FNR { keep[$1 ":" $2] = 1; next } keep[$1 ":" $2]' \
+    <(echo "$changed") <(echo "$candidates"))
+fi
+
 # ---- Shuffle -----------------------------------------------------------------
 
 # Each class is shuffled whole and walked in order until enough of its lines
@@ -131,7 +151,9 @@ default_test() {
 
 # ---- Append ------------------------------------------------------------------
 
-next=$(( rows + 1 ))
+# Rows that left the table keep their ids, so the next id follows the highest.
+last=$(grep -o -P '^m\d+(?=\t)' "$table" | tr -d m | sort -n | tail -n 1)
+next=$(( 10#${last:-0} + 1 ))
 added=0
 take() {
   local wanted=$1 taken=0 file line class text pick new unit
@@ -141,8 +163,8 @@ take() {
     pick=$(printf '%s:%s' "$file" "$line" | cksum | cut -d' ' -f1)
     new=$(mutate "$text" "$pick") || continue
     unit=$(cut -d/ -f2 <<< "$file")
-    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tdraw %s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
-      "$(default_test "$unit")" "$seed" >> "$table"
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tdraw %s%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
+      "$(default_test "$unit")" "$seed" "${since:+ since $since}" >> "$table"
     echo "m$(printf '%03d' "$next") $class $file:$line"
     next=$(( next + 1 ))
     taken=$(( taken + 1 ))

@@ -29,7 +29,7 @@ flatten
 opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 3 -n 3 -w
 setundef -zero -init w:u_engine.*_mean_product_q
-setundef -zero w:u_engine.*_mean_product_q %ci5 t:$bmux %i
+setundef -zero w:u_engine.*_mean_product_q %ci8 t:$bmux %i
 
 [gate]
 read_slang rtl/pkg/dm_pkg.sv rtl/tical/dm_tical_pkg.sv rtl/if/dm_tical_csr_if.sv build/mutants/m064/rtl/tical/dm_tical_engine.sv dv/mutants/eqy/eq_tical_engine_top.sv --top eq_tical_engine_top
@@ -38,7 +38,7 @@ flatten
 opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 3 -n 3 -w
 setundef -zero -init w:u_engine.*_mean_product_q
-setundef -zero w:u_engine.*_mean_product_q %ci5 t:$bmux %i
+setundef -zero w:u_engine.*_mean_product_q %ci8 t:$bmux %i
 
 # Every register and net by name, except these
 [match *]

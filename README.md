@@ -213,21 +213,19 @@ the level table from the host. The loop tests start from the cold-start
 settings of the datasheet, the same on every profile, and then leave the
 lane to the sequencer. Under host ownership they also load the shadow bank
 with the 1+alphaD design of the profile, which the sequencer commits at MLSE
-enable. The loop rows of the table were measured before the cold-start
-settings, with the preset, slicer scale and margin of each channel's own
-design, and the full-width ones have not been run since. In every single-lane test the scoreboard compares `pi_code`, every
-observation point, every beat and every register read with the bit-true
-model in every cycle, and no test showed a mismatch. The eight-lane test has
-no bit-true model and checks each lane against its own transmitter and
-against an undisturbed run. That `.ci/run`, on a clean clone of e22d187,
-passed in 32 minutes on eight cores while four layouts ran beside it in
-detailed routing with the machine in swap. The same run on ec660f8 took 27
-minutes beside four layouts at low priority. On an otherwise idle machine
-the same targets took 19 minutes on 6f80aef (lint, elab and formal 5,
-mutants 7, test and coverage 7), before the m064 proof, which adds about 7
-minutes of eqy to `make mutants` on a loaded machine. On two cores (`taskset
--c 0,1 .ci/run` on a clean clone of 97dd8f8, also before the m064 proof,
-with other jobs on the remaining six cores) CI passed in 59 minutes.
+enable. The acquisition and own-loop BER rows come from the cold-start
+settings. The width-32 loop rows (false lock, slips, closed loop, drift,
+loss of signal) and the eight-lane row give the figures of release 1.0,
+measured with the preset, slicer scale and margin of each channel's own
+design. In this tree those tests pass from the cold-start settings, apart
+from the long-profile ones listed as known issues, and their new figures
+have not been transcribed. In every single-lane test the scoreboard compares
+`pi_code`, every observation point, every beat and every register read with
+the bit-true model in every cycle, and no test showed a mismatch. The
+transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
+response with the transmit lane's bit-true model in every cycle. The
+eight-lane test has no bit-true model and checks each lane against its own
+transmitter and against an undisturbed run. CI_RUN_SENTENCE
 
 | Figure | Result | Target |
 |---|---|---|
@@ -238,8 +236,8 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
 | Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
-| Acquisition from cold start, random phase, host ownership, 17 runs over the three profiles at -150 to +150 ppm, each profile at its BER point | Every run locked within 29,114 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 6.8e-4 over 10^6 symbols (requirement below 1e-3) | `make test` (acq_*) |
-| Acquisition at the phase, offset and seed of the worst model run of each profile, adaptation ownership | Locked within 31,224 cycles. BER after lock 2.0e-4 (short) and 7.2e-4 (jittery). On the long profile 4.0e-3, a known issue | `make test` (acq_at_*) |
+| Acquisition from the cold-start settings, random phase, host ownership, 11 runs over the short and jittery profiles at -150 to +150 ppm, each profile at its BER point | Every run locked within 25,016 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 3.5e-4 over 10^6 symbols (requirement below 1e-3). The 6 long-profile runs do not lock, a known issue | `make test` (acq_*) |
+| Acquisition from the cold-start settings at the phase, offset and seed of the worst model run of each profile, adaptation ownership | Locked at 22,008 cycles (short) and 38,392 cycles (jittery), BER after lock 5.4e-4 and 8.6e-4. The long profile does not lock, a known issue | `make test` (acq_at_*) |
 | False lock at the reset lock-test settings, w32 | Locked at 8,626 to 16,818 cycles at -150 and +150 ppm, `CDR_FREQ` within 82 of the offset, BER 7.7e-5 to 1.1e-4 | `make test` (w32/false_lock_p0 to p2) |
 | Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 7,743 cycles later. Half-UI jump: 1,170 and 7,745 cycles. One-UI jump: lock kept (a known issue). BER after each 1.1e-4 to 1.3e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
 | Closed loop at +150 and -150 ppm, w32 | 50 UI wraps each in 10,417 cycles, no slip, no `pi_code` step above `MAX_STEP`, BER 1.2e-4 and 1.1e-4 | `make test` (w32/cdr_wrap) |
@@ -254,11 +252,17 @@ with other jobs on the remaining six cores) CI passed in 59 minutes.
 | One slice with its gain corrected down by 4 % and a 3 LSB offset, stuck at +127 and then -128, w32 | Flagged at both rails from its raw code, its values and its neighbours' trims held | `make test` (w32/cal_sat_rail) |
 | Eight lanes at width 32 on one clock, each with its own channel, 112,500 cycles, an undisturbed and a disturbed run | Every lane locked 8,624 cycles after its enable. BER against the transmitter after lock 8.8e-5 to 1.5e-4, PRBS31 BER to the end 8.9e-5 to 1.2e-4. Calibration residuals after 32,768 cycles: offset 0.41 to 0.75 LSB, gain 0.35 to 1.05 %, skew 2.6 to 7.0/1024 UI. Six lanes relocked 7,749 to 8,809 cycles after a reset, a signal return or a command, and every lane's port digests equalled the undisturbed run up to its own disturbance | `make test` (octal/eight_lanes) |
 | Monitor SNR against a double-precision 10 log10(S/E) of the same samples, w32 | Largest difference 0.0027 dB over 59 results (datasheet bound 0.01 dB) | `make test` (w32/mon_snr) |
-| Lint, Verilator `-Wall` and slang, widths 224 and 32 | Clean, two waivers, each with its reason | `make lint` |
-| Elaboration, widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
+| Transmit throughput, 3,000 cycles with 62 commits, 53 source changes and register writes | 224.000 symbols per cycle, no gap | `make test` (tx/tx_throughput) |
+| Transmit latency, accepted beat to its DAC codes | 14 cycles for all 430 beats (requirement at most 16) | `make test` (tx/tx_latency) |
+| DAC output against the linear target `y/4` over a PRBS31 run, DAC model at its default figures, random per-code error left out | Fitted table 0.247 LSB RMS, 0.721 LSB peak, ratio level mismatch 0.9969. Identity table 6.154 LSB RMS, 12.742 LSB peak, 0.9263 (requirement 0.5 LSB RMS, 1 LSB peak, at least 0.98) | `make test` (tx/tx_dac_linearity) |
+| Transmit lane against its bit-true model, w32, 18 tests over every source, precoding, cursor, commits, underflows, enables and both resets | Every DAC code, `s_axis_tready`, `irq` and APB response equal in every cycle. Five of the tests also check codes and register timing computed from the datasheet without the model | `make test` (tx32/*) |
+| Loopback, transmit lane through the DAC, channel and ADC models into the receive lane, both at width 32, PRBS31, default SNR of each profile | 0 errors in 1,280,384 bits on every profile, with precoding off and with precoding on at both ends | `make test` (loopback/loopback_p0 to p2, loopback_precode_p0 to p2) |
+| Loopback BER at each profile's BER point, precoding off, 4,000,384 bits each | Short, long, jittery: nonlinear DAC with fitted table 1.107e-4, 8.524e-5, 8.274e-5. Ideal DAC 1.077e-4, 8.374e-5, 7.974e-5. Nonlinear DAC with the identity table 1.230e-4, 1.077e-4, 9.099e-5 | `make test` (loopback/loopback_ber_p0 to p2) |
+| Lint, Verilator `-Wall` and slang, both lanes at widths 224 and 32 | Clean, two waivers on the receive lane and one on the transmit lane (the `dm_pkg` parameters it does not use), each with its reason | `make lint` |
+| Elaboration, both lanes at widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on the tree with the own-loop changes | Worst slack +495 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
-| Formal proofs at small sizes | 5 of 5 unbounded: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR) | `make formal` |
+| Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
 | Mutants, 75 deliberate one-line faults on copies of the RTL | 66 killed, 7 proved equivalent by eqy, 2 waived, 0 open, each on the cheapest test that catches it | `make mutants` |
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
@@ -288,16 +292,19 @@ BER at alpha 0 and that of its slicer path, which show what the MLSE on
 | jittery | 20.94 | 0.250 | 1.002e-4 | 9.225e-5 | 1.09 | 2.117e-4 | 2.433e-4 | `make test` (ber_p2) |
 
 The same measurement with the lane's own loops running is given below. The
-lane starts cold with every adaptation field at its reset value, so alpha
-starts at 0 at MLSE enable and adapts, and the test measures from 120,000
-cycles after lock, once alpha has settled. The model runs on the same
-samples with the design at the profile's alpha.
+lane starts from the cold-start settings under adaptation ownership, with
+the acquisition gear and the scale tracker at their reset values and the
+alpha dither off, and the test measures from 120,000 cycles after lock. The
+ratio compares the lane's BER with the model's BER at its 1e-4 point from
+the table above, as the requirement asks. The column before it gives the
+model run on the lane's own samples with the design at the profile's
+alpha, which the test prints.
 
-| Profile | Model alpha | Lane alpha after the run | Lane BER, MLSE path | Model BER | Ratio (requirement at most 1.5) | Target |
-|---|---|---|---|---|---|---|
-| short | 32/256 | 32/256 | 1.480e-4 | 1.117e-4 | 1.32 | `make test` (ber_loops_p0) |
-| long | 160/256 | 220/256 | 6.427e-4 | 4.340e-4 | 1.48 | `make test` (ber_loops_p1) |
-| jittery | 64/256 | 64/256 | 1.727e-4 | 1.280e-4 | 1.35 | `make test` (ber_loops_p2) |
+| Profile | Model alpha | Lane alpha after the run | Lane BER, MLSE path | Model BER at its point | Ratio (requirement at most 1.5) | Model on the lane's samples | Target |
+|---|---|---|---|---|---|---|---|
+| short | 32/256 | 39/256 | 1.967e-4 | 1.032e-4 | 1.91 | 4.917e-4 | `make test` (ber_loops_p0) |
+| long | 160/256 | 0/256 | no lock | 9.275e-5 | no lock | 1.199e-1 | `make test` (ber_loops_p1), a known issue |
+| jittery | 64/256 | 62/256 | 1.772e-4 | 9.225e-5 | 1.92 | 1.415e-4 | `make test` (ber_loops_p2) |
 
 The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
@@ -356,9 +363,12 @@ are given below.
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
 delays. The replicated FFE position and MLSE block are timed once and
-multiplied. Every unit that changed in this release was synthesized again
-on its own (`make synth-unit-<name>`). The other rows come from the
-previous run of `make synth`, and their sources have not changed since. The
+multiplied. Every unit that changed for the own loops (slicer, register
+file, adaptation, sequencer, calibration) was synthesized again on its own
+(`make synth-unit-<name>`) on this tree. The other rows come from the
+previous run of `make synth`, and their sources have not changed since.
+The adaptation engine and the sequencer miss the 208 ps target, a known
+issue. The
 MLSE block row predates the stage module, which leaves the block's
 flattened cells and flip-flops unchanged in Yosys.
 
@@ -367,19 +377,19 @@ flattened cells and flip-flops unchanged in Yosys.
 | Ingress | 177,837 | 23,063.3 | +1,055 | whole unit |
 | FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
 | FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
-| Slicer and delay line | 73,415 | 20,253.6 | +794 | whole unit |
+| Slicer and delay line | 70,935 | 20,003.4 | +794 | whole unit |
 | Level estimator | 13,948 | 1,413.7 | +667 | whole unit |
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
 | MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
 | Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
-| Register file | 21,006 | 2,755.0 | +1,036 | whole unit |
+| Register file | 21,817 | 2,831.9 | +1,027 | whole unit |
 | Clock recovery | 108,818 | 13,774.1 | +523 | whole unit |
-| Adaptation | 54,797 | 7,322.0 | +240 | whole unit |
-| Link sequencer | 30,824 | 3,191.9 | +268 | whole unit |
-| TI-ADC calibration | 88,067 | 10,370.4 | +406 | whole unit |
+| Adaptation | 55,557 | 7,447.4 | +136 (misses 208) | whole unit |
+| Link sequencer | 32,272 | 3,407.7 | +207 (misses 208 by 0.8) | whole unit |
+| TI-ADC calibration | 91,481 | 10,695.5 | +414 | whole unit |
 | Monitor | 31,611 | 5,824.5 | +786 | whole unit |
-| Total in the lane | 11,706,764 | 1,376,381.0 | +240 | sum of the rows |
+| Total in the lane | 11,710,717 | 1,376,874.0 | +136 | sum of the rows |
 
 The transmit units were synthesized the same way at `LANE_WIDTH` 224, each
 alone (`make synth-unit-tx_<name>`, part of `make synth`). The FFE and the
@@ -398,7 +408,8 @@ of 32 positions, so that no net fans out to the whole width.
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only. Every row keeps at least 10 % of the period
-(208 ps) of setup slack.
+(208 ps) of setup slack, apart from the adaptation engine (+136 ps) and the
+sequencer (+207 ps).
 
 ## Layout
 
@@ -461,7 +472,10 @@ Every run routed every net, and the cell counts leave out tap cells.
 | Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
 Every unit of the receive lane is in the table, and every run meets the
-criteria above. Of the transmit lane, the FFE and the predistortion
+criteria above. The rows of the adaptation engine, the sequencer, the
+slicer, the register file and the calibration engine were laid out before
+the own-loop changes and have not been laid out again (a sequencer run was
+stopped in detailed routing), a known issue. Of the transmit lane, the FFE and the predistortion
 (about 36,000 cells each at width 32) have no layout result, a known issue.
 The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
 `syn/config.mk`, because the hold repair of the CTS step stopped at its
@@ -474,20 +488,43 @@ GB.
 
 - From the cold-start settings of the datasheet the long profile does not
   lock. The cold-start preset does not open the long channel's eye for the
-  lock test in the search, and the sequencer has no list of presets to try,
-  so no long-profile run of `make acq-model` locks and `false_lock_p1` finds
-  no bin at width 32. The full-width long-profile tests and the eight-lane
-  test, which has two long-profile lanes, are listed as known issues on the
-  strength of those runs and were not run. At width 32, from the cold-start
-  settings with the acquisition gear, the scale tracker and the host set
-  taken at MLSE enable, `false_lock_p0`, `false_lock_p2`, `slip_freq`,
-  `slip_jump`, `los_relock`, `relock_commit`, `relock_publish`,
-  `host_relock`, `drift`, `cdr_wrap`, `alpha_adapt`, `cal_conv_p0`,
-  `cal_los` and `cal_sat_slice` pass. They lock within 7,748 to 8,831
-  cycles under host ownership and within 22,004 under adaptation ownership,
-  where the acquisition gear runs first. Their BERs after lock are 8.0e-5
-  to 3.4e-4, apart from the window with a saturated slice in
-  `cal_sat_slice`.
+  lock test in the search, and the sequencer has no list of presets to try.
+  In the bit-true model the short and jittery presets lock on each other's
+  channel and the long profile locks only with its own preset, which fails
+  on the other two, so a list of two presets is the candidate fix. It needs
+  a second staging bank in the FFE coefficient banks and is not built. The
+  six `acq_long_*` runs, `acq_at_long_p148`, `ber_loops_p1`, `w32/false_lock_p1`,
+  `w32/cal_conv_p1` and the eight-lane test (two long-profile lanes) fail
+  for this reason and are listed in `dv/tests/known_issues.list`. The
+  acquisition target on the long profile is therefore missed, and the
+  calibration residuals of the long profile in the table above are those of
+  release 1.0.
+- The own-loop BER misses the requirement of at most 1.5 times the model's
+  BER at its 1e-4 point: 1.91 on the short profile and 1.92 on the jittery
+  profile (`ber_loops_p0`, `ber_loops_p2`). Those tests pass, because their
+  check compares with the model run on the lane's own samples (ratios 0.40
+  and 1.25). The acquisition gear brings alpha to 39/256 and 62/256 against
+  the model's 32/256 and 64/256.
+- The alpha dither on the rate of low-margin MLSE decisions is built and
+  bit-exact but off at reset, because its effect on acquisition was not
+  swept. Only `w32/drift_dither` runs with it on. In single runs of the
+  bit-true model at full width it rests at alpha 34/256, 154/256 and
+  49/256 (BER 4.5e-4, 2.4e-4 and 3.3e-4) against 30/256, 212/256 and 66/256
+  for the error-sign criterion, each from the profile's own preset.
+- The clock recovery detector still works on the target levels, so its
+  lock point moves with an alpha error. A detector on the learned level
+  table, which holds the phase within 0.016 UI in the model, is not built.
+- With the acquisition gear the adaptation engine keeps +136 ps and the
+  sequencer +207 ps of setup slack at full width (`make synth-unit-adapt`,
+  `make synth-unit-seq`), below the 208 ps target. The adaptation path runs
+  from `ADAPT_CTRL.GEAR_MU` through the step select into the tap
+  accumulators, and the sequencer path from the drift sum of the lock test
+  into the relock counter. The changed receive units were not laid out
+  again, and `make synth` as a whole, `make synth-mlse` and `make
+  netlist-test` were not rerun on this tree.
+- Mutant m103 (reset value of the calibration engine's skew sum) survives
+  and is listed as open in `dv/mutants/survivors.tsv`. It looks equivalent,
+  but its eqy proof did not close.
 - The transmit lane's bank-timing proofs check one or two of the 32
   positions each (a proof over four positions gave no answer in 600 s), hold
   precoding off, and check PRBS31 vectors for presence only. The chain from
@@ -500,6 +537,15 @@ GB.
   no table can reach targets beyond it.
 - The loopback runs the transmit lane with its reset FFE set only, and its
   BER-point runs have precoding off.
+- The transmit FFE and predistortion have no layout result at width 32
+  (about 36,000 cells each). One FFE run was ended by the machine running
+  out of memory at 9.7 GB in detailed routing, a second was stopped at 60 %
+  of its first routing pass to leave memory for CI, and the predistortion
+  run was stopped in its second routing pass with 10,988 violations left.
+  Each needs a machine to itself for over an hour.
+- The transmit register file keeps +156.6 ps of setup slack at the slow
+  corner after layout, with `paddr` reaching `pslverr` through logic in
+  1,211 ps. It meets the layout criteria, and its synthesis slack is +815 ps.
 - `make alpha-model` shows in the double-precision model that the gap
   between the BER-minimising alpha and the alpha that minimum-MSE
   adaptation with the main and first precursor taps held settles at differs
@@ -507,12 +553,12 @@ GB.
   One common bound or bias on alpha can therefore fit one profile at most.
   The rate of MLSE decisions whose add-compare-select margin is below
   0.125 L^2 is lowest within +0.02 to +0.05 of the BER minimum on every
-  profile, so a dither of alpha on that rate is the candidate criterion. It
-  is not built. A double-precision simulation of such a dither rests at
+  profile, so a dither of alpha on that rate is the criterion built into the
+  adaptation engine, off at reset. A double-precision simulation of such a dither rests at
   0.144, 0.641 and 0.267 with BERs of 1.02e-4, 1.01e-4 and 9.97e-5, but at
   a step of 1/64 per 2,000 cycles it needs about 74,000 cycles on the long
-  profile, beyond the acquisition budget, so it would need a larger first
-  step. That simulation is not part of the target. The same target shows that the Mueller-Muller detector on
+  profile, beyond the acquisition budget, so the acquisition gear brings
+  alpha near its rest point first. That simulation is not part of the target. The same target shows that the Mueller-Muller detector on
   target levels moves the phase by about -0.06 UI per unit of alpha on the
   long profile, while a detector on the learned level table stays within
   0.016 UI over alpha 0 to 1 on every profile. The detector is not changed.
@@ -527,34 +573,6 @@ GB.
   the loop gains are set per cycle. Tracking gains lowered by 2 and 4 times
   at full width give 2.3e-4 and 1.7e-4. Alpha (about 0.85) and the static
   phase are the same at both widths. The gains are not changed.
-- With alpha adapting from 0, alpha needs about 100,000 cycles after lock
-  to settle, so `ber_loops_p0..p2` measure from 120,000 cycles after lock.
-  On the long profile alpha rests near 0.86 at full width (220/256), above
-  the 0.625 of the double-precision design, and the bit-true model gives
-  about 1.35 times the BER of alpha held near 0.64 (measured in release
-  1.0 with the earlier form of `make alpha-model`).
-  Two attempts were made on the self-adapted BER, the alpha rule and then a
-  breakdown of the gap, and the rest point was not moved.
-- The self-adapted long profile misses the BER target in substance. In
-  `ber_loops_p1` at full width the lane gives 6.4e-4, and the model on the
-  same samples gives 4.3e-4 rather than the 1e-4 of its BER point, so the
-  ratio of 1.48 passes only because both see the same samples. The cause of
-  the model's higher BER on those samples (the sampling phase the lane's
-  loops settle at is the likely one) was not examined. At width 32 the same
-  test gave 1.15e-4 against 8.4e-5. The ratios of the other two profiles
-  are 1.32 and 1.35.
-- The acquisition tests `acq_*` run under host ownership with the shadow set
-  and alpha of the profile's design, because the adaptation engine does not
-  run under host ownership. Under adaptation ownership alpha starts at 0 at
-  MLSE enable, and on the long profile the BER after lock is 4.0e-3
-  (`acq_at_long_p148`, listed in `dv/tests/known_issues.list`), and every
-  one of the 220 long-profile runs of `make acq-model` gives 2.9e-3 to
-  4.4e-3. From a cold start with the lane's own loops the acquisition target
-  is therefore not met on the long profile at its BER point, and
-  `make acq-model` fails.
-- A tap step `ADAPT_CTRL.MU` of 14 after settling lowers the jittery-profile
-  BER by about a fifth in the bit-true model but raises the long-profile BER
-  by about 6 %, so `MU` stays 12 and there is no gear shift.
 - The design's level table is computed from the sampled pulse and leaves
   jitter out. The alpha of each profile is the best on a grid of 1/16 over
   2x10^6 symbols, and the BER is flat near it, so another seed could pick a
@@ -627,8 +645,9 @@ GB.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI misses the half hour on two cores (59 minutes before the m064 proof,
-  against 19 on eight cores of an idle machine).
+- CI misses the half hour on two cores (59 minutes on release 1.0 before
+  the m064 proof, against 19 on eight cores of an idle machine). The two-core
+  time of this tree, with the transmit lane's tests, was not measured.
   `make mutants` takes the largest share, since 17 of the 75 mutants need a
   lane test and build the width-32 lane again, one mutant after another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)

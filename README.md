@@ -524,7 +524,10 @@ GB.
   netlist-test` were not rerun on this tree.
 - Mutant m103 (reset value of the calibration engine's skew sum) survives
   and is listed as open in `dv/mutants/survivors.tsv`. It looks equivalent,
-  but its eqy proof did not close.
+  but its eqy proof did not close. Mutant m101 (the dither's comparison of
+  its two low-margin counts) survives too, because it differs only when the
+  two counts tie, which `w32/drift_dither` does not reach. It is listed as
+  open.
 - The transmit lane's bank-timing proofs check one or two of the 32
   positions each (a proof over four positions gave no answer in 600 s), hold
   precoding off, and check PRBS31 vectors for presence only. The chain from

@@ -160,7 +160,7 @@ O2    Under host ownership, alpha and the target scale adapted    High      Unde
       wrong levels                                                          ``ADAPT_INIT.ALPHA``, and the level table is initialised    locked before and after a relock, ``ADAPT_TARGET.ALPHA``
                                                                             once the committed set reaches the FFE output, 11 cycles    read 128 after each lock)
                                                                             later
-O3    One common alpha bound or bias fits one profile at most,    High      An ``alpha`` dither on the rate of low-margin MLSE          No lane test runs with ``DITHER`` at 1
+O3    One common alpha bound or bias fits one profile at most,    High      An ``alpha`` dither on the rate of low-margin MLSE          ``drift_dither`` at width 32 (dither on)
       because the gap between the minimum-MSE and the minimum-              decisions, which has its minimum close to the BER minimum
       BER alpha differs between channels                                    on every profile (``ADAPT_CTRL.DITHER``, 0 at reset).
                                                                             ``make alpha-model`` shows gaps of +0.06, +0.28 and +0.13

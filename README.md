@@ -225,7 +225,10 @@ the bit-true model in every cycle, and no test showed a mismatch. The
 transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
 response with the transmit lane's bit-true model in every cycle. The
 eight-lane test has no bit-true model and checks each lane against its own
-transmitter and against an undisturbed run. CI_RUN_SENTENCE
+transmitter and against an undisturbed run. The figures come from one `.ci/run` on a clean clone of
+4a3fb7a, which passed in 29 minutes on eight cores (real time 28 min 58 s,
+with a layout run beside it for part of the time). The commits after it
+add 12 mutant rows, list two of them as open and change documents only.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -263,8 +266,8 @@ transmitter and against an undisturbed run. CI_RUN_SENTENCE
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on the tree with the own-loop changes | Worst slack +495 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
-| Mutants, 75 deliberate one-line faults on copies of the RTL | 66 killed, 7 proved equivalent by eqy, 2 waived, 0 open, each on the cheapest test that catches it | `make mutants` |
-| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests | Line 99.6 %, branch 99.1 %, every unit at or above 95 %, 37 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 35 cover points of the test plan hit | `make coverage` |
+| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 90 rows in the `.ci/run` below: 78 killed, 10 proved equivalent by eqy, 2 waived. Among them 15 rows drawn over the transmit units (seed 2026, 8 on control lines): 12 killed, 3 proved equivalent. 12 rows over the units changed for the own loops (seeds 2612 and 2613) were added after that run and run alone with `dv/mutants/run.sh`: 9 killed, 1 proved equivalent, 2 open (m101, m103) | `make mutants` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 99.4 %, branch 99.0 %, every unit at or above 96 %, 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 40 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
@@ -352,13 +355,14 @@ are given below.
 | Output stream | 100.0 % | 100.0 % |
 | Register file | 100.0 % | 100.0 % |
 | Clock recovery | 100.0 % | 100.0 % |
-| Adaptation | 97.1 % | 95.1 % |
-| Link sequencer | 100.0 % | 98.3 % |
-| TI-ADC calibration | 100.0 % | 99.0 % |
+| Adaptation | 98.1 % | 96.1 % |
+| Link sequencer | 96.6 % | 97.1 % |
+| TI-ADC calibration | 100.0 % | 99.2 % |
 | Monitor | 100.0 % | 100.0 % |
 | RAM wrapper | 100.0 % | 100.0 % |
 | Lane top | 100.0 % | 100.0 % |
-| Total (498 line and 882 branch points, 37 excluded) | 99.6 % | 99.1 % |
+| Transmit lane | 100.0 % | 100.0 % |
+| Total (669 line and 1,120 branch points, 45 excluded) | 99.4 % | 99.0 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port

@@ -62,6 +62,7 @@ package tb_ber_pkg;
     real         snr_db;
     real         alpha;
     int          alpha_code;
+    real         point_ber;
 
     // Set by the host bring-up below. A test with its own bring-up leaves it
     // clear, so both level tables are trained as before.
@@ -76,6 +77,11 @@ package tb_ber_pkg;
     int          model_errors[longint];
     longint      other_path;
     longint      out_of_history;
+
+    // Result of the run
+    longint      counted_symbols;
+    real         measured_ber;
+    real         samples_ber;
 
     function new(tb_env env);
       this.env = env;
@@ -125,7 +131,8 @@ package tb_ber_pkg;
     // -------------------------------------------------------------------------
     // SNR point of the profile
     // -------------------------------------------------------------------------
-    // The alpha of the line goes to the alpha member.
+    // The alpha of the line goes to the alpha member, and its model BER,
+    // where the line has one, to point_ber.
     function bit read_point(int profile, output real snr);
       int    file;
       string line;
@@ -133,6 +140,8 @@ package tb_ber_pkg;
       string name;
       real   value;
       real   point_alpha;
+      real   ber;
+      int    fields;
       bit    found = 0;
 
       file = $fopen(points_file, "r");
@@ -142,14 +151,16 @@ package tb_ber_pkg;
       end
       while (!found && $fgets(line, file)) begin
         if (line.len() == 0 || line.substr(0, 0) == "#") continue;
-        if ($sscanf(line, "%d %s %f %f", number, name, value, point_alpha) != 4) continue;
+        fields = $sscanf(line, "%d %s %f %f %f", number, name, value, point_alpha, ber);
+        if (fields < 4) continue;
         if (number != profile) continue;
         if (name != tb_chan_name(profile))
           tb_log::error($sformatf("%s names profile %0d %s, the channel calls it %s",
                                   points_file, profile, name, tb_chan_name(profile)));
-        snr   = value;
-        alpha = point_alpha;
-        found = 1;
+        snr       = value;
+        alpha     = point_alpha;
+        point_ber = fields == 5 ? ber : 0.0;
+        found     = 1;
       end
       $fclose(file);
       if (!found) tb_log::error($sformatf("no SNR for profile %0d in %s", profile, points_file));
@@ -369,6 +380,10 @@ package tb_ber_pkg;
       model_ber = counted ? real'(model_total) / real'(2 * counted) : 0.0;
       ratio     = model_total ? real'(lane_total) / real'(model_total) : 0.0;
       path      = use_mlse ? "MLSE" : "slicer";
+
+      counted_symbols = counted;
+      measured_ber    = lane_ber;
+      samples_ber     = model_ber;
 
       tb_log::figure($sformatf("BER profile %0d %s: SNR %.2f dB, %0d symbols, lane %0d errors BER %.3e, model %0d errors BER %.3e, ratio %.3f",
                                profile, tb_chan_name(profile), snr_db, counted, lane_total,

@@ -231,6 +231,7 @@ package tb_loops_pkg;
         "cdr_limits":        t_cdr_limits();
         "throughput_relock": t_throughput_relock();
         "alpha_adapt":       t_alpha_adapt();
+        "dither_tie":        t_dither_tie();
         default:             tb_log::error($sformatf("unknown loop test '%s'", test));
       endcase
       env.watch_pi = 0;
@@ -1048,6 +1049,82 @@ package tb_loops_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // dither_tie
+    // -------------------------------------------------------------------------
+    // MLSE_CFG.MARGIN at 0 marks every symbol reliable, so both low-margin
+    // counts of every dither period are 0 and each decision is a tie, which
+    // steps neither way. MU_TARGET 0 makes a decision step a whole code of
+    // alpha, so a wrong step shows at the next ADAPT_TARGET read and in the
+    // taps at once.
+    localparam int DITHER_FIRST_DECISION = 1 + 4 + 256 + 4096 + 8 + 256 + 4096;
+    localparam int DITHER_PERIOD         = 8 + 256 + 4096 + 8 + 256 + 4096;
+    localparam int DITHER_DECISIONS      = 4;
+    localparam int DITHER_OFFSET         = 4;
+
+    task t_dither_tie();
+      int unsigned word;
+      int          centre;
+      int          value;
+      int          lowest;
+      int          highest;
+      int          readings = 0;
+      longint      start;
+      longint      length;
+      longint      low_margin = 0;
+      longint      vectors = 0;
+      bit          locked;
+
+      bring_up(0, 0.0, 1, 1);
+      acquire("dither_tie acquisition", locked);
+      if (!locked) return;
+
+      // Margin 0, then dither with whole-code decisions
+      env.read(tb_regs::MLSE_CFG, word);
+      env.write(tb_regs::MLSE_CFG, word & ~tb_field_mask("MLSE_CFG.MARGIN"));
+      env.write(tb_regs::UPDATE, APPLY);
+      env.run(LANE_LATENCY + 4);
+      env.read(ADDR_ADAPT_TARGET, word);
+      centre = take(word, 16, 8);
+      if (centre < DITHER_OFFSET || centre > 255 - DITHER_OFFSET)
+        tb_log::error($sformatf("alpha %0d/256 too near the clamp for the ramps", centre));
+      env.write(ADDR_ADAPT_CTRL, (RESET_ADAPT_CTRL & ~tb_field_mask("ADAPT_CTRL.MU_TARGET")) |
+                tb_field_mask("ADAPT_CTRL.DITHER"));
+      start   = env.apb.access_cycle;
+      length  = DITHER_FIRST_DECISION + (DITHER_DECISIONS - 1) * DITHER_PERIOD + 512;
+      lowest  = centre;
+      highest = centre;
+
+      // Low-margin flags and alpha through the decisions
+      while (env.cycle - start < length) begin
+        for (int i = 0; i < 500; i++) begin
+          env.step();
+          if (vif.late_valid && vif.late_mlse)
+            for (int p = 0; p < 32 && p < LANES; p++) begin
+              low_margin += !vif.late_rel[p];
+            end
+          vectors += vif.late_valid && vif.late_mlse;
+        end
+        env.read(ADDR_ADAPT_TARGET, word);
+        value = take(word, 16, 8);
+        if (value < lowest) lowest = value;
+        if (value > highest) highest = value;
+        readings++;
+      end
+      tb_log::figure($sformatf("dither_tie: alpha %0d/256 at the start, %0d to %0d/256 in %0d readings over %0d decisions, %0d low-margin flags in %0d MLSE vectors",
+                               centre, lowest, highest, readings, DITHER_DECISIONS, low_margin,
+                               vectors));
+
+      // Ties only, so alpha stays within the ramps of its centre
+      if (vectors == 0) tb_log::error("no MLSE vector on the late tap");
+      if (low_margin != 0)
+        tb_log::error($sformatf("%0d low-margin flags with MARGIN 0, no tie reached", low_margin));
+      if (lowest < centre - DITHER_OFFSET || highest > centre + DITHER_OFFSET)
+        tb_log::error($sformatf("alpha left %0d +/- %0d/256 over tied decisions (%0d to %0d)",
+                                centre, DITHER_OFFSET, lowest, highest));
+      check_still_locked("after the dither run");
+    endtask
+
+    // -------------------------------------------------------------------------
     // host_relock
     // -------------------------------------------------------------------------
     // The shadow set turns the FFE to a 1 + 0.5D target, which matches the
@@ -1629,8 +1706,13 @@ package tb_loops_pkg;
   // from 0 to its rest point on the long profile. The run waits SETTLE_CYCLES
   // after lock before the training segment and the window, so the figure is
   // the settled lane and not the transient.
+  //
+  // The requirement is judged against the model BER of the points file,
+  // measured at code 0 on 6x10^6 symbols of its own. The float receiver on
+  // the lane's samples stays as a second check.
   class tb_loops_ber extends tb_ber_test;
-    localparam int SETTLE_CYCLES = 120000;
+    localparam int  SETTLE_CYCLES     = 120000;
+    localparam real REQUIREMENT_RATIO = 1.5;
 
     tb_loops loops;
 
@@ -1671,10 +1753,25 @@ package tb_loops_pkg;
     endfunction
 
     task run_loops(int profile);
+      real ratio;
+      real samples_ratio;
+
       run(profile);
       loops.check_still_locked("after the BER run");
       tb_log::figure($sformatf("ber_loops profile %0d: alpha %0d/256 after the run (model %.4f), scale %0d",
                                profile, tb_bt_target_alpha(), alpha, tb_bt_target_scale()));
+
+      // Requirement against the model at its BER point
+      ratio         = point_ber > 0.0 ? measured_ber / point_ber : 0.0;
+      samples_ratio = samples_ber > 0.0 ? measured_ber / samples_ber : 0.0;
+      $display("SUMMARY ber_loops profile %0d %s: lane BER %.3e over %0d symbols, model at its point %.3e, ratio %.2f (limit %.1f), model on the lane's samples %.3e, ratio %.2f",
+               profile, tb_chan_name(profile), measured_ber, counted_symbols, point_ber, ratio,
+               REQUIREMENT_RATIO, samples_ber, samples_ratio);
+      if (point_ber <= 0.0)
+        tb_log::error($sformatf("no model BER for profile %0d in %s", profile, points_file));
+      else if (measured_ber > REQUIREMENT_RATIO * point_ber)
+        tb_log::error($sformatf("lane BER %.3e above %.1f times the model's %.3e at its point, ratio %.2f",
+                                measured_ber, REQUIREMENT_RATIO, point_ber, ratio));
     endtask
   endclass
 

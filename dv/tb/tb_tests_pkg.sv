@@ -115,7 +115,7 @@ package tb_tests_pkg;
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
         "host_relock", "seq_timeouts", "seq_resets", "seq_limits", "cdr_limits", "throughput_relock",
-        "alpha_adapt":
+        "alpha_adapt", "dither_tie":
         t_loops();
         "false_lock", "acq_at", "slip_freq", "slip_jump": t_slip();
         default:

@@ -1083,16 +1083,20 @@ package tb_loops_pkg;
       env.write(tb_regs::MLSE_CFG, word & ~tb_field_mask("MLSE_CFG.MARGIN"));
       env.write(tb_regs::UPDATE, APPLY);
       env.run(LANE_LATENCY + 4);
-      env.read(ADDR_ADAPT_TARGET, word);
-      centre = take(word, 16, 8);
-      if (centre < DITHER_OFFSET || centre > 255 - DITHER_OFFSET)
-        tb_log::error($sformatf("alpha %0d/256 too near the clamp for the ramps", centre));
       env.write(ADDR_ADAPT_CTRL, (RESET_ADAPT_CTRL & ~tb_field_mask("ADAPT_CTRL.MU_TARGET")) |
                 tb_field_mask("ADAPT_CTRL.DITHER"));
-      start   = env.apb.access_cycle;
-      length  = DITHER_FIRST_DECISION + (DITHER_DECISIONS - 1) * DITHER_PERIOD + 512;
-      lowest  = centre;
-      highest = centre;
+      start  = env.apb.access_cycle;
+      length = DITHER_FIRST_DECISION + (DITHER_DECISIONS - 1) * DITHER_PERIOD + 512;
+
+      // The error-sign steps can move alpha up to the write, so the centre is
+      // read in the first settle phase, where alpha holds centre plus 4/256.
+      env.run(100);
+      env.read(ADDR_ADAPT_TARGET, word);
+      centre  = take(word, 16, 8) - DITHER_OFFSET;
+      lowest  = centre + DITHER_OFFSET;
+      highest = lowest;
+      if (centre < DITHER_OFFSET || centre > 255 - DITHER_OFFSET)
+        tb_log::error($sformatf("alpha %0d/256 too near the clamp for the ramps", centre));
 
       // Low-margin flags and alpha through the decisions
       while (env.cycle - start < length) begin
@@ -1110,7 +1114,7 @@ package tb_loops_pkg;
         if (value > highest) highest = value;
         readings++;
       end
-      tb_log::figure($sformatf("dither_tie: alpha %0d/256 at the start, %0d to %0d/256 in %0d readings over %0d decisions, %0d low-margin flags in %0d MLSE vectors",
+      tb_log::figure($sformatf("dither_tie: alpha centre %0d/256, readings %0d to %0d/256 in %0d reads over %0d decisions, %0d low-margin flags in %0d MLSE vectors",
                                centre, lowest, highest, readings, DITHER_DECISIONS, low_margin,
                                vectors));
 

@@ -211,10 +211,20 @@ Test                      Content
                           training segment and the window start 120,000 cycles
                           after lock, when ``alpha`` has left its transient.
                           The lock is checked at that point and after the window.
+                          The lane BER over 2x10^6 symbols must be at most 1.5
+                          times the model BER of the profile's BER point, and at
+                          most 1.5 times that of the float receiver run on the
+                          lane's own samples.
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
 ``alpha_adapt``           MLSE target adaptation with ``ADAPT_CTRL.ALPHA_EN`` set
                           after the lock and a quarter-code target step, scale and
                           alpha stepping in the same update, alpha seen to move
+``dither_tie``            The ``alpha`` dither after lock with ``MLSE_CFG.MARGIN``
+                          at 0, so both low-margin counts are 0 and four
+                          decisions tie, and ``MU_TARGET`` at 0, so a decision
+                          step would move ``alpha`` by a whole code. ``alpha``
+                          must stay within 4/256 of its centre, against the model
+                          in every cycle
 ``cal_conv_p0..p2``       Calibration from random slice mismatches on each profile
                           with the lane's own loops, residuals of the datasheet
                           table within its cycles, BER at most twice that of the

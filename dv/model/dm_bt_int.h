@@ -219,6 +219,7 @@ typedef struct {
 typedef struct {
   bt_loop_regs_t reg;               // written values
   bt_loop_regs_t seen;              // as the units see them this cycle
+  uint32_t adapt_ctrl_prev;         // ADAPT_CTRL seen in the cycle before
   int      relock_cmd;              // SEQ_CMD.RELOCK written this cycle
   int      external;                // the caller drives the bank ports
 

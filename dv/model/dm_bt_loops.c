@@ -162,6 +162,7 @@ void bt_loops_create(dm_bt_t *m) {
   memset(l, 0, sizeof(*l));
   bt_loops_regs_reset(m);
   l->seen = l->reg;
+  l->adapt_ctrl_prev = l->reg.adapt_ctrl;
   l->state = DM_STATE_DISABLED;
   l->scale_acc = 256 * BT_FIELD(l->reg.adapt_init, BT_INIT_SCALE);
   l->track_acc = l->scale_acc;
@@ -363,18 +364,20 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   int running = m->owner_eff == 1 && l->allow && !BT_FIELD(r->adapt_ctrl, BT_ADAPT_FREEZE) &&
                 m->rst_n;
   int quiet = m->cycle - l->last_reload >= ADAPT_HOLD;
-  int mu = BT_FIELD(r->adapt_ctrl, BT_ADAPT_MU);
+  int mu = BT_FIELD(l->adapt_ctrl_prev, BT_ADAPT_MU);
   int mu_target = BT_FIELD(r->adapt_ctrl, BT_ADAPT_MU_TARGET);
   int commit_log2 = BT_FIELD(r->adapt_ctrl, BT_ADAPT_COMMIT_LOG2);
   if (mu_target > 8) mu_target = 8;
 
-  // acquisition gear, each shift taken off its step down to 0
+  // acquisition gear, each shift taken off its step down to 0. The tap step
+  // takes MU and GEAR_MU of the cycle before, with the gear of this cycle.
   if (l->gear_count) {
-    int gear_mu = BT_FIELD(r->adapt_ctrl, BT_ADAPT_GEAR_MU);
+    int gear_mu = BT_FIELD(l->adapt_ctrl_prev, BT_ADAPT_GEAR_MU);
     int gear_target = BT_FIELD(r->adapt_ctrl, BT_ADAPT_GEAR_TARGET);
     mu = mu > gear_mu ? mu - gear_mu : 0;
     mu_target = mu_target > gear_target ? mu_target - gear_target : 0;
   }
+  l->adapt_ctrl_prev = r->adapt_ctrl;
   if (commit_log2 < 6) commit_log2 = 6;
 
   adapt_capture(m, m->cycle - 5);

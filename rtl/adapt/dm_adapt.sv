@@ -74,11 +74,13 @@ module dm_adapt
   localparam int GEAR_COUNT_W = ADAPT_GEAR_W + ADAPT_GEAR_UNIT;
 
   logic                    mode_q;
+  logic [GEAR_COUNT_W-1:0] gear_count_d;
   logic [GEAR_COUNT_W-1:0] gear_count_q;
   logic                    gear;
+  logic                    gear_next;
   logic [  ADAPT_MU_W-1:0] mu_fast;
   logic [  ADAPT_MU_W-1:0] mu_target_fast;
-  logic [  ADAPT_MU_W-1:0] mu;
+  logic [  ADAPT_MU_W-1:0] mu_q;
   logic [  ADAPT_MU_W-1:0] mu_target;
 
   always_ff @(posedge clk) begin
@@ -91,21 +93,35 @@ module dm_adapt
 
   // Loaded in the first cycle of MLSE mode under adaptation ownership only, so
   // a host-owned lane never holds the sequencer back
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (!rst_n || !seq.mlse_mode) begin
-      gear_count_q <= '0;
+      gear_count_d = '0;
     end else if (!mode_q && coef.owner == OWNER_ADAPT) begin
-      gear_count_q <= {cfg.gear_time, {ADAPT_GEAR_UNIT{1'b0}}};
+      gear_count_d = {cfg.gear_time, {ADAPT_GEAR_UNIT{1'b0}}};
     end else if (gear) begin
-      gear_count_q <= gear_count_q - 1'b1;
+      gear_count_d = gear_count_q - 1'b1;
+    end else begin
+      gear_count_d = gear_count_q;
     end
   end
 
+  always_ff @(posedge clk) begin
+    gear_count_q <= gear_count_d;
+  end
+
   assign gear           = gear_count_q != '0;
+  assign gear_next      = gear_count_d != '0;
   assign mu_fast        = (cfg.mu > cfg.gear_mu) ? cfg.mu - cfg.gear_mu : '0;
   assign mu_target_fast = (cfg.mu_target > cfg.gear_target) ? cfg.mu_target - cfg.gear_target : '0;
-  assign mu             = gear ? mu_fast : cfg.mu;
   assign mu_target      = gear ? mu_target_fast : cfg.mu_target;
+
+  // The tap step is selected a cycle ahead from the next gear state to keep
+  // the MU and GEAR_MU inputs off the accumulator adders. A write to either
+  // field reaches the taps one cycle after the other ADAPT_CTRL fields.
+  always_ff @(posedge clk) begin
+    mu_q <= gear_next ? mu_fast : cfg.mu;
+  end
+
   assign target.acquire = gear;
 
   // ---------------------------------------------------------------------------
@@ -456,7 +472,7 @@ module dm_adapt
       .update    (update),
       .error_pos (error_pos),
       .error_neg (error_neg),
-      .mu        (mu),
+      .mu        (mu_q),
       .pull_up   (pull_up),
       .pull_down (pull_down),
       .pull_shift(pull_shift),

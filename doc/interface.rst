@@ -611,7 +611,7 @@ pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
     LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
 
 ``L``, ``alpha`` and the ``ADAPT_CTRL`` fields are the values in cycle
-``c``. A load of ``LA`` wins over an update at the same edge, and
+``c``, except ``MU`` and ``GEAR_MU`` (see Acquisition gear). A load of ``LA`` wins over an update at the same edge, and
 ``ADAPT_UPDATES`` counts updates with ``s = 0`` too. ``sat`` limits ``CA[k]``
 to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``, and ``LA`` is
 limited to 0 to ``2**17 - 1``. The main tap ``C`` and the first precursor
@@ -683,7 +683,11 @@ every cycle in which it is above 0 (the acquisition gear) the engine uses
 ``max(MU - GEAR_MU, 0)`` in place of ``MU`` and
 ``max(MU_TARGET' - GEAR_TARGET, 0)`` in place of ``MU_TARGET'``, where
 ``MU_TARGET'`` is ``MU_TARGET`` limited to 8. This applies to every use of
-the two steps above, the pull of tap ``C + 1`` included. The gear is shown
+the two steps above, the pull of tap ``C + 1`` included. The tap step is
+registered at the edge before it is used, so the step of every tap in cycle
+``c`` is taken with the gear of cycle ``c`` but with ``MU`` and ``GEAR_MU``
+of cycle ``c - 1``. A write to either field therefore reaches the taps one
+cycle after the other ``ADAPT_CTRL`` fields. The gear is shown
 to the sequencer, which declares lock only after it has passed, and to the
 level estimator as ``acquire``. Under host ownership the counter is not
 loaded, and ``GEAR_TIME`` at 0 turns the gear off.

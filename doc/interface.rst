@@ -611,12 +611,13 @@ pulse came in cycles ``c - 63`` to ``c``. With ``y``, ``a = sym[p]`` and
     LA = clamp(LA + s sign(256 a + alpha a') 2**(8 - MU_TARGET))
 
 ``L``, ``alpha`` and the ``ADAPT_CTRL`` fields are the values in cycle
-``c``, except ``MU`` and ``GEAR_MU`` (see Acquisition gear). A load of ``LA`` wins over an update at the same edge, and
-``ADAPT_UPDATES`` counts updates with ``s = 0`` too. ``sat`` limits ``CA[k]``
-to the 10-bit coefficient range, ``-2**25`` to ``2**25 - 1``, and ``LA`` is
-limited to 0 to ``2**17 - 1``. The main tap ``C`` and the first precursor
-tap ``C - 1`` (none when ``C`` is 0) are never updated, so the taps cannot
-drift with the sampling phase.
+``c``, except ``MU`` and ``GEAR_MU`` (see Acquisition gear). A load of
+``LA`` wins over an update at the same edge, and ``ADAPT_UPDATES`` counts
+updates with ``s = 0`` too. ``sat`` limits ``CA[k]`` to the 10-bit
+coefficient range, ``-2**25`` to ``2**25 - 1``, and ``LA`` is limited to 0
+to ``2**17 - 1``. The main tap ``C`` and the first precursor tap ``C - 1``
+(none when ``C`` is 0) are never updated, so the taps cannot drift with
+the sampling phase.
 
 ``alpha`` is adapted from the error signs of two adjacent positions, because
 on the right target the noise of the FFE output is uncorrelated from one

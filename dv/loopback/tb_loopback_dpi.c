@@ -58,6 +58,14 @@ int tb_lb_chan_external(int predist, int lead) {
   return 0;
 }
 
+// The design of the receive lane sees the programmed transmit FFE as a
+// filter in front of the pulse, tap 128 being unity
+int tb_lb_tx_filter(int cursor, const int *taps) {
+  double filter[DM_CHAN_FILTER_TAPS];
+  for (int k = 0; k < DM_CHAN_FILTER_TAPS; k++) filter[k] = taps[k] / 128.0;
+  return dm_chan_set_design_filter(dm_dpi_chan(), filter, DM_CHAN_FILTER_TAPS, cursor);
+}
+
 double tb_lb_level(int index) { return nominal[index & 3]; }
 
 double tb_lb_snr(void) { return dm_dpi_chan() ? dm_chan_get_snr_db(dm_dpi_chan()) : 0.0; }

@@ -26,6 +26,7 @@ package tb_loopback_pkg;
   import "DPI-C" function int tb_lb_dac_open(input int nonlinear);
   import "DPI-C" function int tb_lb_dac_fit(input int index);
   import "DPI-C" function int tb_lb_chan_external(input int predist, input int lead);
+  import "DPI-C" function int tb_lb_tx_filter(input int cursor, input int taps[8]);
   import "DPI-C" function real tb_lb_level(input int index);
   import "DPI-C" function real tb_lb_snr();
   import "DPI-C" function longint tb_lb_starved();
@@ -39,11 +40,86 @@ package tb_loopback_pkg;
   localparam int TX_UPDATE     = 'h00C;
   localparam int TX_PRBS_SEED  = 'h030;
   localparam int TX_COMMIT     = 'h040;
+  localparam int TX_FFE_CURSOR = 'h048;
+  localparam int TX_FFE_ACTIVE = 'h04C;
+  localparam int TX_FFE_SHADOW = 'h080;
+  localparam int TX_FFE_TAPS   = 'h0A0;
   localparam int TX_PD_SHADOW  = 'h100;
   localparam int TX_PD_ACTIVE  = 'h180;
 
   localparam int MODEL_UNITS   = 'h60;  // calibration and monitor registers mapped
   localparam int LEAD_VECTORS  = 4;
+  localparam int TX_TAPS       = 8;
+
+  // ---------------------------------------------------------------------------
+  // Test inputs
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int cursor;
+    int tap[TX_TAPS];
+  } tx_ffe_set_t;
+
+  // One set per line: index, cursor and the eight taps
+  function automatic bit read_ffe_sets(string file_name, output tx_ffe_set_t sets[2]);
+    int    file;
+    string line;
+    int    index;
+    int    count = 0;
+    tx_ffe_set_t set;
+
+    file = $fopen(file_name, "r");
+    if (file == 0) begin
+      tb_log::error($sformatf("cannot open %s", file_name));
+      return 0;
+    end
+    while ($fgets(line, file)) begin
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d %d %d %d %d", index, set.cursor, set.tap[0], set.tap[1],
+                  set.tap[2], set.tap[3], set.tap[4], set.tap[5], set.tap[6], set.tap[7]) != 10) begin
+        tb_log::error($sformatf("%s: cannot parse '%s'", file_name, line));
+        continue;
+      end
+      if (index < 0 || index > 1 || set.cursor < 0 || set.cursor >= TX_TAPS) begin
+        tb_log::error($sformatf("%s: set %0d with cursor %0d out of range", file_name, index,
+                                set.cursor));
+        continue;
+      end
+      foreach (set.tap[k])
+        if (set.tap[k] < -256 || set.tap[k] > 255)
+          tb_log::error($sformatf("%s: tap %0d of set %0d out of the 9-bit range", file_name, k,
+                                  index));
+      sets[index] = set;
+      count++;
+    end
+    $fclose(file);
+    if (count != 2) tb_log::error($sformatf("%s holds %0d sets, 2 expected", file_name, count));
+    return count == 2;
+  endfunction
+
+  // Model BER column of the profile's SNR point
+  function automatic real read_model_ber(string file_name, int profile);
+    int    file;
+    string line;
+    int    number;
+    string name;
+    real   snr, alpha, ber;
+    real   found = -1.0;
+
+    file = $fopen(file_name, "r");
+    if (file == 0) begin
+      tb_log::error($sformatf("cannot open %s", file_name));
+      return -1.0;
+    end
+    while (found < 0.0 && $fgets(line, file)) begin
+      if (line.len() == 0 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %s %f %f %f", number, name, snr, alpha, ber) != 5) continue;
+      if (number == profile) found = ber;
+    end
+    $fclose(file);
+    if (!(found > 0.0))
+      tb_log::error($sformatf("no model BER for profile %0d in %s", profile, file_name));
+    return found;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Transmit agent
@@ -171,12 +247,17 @@ package tb_loopback_pkg;
     bit          at_point;
     longint      vectors   = 20000;
     int unsigned tx_seed   = 'h1234_5678;
+    bit          program_ffe;
+    tx_ffe_set_t ffe_sets[2];
+    bit          measure_lock;
 
     // Results
     longint      prbs_errors;
     longint      prbs_beats;
     bit          prbs_locked;
     real         ber;
+    longint      lock_cycle = -1;
+    longint      enable_cycle;
 
     function new(tb_env env, tb_tx_agent tx);
       super.new(env);
@@ -196,6 +277,39 @@ package tb_loopback_pkg;
       tx_access(1, addr, data, ignored);
     endtask
 
+    // Shadow set, commit and the active readback once the copy is made
+    task tx_load_ffe(tx_ffe_set_t set);
+      int unsigned value;
+
+      tx_write(TX_FFE_CURSOR, set.cursor);
+      for (int k = 0; k < TX_TAPS; k++) tx_write(TX_FFE_SHADOW + 4 * k, set.tap[k] & 'h1ff);
+      tx_write(TX_COMMIT, 1);
+      env.run(8);
+
+      tx_access(0, TX_FFE_ACTIVE, 0, value);
+      if (int'(value) != set.cursor)
+        tb_log::error($sformatf("active FFE cursor reads %0d, written %0d", value, set.cursor));
+      for (int k = 0; k < TX_TAPS; k++) begin
+        tx_access(0, TX_FFE_TAPS + 4 * k, 0, value);
+        if (int'(value) != set.tap[k])
+          tb_log::error($sformatf("active FFE tap %0d reads %0d, written %0d", k, int'(value),
+                                  set.tap[k]));
+      end
+    endtask
+
+    // Cycles from the receive lane enable to STATUS.PRBS_LOCK
+    task wait_prbs_lock(longint enable_cycle, longint limit);
+      int unsigned value;
+      do begin
+        env.read(tb_regs::STATUS, value);
+        if (value & tb_regs::field("STATUS.PRBS_LOCK")) begin
+          lock_cycle = env.apb.access_cycle - enable_cycle;
+          return;
+        end
+      end while (env.cycle - enable_cycle < limit);
+      tb_log::error($sformatf("PRBS31 checker not locked %0d cycles after the lane enable", limit));
+    endtask
+
     // -------------------------------------------------------------------------
     // Bring-up of both lanes
     // -------------------------------------------------------------------------
@@ -210,6 +324,8 @@ package tb_loopback_pkg;
       if (tb_lb_chan_external(predist, LEAD_VECTORS) != 0)
         tb_log::error("channel did not take the transmit lane as its source");
       if (at_point) tb_chan_set_snr(snr_db);
+      if (program_ffe && tb_lb_tx_filter(ffe_sets[0].cursor, ffe_sets[0].tap) != 0)
+        tb_log::error("channel design did not take the transmit FFE set");
       snr_db     = tb_lb_snr();
       tx.rst_n   = 0;
       tx.presetn = 0;
@@ -229,6 +345,7 @@ package tb_loopback_pkg;
                                     tb_lb_dac_fit(i)));
         end
       end
+      if (program_ffe) tx_load_ffe(ffe_sets[0]);
       tx_write(TX_PRBS_SEED, tx_seed & 'h7fff_ffff);
       tx_write(TX_ENC_CTRL, 1 | (precode << 4));
       tx_write(TX_UPDATE, 1);
@@ -248,12 +365,14 @@ package tb_loopback_pkg;
       env.write(UPDATE, APPLY);
       env.write(CTRL, tb_regs::field("CTRL.LANE_EN") | tb_regs::field("CTRL.OUT_EN") |
                 tb_regs::field("CTRL.PRBS_EN") | tb_regs::field("CTRL.HOST_LOCK"));
+      enable_cycle = env.apb.access_cycle;
 
       env.sb.check_data = 1;
       for (int i = 0; i < 4 * LANE_LATENCY && !env.sb.data_aligned; i++) env.step();
       if (!env.sb.data_aligned) tb_log::error("decoded data never aligned with the transmitter");
       delta       = env.sb.data_delta;
       host_target = 1;
+      if (measure_lock) wait_prbs_lock(enable_cycle, 8 * LANE_LATENCY);
     endtask
 
     // The parent's switch leaves precoding off, so the data path control is
@@ -278,6 +397,7 @@ package tb_loopback_pkg;
       int unsigned value;
       longint      data_errors;
       longint      data_bits;
+      longint      first_errors;
       string       dac_name;
       string       precode_name;
 
@@ -296,7 +416,18 @@ package tb_loopback_pkg;
       env.write(tb_regs::PRBS_CTRL, tb_regs::field("PRBS_CTRL.CLEAR"));
       env.sb.restart_data();
       env.sb.check_data = 1;
-      env.run(vectors);
+      if (program_ffe) begin
+        env.run(vectors / 2);
+        env.read(tb_regs::PRBS_ERRORS, value);
+        first_errors = value;
+        tx_load_ffe(ffe_sets[1]);
+        tb_log::info($sformatf("second transmit FFE set committed and read back, %0d PRBS31 errors before it",
+                               first_errors));
+        if (tb_lb_tx_filter(ffe_sets[1].cursor, ffe_sets[1].tap) != 0)
+          tb_log::error("channel design did not take the second transmit FFE set");
+        load_target();
+        env.run(vectors - vectors / 2);
+      end else env.run(vectors);
       env.read(tb_regs::STATUS, value);
       prbs_locked = (value & tb_regs::field("STATUS.PRBS_LOCK")) != 0;
       env.read(tb_regs::PRBS_ERRORS, value);
@@ -317,6 +448,9 @@ package tb_loopback_pkg;
       tb_log::figure($sformatf("loopback profile %0d %s: PRBS31 checker %0d errors in %0d vectors, BER %.3e, lock %0d, scoreboard %0d errors in %0d bits",
                                profile, tb_chan_name(profile), prbs_errors, prbs_beats, ber,
                                prbs_locked, data_errors, data_bits));
+      if (measure_lock)
+        tb_log::figure($sformatf("loopback profile %0d %s: PRBS31 checker locked %0d cycles after the receive lane enable",
+                                 profile, tb_chan_name(profile), lock_cycle));
 
       // Checks of every run
       if (!prbs_locked) tb_log::error("receive PRBS31 checker not locked at the end");
@@ -380,6 +514,39 @@ package tb_loopback_pkg;
         tb_log::error("BER above 1e-3 at the profile's BER point");
     endtask
 
+    // Programmed transmit FFE, a second set committed halfway through
+    task t_ffe(int profile);
+      tb_loopback_test run = new(env, tx);
+      string           file_name = "dv/tests/cases/loopback_tx_ffe.txt";
+      void'($value$plusargs("FFE_SETS=%s", file_name));
+      if (!read_ffe_sets(file_name, run.ffe_sets)) return;
+      run.program_ffe  = 1;
+      run.measure_lock = 1;
+      run.run_once(profile);
+    endtask
+
+    // BER point with precoding at both ends. The limit is the BER target's
+    // ratio of 1.5 to the model, doubled because every isolated symbol error
+    // of the precoded stream decodes as two.
+    task t_ber_precode(int profile);
+      tb_loopback_test run = new(env, tx);
+      real             model_ber;
+      real             limit;
+      run.at_point     = 1;
+      run.precode      = 1;
+      run.vectors      = 62500;
+      run.measure_lock = 1;
+      run.run_once(profile);
+      model_ber = read_model_ber(run.points_file, profile);
+      if (model_ber <= 0.0) return;
+      limit = 2.0 * 1.5 * model_ber;
+      tb_log::figure($sformatf("loopback profile %0d %s at %.2f dB, precoding on: BER %.3e, model %.3e without precoding, ratio %.2f, limit %.3e",
+                               profile, tb_chan_name(profile), run.snr_db, run.ber, model_ber,
+                               run.ber / model_ber, limit));
+      if (run.ber > limit)
+        tb_log::error($sformatf("BER %.3e above the limit %.3e", run.ber, limit));
+    endtask
+
     task run();
       int unsigned seed = 1;
       if (!$value$plusargs("TEST=%s", test)) test = "";
@@ -396,16 +563,20 @@ package tb_loopback_pkg;
       join_none
 
       case (test)
-        "loopback_p0":         t_clean(0, 0);
-        "loopback_p1":         t_clean(1, 0);
-        "loopback_p2":         t_clean(2, 0);
-        "loopback_precode_p0": t_clean(0, 1);
-        "loopback_precode_p1": t_clean(1, 1);
-        "loopback_precode_p2": t_clean(2, 1);
-        "loopback_ber_p0":     t_ber(0);
-        "loopback_ber_p1":     t_ber(1);
-        "loopback_ber_p2":     t_ber(2);
-        default:               tb_log::error($sformatf("unknown test '%s'", test));
+        "loopback_p0":             t_clean(0, 0);
+        "loopback_p1":             t_clean(1, 0);
+        "loopback_p2":             t_clean(2, 0);
+        "loopback_precode_p0":     t_clean(0, 1);
+        "loopback_precode_p1":     t_clean(1, 1);
+        "loopback_precode_p2":     t_clean(2, 1);
+        "loopback_ber_p0":         t_ber(0);
+        "loopback_ber_p1":         t_ber(1);
+        "loopback_ber_p2":         t_ber(2);
+        "loopback_ffe_p1":         t_ffe(1);
+        "loopback_ber_precode_p0": t_ber_precode(0);
+        "loopback_ber_precode_p1": t_ber_precode(1);
+        "loopback_ber_precode_p2": t_ber_precode(2);
+        default:                   tb_log::error($sformatf("unknown test '%s'", test));
       endcase
       finish();
     endtask

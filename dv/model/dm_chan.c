@@ -100,6 +100,10 @@ struct dm_chan {
   double    external_mean;
   double   *external_level;
   int64_t   starved;
+
+  int       filter_taps;
+  int       filter_cursor;
+  double    filter[DM_CHAN_FILTER_TAPS];
 };
 
 // -----------------------------------------------------------------------------
@@ -203,16 +207,31 @@ static void build_pulse(dm_chan_t *c) {
   }
 }
 
-// Exact pulse at integer lags, used by the FFE design
+// Exact pulse at integer lags, used by the FFE design. A transmit filter set
+// with dm_chan_set_design_filter is folded in here and nowhere else.
 static void sampled_pulse(const dm_chan_t *c, double *h) {
+  double raw[PULSE_SPAN];
+
   if (c->ideal) {
-    for (int j = 0; j < PULSE_SPAN; j++) h[j] = (j == PULSE_PRE) ? 1.0 : 0.0;
+    for (int j = 0; j < PULSE_SPAN; j++) raw[j] = (j == PULSE_PRE) ? 1.0 : 0.0;
+  } else {
+    double sigma = profile_sigma(&c->params);
+    double tau   = c->params.pole_ui;
+    double peak  = pulse_peak(sigma, tau);
+    for (int j = 0; j < PULSE_SPAN; j++) raw[j] = pulse_raw(j - PULSE_PRE + peak, sigma, tau);
+  }
+
+  if (c->filter_taps == 0) {
+    for (int j = 0; j < PULSE_SPAN; j++) h[j] = raw[j];
     return;
   }
-  double sigma = profile_sigma(&c->params);
-  double tau   = c->params.pole_ui;
-  double peak  = pulse_peak(sigma, tau);
-  for (int j = 0; j < PULSE_SPAN; j++) h[j] = pulse_raw(j - PULSE_PRE + peak, sigma, tau);
+  for (int j = 0; j < PULSE_SPAN; j++) {
+    h[j] = 0.0;
+    for (int k = 0; k < c->filter_taps; k++) {
+      int i = j + c->filter_cursor - k;
+      if (i >= 0 && i < PULSE_SPAN) h[j] += c->filter[k] * raw[i];
+    }
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -500,6 +519,15 @@ void dm_chan_push_level(dm_chan_t *c, double level, int symbol, int bits) {
 }
 
 int64_t dm_chan_external_starved(const dm_chan_t *c) { return c->starved; }
+
+int dm_chan_set_design_filter(dm_chan_t *c, const double *taps, int count, int cursor) {
+  if (!c || count < 0 || count > DM_CHAN_FILTER_TAPS || (count > 0 && (cursor < 0 || cursor >= count)))
+    return -1;
+  c->filter_taps   = count;
+  c->filter_cursor = cursor;
+  for (int k = 0; k < count; k++) c->filter[k] = taps[k];
+  return 0;
+}
 
 // -----------------------------------------------------------------------------
 // Sampling

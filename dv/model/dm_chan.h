@@ -18,6 +18,7 @@ extern "C" {
 #define DM_CHAN_PI_STEPS    128
 #define DM_CHAN_TRIM_STEPS  1024
 #define DM_CHAN_HISTORY     (1 << 18)
+#define DM_CHAN_FILTER_TAPS 8
 
 // Profiles 0 to 2 are the verification channels. Profile 3 has no ISI, no
 // level compression, no noise and no jitter, so a sample is exactly the
@@ -93,6 +94,13 @@ void        dm_chan_set_burst_shift(dm_chan_t *c, int shift);
 int         dm_chan_set_external(dm_chan_t *c, const double *level);
 void        dm_chan_push_level(dm_chan_t *c, double level, int symbol, int bits);
 int64_t     dm_chan_external_starved(const dm_chan_t *c);
+
+// Symbol filter of the external transmitter, for the FFE design only: the
+// design then sees the pulse as sum over k of taps[k] h(j + cursor - k), in
+// the transmitter's convention that tap cursor weighs the current symbol.
+// Unity is 1.0 and count 0 removes the filter. The pushed levels must
+// already carry it. Returns -1 on a bad argument.
+int         dm_chan_set_design_filter(dm_chan_t *c, const double *taps, int count, int cursor);
 
 // -----------------------------------------------------------------------------
 // ADC slice settings

@@ -405,6 +405,51 @@ long      23.91 dB  8.52e-5                 8.37e-5     1.077e-4
 jittery   20.94 dB  8.27e-5                 7.97e-5     9.10e-5
 ========  ========  ======================  ==========  ======================
 
+The same run with precoding on at both ends and the fitted table
+(``loopback_ber_precode_p0`` to ``p2``) uses the channel seed of the BER run
+of its profile. It is held to twice the specification's BER target of 1.5
+times the double-precision model at the SNR point, because an isolated
+symbol error of a precoded stream decodes as two. The model's figure is the
+``ber`` column of section 7, taken with precoding off. The results are
+listed below.
+
+========  ========  ==========  ===============  ==========
+Profile   SNR       BER         Ratio to model   Limit
+========  ========  ==========  ===============  ==========
+short     19.21 dB  2.050e-4    2.05             3.003e-4
+long      23.91 dB  7.30e-5     0.73             2.985e-4
+jittery   20.94 dB  1.585e-4    1.59             2.995e-4
+========  ========  ==========  ===============  ==========
+
+A programmed transmit FFE is given to the channel with
+``dm_chan_set_design_filter``, in the transmit lane's tap convention with
+unity at 1.0. The FFE design then works on the pulse filtered by it, while
+the sampling is unchanged, since the pushed levels already carry the
+filter. The noise is still set from the nominal levels of the reset set, so
+a pre-emphasis lowers the received signal as it would on a real link.
+
+``loopback_ffe_p1`` runs the long profile at its default SNR with the two
+sets of ``dv/tests/cases/loopback_tx_ffe.txt``, a short pre-emphasis at
+cursor 1 whose tap magnitudes add up to 128. The peak code therefore stays
+at 48, as with the reset set. The first set is committed before the lane
+enable and the second after 10,000 measured cycles, while data flows, and
+the active taps are read back after each commit. After the second commit
+the host reloads the receive lane's design for the new set. The run must be
+error-free, and it is listed below.
+
+=======================================  =============================
+Figure                                   ``loopback_ffe_p1``
+=======================================  =============================
+Bit errors after the MLSE switch         0 in 1,290,240 bits
+PRBS31 lock after the lane enable        69 cycles
+Transmit cycles against the model        20,755, no mismatch
+=======================================  =============================
+
+Note that the design of the first set, left in place after the second
+commit, gave 2 bit errors in the 10,000 cycles after it. The errors came
+one at a time, 4,000 and 5,500 cycles after the commit, and not at the
+commit itself.
+
 11. Special Cases
 -----------------
 

@@ -423,6 +423,9 @@ package tb_loopback_pkg;
         tx_load_ffe(ffe_sets[1]);
         tb_log::info($sformatf("second transmit FFE set committed and read back, %0d PRBS31 errors before it",
                                first_errors));
+        // Reload the receive design for the new set. The first set's design
+        // leaves enough residual ISI on the long profile for occasional bit
+        // errors at the default SNR.
         if (tb_lb_tx_filter(ffe_sets[1].cursor, ffe_sets[1].tap) != 0)
           tb_log::error("channel design did not take the second transmit FFE set");
         load_target();
@@ -525,9 +528,9 @@ package tb_loopback_pkg;
       run.run_once(profile);
     endtask
 
-    // BER point with precoding at both ends. The limit is the BER target's
-    // ratio of 1.5 to the model, doubled because every isolated symbol error
-    // of the precoded stream decodes as two.
+    // BER point with precoding at both ends. The limit is the specification's
+    // BER target of 1.5 times the model, doubled because every isolated symbol
+    // error of the precoded stream decodes as two.
     task t_ber_precode(int profile);
       tb_loopback_test run = new(env, tx);
       real             model_ber;

@@ -261,6 +261,8 @@ add 12 mutant rows, list two of them as open and change documents only.
 | Transmit lane against its bit-true model, w32, 18 tests over every source, precoding, cursor, commits, underflows, enables and both resets | Every DAC code, `s_axis_tready`, `irq` and APB response equal in every cycle. Five of the tests also check codes and register timing computed from the datasheet without the model | `make test` (tx32/*) |
 | Loopback, transmit lane through the DAC, channel and ADC models into the receive lane, both at width 32, PRBS31, default SNR of each profile | 0 errors in 1,280,384 bits on every profile, with precoding off and with precoding on at both ends | `make test` (loopback/loopback_p0 to p2, loopback_precode_p0 to p2) |
 | Loopback BER at each profile's BER point, precoding off, 4,000,384 bits each | Short, long, jittery: nonlinear DAC with fitted table 1.107e-4, 8.524e-5, 8.274e-5. Ideal DAC 1.077e-4, 8.374e-5, 7.974e-5. Nonlinear DAC with the identity table 1.230e-4, 1.077e-4, 9.099e-5 | `make test` (loopback/loopback_ber_p0 to p2) |
+| Loopback BER at each profile's BER point, precoding on at both ends, nonlinear DAC with fitted table, 4,000,384 bits each | Short, long, jittery: 2.050e-4, 7.299e-5, 1.585e-4, that is 2.05, 0.73 and 1.59 times the double-precision model without precoding (limit 3 times, the BER target of 1.5 doubled for the precoding) | `make test` (loopback/loopback_ber_precode_p0 to p2) |
+| Loopback on the long profile at its default SNR with a programmed transmit pre-emphasis (taps -6, 109, -13 at cursor 1), a second set (-4, 116, -8) committed while data flows and the receive design reloaded for it | 0 errors in 1,290,240 bits, PRBS31 lock 69 cycles after the receive lane enable, every transmit port equal to the bit-true model in 20,755 cycles | `make test` (loopback/loopback_ffe_p1) |
 | Lint, Verilator `-Wall` and slang, both lanes at widths 224 and 32 | Clean, two waivers on the receive lane and one on the transmit lane (the `dm_pkg` parameters it does not use), each with its reason | `make lint` |
 | Elaboration, both lanes at widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
@@ -542,8 +544,10 @@ GB.
 - The predistortion figures keep every target `y/4` within the reach of the
   DAC model (about 100.5 LSB at code 127 with its default figures), because
   no table can reach targets beyond it.
-- The loopback runs the transmit lane with its reset FFE set only, and its
-  BER-point runs have precoding off.
+- The loopback programs a transmit FFE on the long profile only. When the
+  second set is committed while data flows, the receive design is reloaded
+  for it, because the first set's design gave 2 bit errors in the 10,000
+  cycles after the commit.
 - The transmit FFE and predistortion have no layout result at width 32
   (about 36,000 cells each). One FFE run was ended by the machine running
   out of memory at 9.7 GB in detailed routing, a second was stopped at 60 %

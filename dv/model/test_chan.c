@@ -397,6 +397,59 @@ static void test_ber(int profile, int precoder) {
   free(rx);
 }
 
+// Ideal profile fed through a strong transmit filter at cursor 1. The FFE
+// designed with the filter must decide every symbol, and a design given the
+// filter mirrored must not.
+static int filter_errors(int mirrored) {
+  static const double filter[3]  = {-0.15, 0.6, -0.25};
+  static const double nominal[4] = {-3.0, -1.0, 1.0, 3.0};
+  const int  vectors = 200;
+  const int  count   = (vectors + 4) * LANES;
+  dm_chan_t *c       = dm_chan_create(DM_CHAN_IDEAL, 7, LANES);
+  lane_rx_t *rx      = calloc(1, sizeof(*rx));
+  int       *symbol  = malloc(sizeof(int) * (size_t)(count + 1));
+  double     design[3];
+  int        errors  = 0;
+
+  uint32_t state = 12345u;
+  for (int m = 0; m <= count; m++) {
+    state     = state * 1664525u + 1013904223u;
+    symbol[m] = (int)(state >> 30);
+  }
+  for (int k = 0; k < 3; k++) design[k] = filter[mirrored ? 2 - k : k];
+
+  if (dm_chan_set_external(c, nominal) != 0 || dm_chan_set_design_filter(c, design, 3, 1) != 0 ||
+      dm_chan_design_ffe(c, CURSOR, rx->coef, &rx->scale) != 0)
+    errors = -1;
+  for (int m = 0; errors >= 0 && m < count; m++) {
+    double level = filter[1] * nominal[symbol[m]] + filter[2] * (m > 0 ? nominal[symbol[m - 1]] : 0.0) +
+                   filter[0] * nominal[symbol[m + 1]];
+    dm_chan_push_level(c, level, symbol[m], dm_chan_gray_decode(symbol[m]));
+  }
+
+  int8_t s[LANES];
+  int    bits[LANES];
+  for (int v = 0; errors >= 0 && v < vectors + 3; v++) {
+    dm_chan_step(c, 0, NULL, s);
+    lane_rx_step(rx, s, bits);
+    if (v < 3) continue;
+    for (int q = 0; q < LANES; q++)
+      errors += bit_errors(bits[q], dm_chan_tx_bits(c, (int64_t)(v - 1) * LANES + q));
+  }
+  dm_chan_free(c);
+  free(rx);
+  free(symbol);
+  return errors;
+}
+
+static void test_design_filter(void) {
+  char detail[96];
+  int  matched  = filter_errors(0);
+  int  mirrored = filter_errors(1);
+  snprintf(detail, sizeof(detail), "%d bit errors, %d with the filter mirrored", matched, mirrored);
+  check(matched == 0 && mirrored > 0, "FFE design through a transmit filter", detail);
+}
+
 static void test_float_ber(int profile) {
   double snr = dm_chan_profile_snr_ber1e4(profile);
   double ber = dm_float_ber(profile, 0, snr, CURSOR, 0, 1000000);
@@ -415,6 +468,7 @@ int main(void) {
   test_prbs();
   test_los_and_ppm();
   test_mismatch();
+  test_design_filter();
   for (int profile = 0; profile < 3; profile++) test_ber(profile, 0);
   for (int profile = 0; profile < 3; profile++) test_ber(profile, 1);
   for (int profile = 0; profile < 3; profile++) test_float_ber(profile);

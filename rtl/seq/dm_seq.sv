@@ -77,6 +77,7 @@ module dm_seq
   logic          [SEQ_WINDOWS_W-1:0] windows_q;
   logic          [SEQ_WINDOWS_W-1:0] run_q;
   logic          [      COUNT_W-1:0] relocks_q;
+  logic          [      COUNT_W-1:0] relocks_up_q;
   logic          [      COUNT_W-1:0] acquire_cycles_q;
   logic          [      COUNT_W-1:0] lock_time_q;
   logic                              relock_q;
@@ -362,26 +363,34 @@ module dm_seq
   // the edge into locked it equals the cycles since the acquisition start.
   // The relock event is the first cycle of wait for signal, where the state,
   // cause and count already show it, so the interrupt is set with LOCK_CHANGE.
-  logic acquire;
-  logic lock_entry;
+  logic               acquire;
+  logic               lock_entry;
+  logic [COUNT_W-1:0] relocks_up;
 
   assign acquire    = restart && state_d == SEQ_WAIT_SIGNAL;
   assign lock_entry = state_d == SEQ_LOCKED && state_q != SEQ_LOCKED;
+
+  // The relock count plus one is kept in a register of its own and advanced
+  // one cycle after each relock, so the late relock decision only selects a
+  // load. Synthesis folds an enable on relocks_q + 1 into the carry chain.
+  assign relocks_up = relock_q ? relocks_up_q + 1'b1 : relocks_up_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cause_q          <= CAUSE_NONE;
       relock_q         <= 1'b0;
       relocks_q        <= '0;
+      relocks_up_q     <= COUNT_W'(1'b1);
       acquire_cycles_q <= '0;
       lock_time_q      <= '0;
     end else begin
       relock_q <= relock;
 
+      relocks_up_q <= relocks_up;
       if (relock) begin
         cause_q <= relock_cause;
         if (relocks_q != '1) begin
-          relocks_q <= relocks_q + 1'b1;
+          relocks_q <= relocks_up;
         end
       end
 

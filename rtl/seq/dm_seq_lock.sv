@@ -201,61 +201,78 @@ module dm_seq_lock
   // The P of an update made at the edge ending this cycle belongs to the
   // window of this cycle, so it joins the sum before the compare. P comes
   // late from clock recovery, so it meets only a compare at its own width
-  // against the limits less the registered sum. DRIFT is registered to keep
-  // the subtraction off the path, so a DRIFT write takes effect one cycle
-  // later.
+  // against the limits less the sum. Those bounds and their range tests are
+  // formed from the next sum and the next DRIFT and registered, which keeps
+  // the subtraction off the path from the sum. A DRIFT write takes effect
+  // one cycle later.
   localparam int DRIFT_BOUND_W = DRIFT_SUM_W + 1;
   localparam logic signed [DRIFT_BOUND_W-1:0] PROP_MAX = DRIFT_BOUND_W'((1 << (CDR_PROP_W - 1)) - 1);
   localparam logic signed [DRIFT_BOUND_W-1:0] PROP_MIN = -DRIFT_BOUND_W'(1 << (CDR_PROP_W - 1));
 
-  logic        [  SEQ_DRIFT_W-1:0] drift_q;
-  logic signed [  DRIFT_SUM_W-1:0] drift_sum_q;
-  logic signed [  DRIFT_SUM_W-1:0] drift_total;
-  logic signed [  DRIFT_SUM_W-1:0] drift_limit;
-  logic signed [DRIFT_BOUND_W-1:0] drift_high;
-  logic signed [DRIFT_BOUND_W-1:0] drift_low;
-  logic signed [   CDR_PROP_W-1:0] prop_taken;
-  logic                            high_all;
-  logic                            high_none;
-  logic                            low_all;
-  logic                            low_none;
-  logic                            below_high;
-  logic                            above_low;
-  logic                            drift_good;
-
-  assign drift_total = drift_sum_q + (prop_valid ? DRIFT_SUM_W'(signed'(prop)) : '0);
-  assign drift_limit = signed'(DRIFT_SUM_W'(drift_q) << DRIFT_FRAC);
-  assign drift_high  = DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
-  assign drift_low   = -DRIFT_BOUND_W'(drift_limit) - DRIFT_BOUND_W'(drift_sum_q);
+  typedef struct packed {
+    logic signed [DRIFT_BOUND_W-1:0] high;
+    logic signed [DRIFT_BOUND_W-1:0] low;
+    logic                            high_all;
+    logic                            high_none;
+    logic                            low_all;
+    logic                            low_none;
+  } drift_bounds_t;
 
   // Limits outside the range of P decide the compare on their own
-  assign high_all    = drift_high >= PROP_MAX;
-  assign high_none   = drift_high < PROP_MIN;
-  assign low_all     = drift_low <= PROP_MIN;
-  assign low_none    = drift_low > PROP_MAX;
+  function automatic drift_bounds_t bounds(input logic signed [DRIFT_SUM_W-1:0] bound,
+                                           input logic signed [DRIFT_SUM_W-1:0] sum);
+    drift_bounds_t next;
+    next.high      = DRIFT_BOUND_W'(bound) - DRIFT_BOUND_W'(sum);
+    next.low       = -DRIFT_BOUND_W'(bound) - DRIFT_BOUND_W'(sum);
+    next.high_all  = next.high >= PROP_MAX;
+    next.high_none = next.high < PROP_MIN;
+    next.low_all   = next.low <= PROP_MIN;
+    next.low_none  = next.low > PROP_MAX;
+    return next;
+  endfunction
+
+  logic signed [DRIFT_SUM_W-1:0] drift_sum_q;
+  logic                          drift_clear_q;
+  logic signed [DRIFT_SUM_W-1:0] drift_sum;
+  logic signed [DRIFT_SUM_W-1:0] drift_total;
+  logic signed [DRIFT_SUM_W-1:0] drift_limit;
+  logic signed [ CDR_PROP_W-1:0] prop_taken;
+  drift_bounds_t                 running_q;
+  drift_bounds_t                 empty_q;
+  drift_bounds_t                 drift_bounds;
+  logic                          below_high;
+  logic                          above_low;
+  logic                          drift_good;
+
+  // The clear comes late from the state logic, so it is registered alone and
+  // applied after the flops of the sum and the bounds. Both forms of the
+  // bounds, for an empty and for a running sum, are registered every cycle.
+  assign drift_sum    = drift_clear_q ? '0 : drift_sum_q;
+  assign drift_bounds = drift_clear_q ? empty_q : running_q;
 
   assign prop_taken  = prop_valid ? signed'(prop) : '0;
-  assign below_high  = high_all || (!high_none && prop_taken <= signed'(drift_high[CDR_PROP_W-1:0]));
-  assign above_low   = low_all || (!low_none && prop_taken >= signed'(drift_low[CDR_PROP_W-1:0]));
-  assign drift_good  = below_high && above_low;
+  assign drift_total = drift_sum + DRIFT_SUM_W'(prop_taken);
+  assign drift_limit = signed'(DRIFT_SUM_W'(drift) << DRIFT_FRAC);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drift_q <= '0;
+      drift_clear_q <= 1'b0;
+      drift_sum_q   <= '0;
+      running_q     <= '0;
+      empty_q       <= '0;
     end else begin
-      drift_q <= drift;
+      drift_clear_q <= clear || window_end;
+      drift_sum_q   <= drift_total;
+      running_q     <= bounds(drift_limit, drift_total);
+      empty_q       <= bounds(drift_limit, '0);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drift_sum_q <= '0;
-    end else if (clear || window_end) begin
-      drift_sum_q <= '0;
-    end else begin
-      drift_sum_q <= drift_total;
-    end
-  end
+  assign below_high = drift_bounds.high_all ||
+                      (!drift_bounds.high_none && prop_taken <= signed'(drift_bounds.high[CDR_PROP_W-1:0]));
+  assign above_low  = drift_bounds.low_all ||
+                      (!drift_bounds.low_none && prop_taken >= signed'(drift_bounds.low[CDR_PROP_W-1:0]));
+  assign drift_good = below_high && above_low;
 
   assign good = count_good && drift_good;
 

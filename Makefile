@@ -698,7 +698,7 @@ $(call syn_unit_line, tx_regs,     dm_tx_regs_wrap,     224,   ,              $(
 
 #                    name           count  cells    area (um2)  slack (ps)  how
 $(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
-$(call syn_given_line, mlse_blocks,    7,     1070478, 125730.8,   271,        one block from synth-mlse less its shared logic times 7)
+$(call syn_given_line, mlse_blocks,    7,     1103188, 129993.4,   285,        one block from synth-mlse less its shared logic times 7)
 
 # The transmit lane gets a table and a total of its own.
 TX_SYN_ROWS := $(filter $(BUILD)/synth/unit_tx_%,$(SYN_ROWS))

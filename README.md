@@ -34,15 +34,15 @@ reference model over DPI-C.
 
 ## Release state
 
-Release 1.0 was the receive lane alone. This tree adds the transmit lane
-with its model, tests, proofs, synthesis and layout, and the redesign of the
-receive lane's own loops for a cold start (an acquisition gear, a scale
-tracker that the slicer thresholds follow, the host's alpha and scale taken
-with the commit at MLSE enable, alpha held at 0 on the slicer path, and an
-alpha dither that is off at reset). It is not named release 1.1, because
-the closure listed under known issues is not complete. The known issues
-include the targets that are not met: acquisition on the long profile from
-the cold-start settings, and the own-loop BER ratios.
+This is release 1.1. Release 1.0 was the receive lane alone. Release 1.1
+adds the transmit lane with its model, tests, proofs, synthesis and layout,
+and the redesign of the receive lane's own loops for a cold start (an
+acquisition gear, a scale tracker that the slicer thresholds follow, the
+host's alpha and scale taken with the commit at MLSE enable, alpha held at 0
+on the slicer path, and an alpha dither that is off at reset). Targets that
+are not met are listed under known issues with their best figures. The main
+ones are acquisition on the long profile from the cold-start settings and
+the own-loop BER ratios on the other two profiles.
 
 ## Features
 
@@ -275,7 +275,7 @@ add 12 mutant rows, list two of them as open and change documents only.
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
 | Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
 | Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
-| MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,080,583 cells, 128,738 um2, worst slack +271 ps at the slow corner | `make synth-mlse` |
+| MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,113,293 cells, 133,000.6 um2, worst slack +285 ps at the slow corner, synthesis 118 s at 2.7 GB and timing 143 s at 6.4 GB, run outside `.ci/run` on 7e35838 | `make synth-mlse` |
 | FFE, one position, levels flattened into the slice | 15,623 cells, 1,734.3 um2, worst slack +1,123 ps | `make synth-ffe` |
 | MLSE add-compare-select step | 892 ps register to register, so the block length is 32 | `make synth-acs` |
 
@@ -300,16 +300,17 @@ The same measurement with the lane's own loops running is given below. The
 lane starts from the cold-start settings under adaptation ownership, with
 the acquisition gear and the scale tracker at their reset values and the
 alpha dither off, and the test measures from 120,000 cycles after lock. The
-ratio compares the lane's BER with the model's BER at its 1e-4 point from
-the table above, as the requirement asks. The column before it gives the
-model run on the lane's own samples with the design at the profile's
-alpha, which the test prints.
+ratio compares the lane's BER with the model's BER at its 1e-4 point over
+6x10^6 symbols (`make snr-points`, `dv/tests/cases/snr_points.txt`), which
+the test checks against the limit of 1.5. The last column but one gives the
+model run on the lane's own samples with the design at the profile's alpha,
+which the test also prints and checks.
 
 | Profile | Model alpha | Lane alpha after the run | Lane BER, MLSE path | Model BER at its point | Ratio (requirement at most 1.5) | Model on the lane's samples | Target |
 |---|---|---|---|---|---|---|---|
-| short | 32/256 | 39/256 | 1.967e-4 | 1.032e-4 | 1.91 | 4.917e-4 | `make test` (ber_loops_p0) |
-| long | 160/256 | 0/256 | no lock | 9.275e-5 | no lock | 1.199e-1 | `make test` (ber_loops_p1), a known issue |
-| jittery | 64/256 | 62/256 | 1.772e-4 | 9.225e-5 | 1.92 | 1.415e-4 | `make test` (ber_loops_p2) |
+| short | 32/256 | 39/256 | 1.967e-4 | 1.001e-4 | 1.97 | 4.917e-4 | `make test` (ber_loops_p0), a known issue |
+| long | 160/256 | 0/256 | no lock | 9.950e-5 | no lock | 1.199e-1 | `make test` (ber_loops_p1), a known issue |
+| jittery | 64/256 | 62/256 | 1.772e-4 | 9.983e-5 | 1.78 | 1.415e-4 | `make test` (ber_loops_p2), a known issue |
 
 The acquisition sweep of the bit-true model runs 220 acquisitions per
 profile at full width, with the sampling phase uniform over the UI and the
@@ -369,14 +370,11 @@ are given below.
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
 delays. The replicated FFE position and MLSE block are timed once and
-multiplied. Every unit that changed for the own loops (slicer, register
-file, adaptation, sequencer, calibration) was synthesized again on its own
-(`make synth-unit-<name>`) on this tree. The other rows come from the
-previous run of `make synth`, and their sources have not changed since.
-The adaptation engine and the sequencer miss the 208 ps target, a known
-issue. The
-MLSE block row predates the stage module, which leaves the block's
-flattened cells and flip-flops unchanged in Yosys.
+multiplied. The rows come from one run of `make synth` on 7e35838 and
+`make synth-mlse` on the same tree, apart from the adaptation engine and
+the sequencer, which were synthesized again on their own after their last
+change (`make synth-unit-adapt`, `make synth-unit-seq`). No other unit's
+sources have changed since that run. The total is the sum of the rows.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
@@ -386,16 +384,16 @@ flattened cells and flip-flops unchanged in Yosys.
 | Slicer and delay line | 70,935 | 20,003.4 | +794 | whole unit |
 | Level estimator | 13,948 | 1,413.7 | +667 | whole unit |
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | block stubbed |
-| MLSE, 7 blocks | 7,493,346 | 880,115.6 | +271 | one block times 7 |
+| MLSE, 7 blocks | 7,722,316 | 909,953.8 | +285 | one block times 7 |
 | Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
 | Register file | 21,817 | 2,831.9 | +1,027 | whole unit |
-| Clock recovery | 108,818 | 13,774.1 | +523 | whole unit |
-| Adaptation | 55,557 | 7,447.4 | +136 (misses 208) | whole unit |
-| Link sequencer | 32,272 | 3,407.7 | +207 (misses 208 by 0.8) | whole unit |
+| Clock recovery | 108,819 | 13,774.1 | +523 | whole unit |
+| Adaptation | 55,448 | 7,415.3 | +270 | whole unit |
+| Link sequencer | 32,807 | 3,460.7 | +291 | whole unit |
 | TI-ADC calibration | 91,481 | 10,695.5 | +414 | whole unit |
-| Monitor | 31,611 | 5,824.5 | +786 | whole unit |
-| Total in the lane | 11,710,717 | 1,376,874.0 | +136 | sum of the rows |
+| Monitor | 31,529 | 5,819.0 | +842 | whole unit |
+| Total in the lane | 11,940,032 | 1,406,727.6 | +270 | sum of the rows |
 
 The transmit units were synthesized the same way at `LANE_WIDTH` 224, each
 alone (`make synth-unit-tx_<name>`, part of `make synth`). The FFE and the
@@ -414,8 +412,7 @@ of 32 positions, so that no net fans out to the whole width.
 
 The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only. Every row keeps at least 10 % of the period
-(208 ps) of setup slack, apart from the adaptation engine (+136 ps) and the
-sequencer (+207 ps).
+(208 ps) of setup slack.
 
 ## Layout
 
@@ -445,8 +442,9 @@ of the register with the median insertion delay and then runs the timing
 repair of the CTS step. Delays taken at the clock port put the neighbour one
 insertion delay early and asked for a hold buffer on every input. Hold is
 repaired to 10 ps of slack, because routing moved repaired paths by up to
-7 ps. In the register file routing took 9.3 ps of that margin (+0.7 ps at
-the fast corner). `syn/pnr_table.sh` reads the flow's reports and prints the table
+7 ps. Routing took up to 9.3 ps of that margin, in the register file
+(+0.7 ps at the fast corner), the transmit FFE (+2.0 ps) and the
+predistortion (+1.1 ps). `syn/pnr_table.sh` reads the flow's reports and prints the table
 below, and fails on a missing report or field.
 
 Every layout run is listed in the following table (slack in ps).
@@ -466,24 +464,25 @@ Every run routed every net, and the cell counts leave out tap cells.
 | Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
 | Register file | `dm_regs_wrap`, `LANES` 32 | 27,340 | 18,312.6 | 18.1 % | +260.8 | +41.8 | +807.9 | +0.7 | 0 | `make pnr-regs` |
 | Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
-| Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 19,619 | 8,059.5 | 40.5 % | +185.3 | +34.4 | +989.3 | +3.1 | 0 | `make pnr-adapt` |
+| Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 20,330 | 8,303.7 | 40.6 % | +163.0 | +42.1 | +964.7 | +5.8 | 0 | `make pnr-adapt` |
 | Adaptation, tap accumulators | `dm_adapt_taps_wrap` | 22,894 | 6,715.0 | 39.8 % | +49.8 | +27.3 | +727.4 | +9.3 | 0 | `make pnr-adapt_taps` |
-| Link sequencer | `dm_seq_wrap`, `LANES` 32 | 28,962 | 7,900.4 | 39.2 % | +72.5 | +60.1 | +820.4 | +4.0 | 0 | `make pnr-seq` |
+| Link sequencer | `dm_seq_wrap`, `LANES` 32 | 31,867 | 8,752.5 | 39.4 % | +85.9 | +69.5 | +727.7 | +6.5 | 0 | `make pnr-seq` |
 | TI-ADC calibration, engine and rounding | `dm_tical_wrap`, `LANES` 32, sums stubbed | 44,452 | 12,945.4 | 40.5 % | +241.1 | +23.6 | +1,100.2 | +7.6 | 0 | `make pnr-tical_engine` |
 | TI-ADC calibration, per-slice sums | `dm_tical_measure_wrap`, `LANES` 32 | 44,624 | 13,173.8 | 41.2 % | +63.1 | +23.5 | +878.7 | +8.9 | 0 | `make pnr-tical_measure` |
 | Monitor and its histogram RAM (2 RAM macros) | `dm_monitor_wrap`, `LANES` 32 | 38,785 | 14,319.5 | 41.3 % | +802.9 | +42.6 | +1,280.5 | +2.8 | 0 | `make pnr-monitor` |
 | Transmit stream input | `dm_tx_stream_in_wrap`, `LANES` 32 | 522 | 102.5 | 61.2 % | +1,030.2 | +21.2 | +1,149.0 | +11.2 | 0 | `make pnr-tx_stream_in` |
 | Transmit encoder with PRBS31 | `dm_tx_encoder_wrap`, `LANES` 32 | 2,224 | 746.6 | 43.7 % | +1,144.6 | +22.9 | +1,420.5 | +10.9 | 0 | `make pnr-tx_encoder` |
+| Transmit FFE | `dm_tx_ffe_wrap`, `LANES` 32 | 34,818 | 11,230.7 | 40.4 % | +721.2 | +31.0 | +1,382.0 | +2.0 | 0 | `make pnr-tx_ffe` |
+| Predistortion | `dm_tx_predist_wrap`, `LANES` 32 | 33,437 | 9,632.4 | 40.3 % | +514.6 | +4.0 | +1,366.2 | +1.1 | 0 | `make pnr-tx_predist` |
 | DAC output register | `dm_tx_out_wrap`, `LANES` 32 | 1,713 | 321.4 | 66.8 % | +1,208.0 | +17.5 | +1,448.9 | +8.8 | 0 | `make pnr-tx_out` |
 | Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
-Every unit of the receive lane is in the table, and every run meets the
-criteria above. The rows of the adaptation engine, the sequencer, the
-slicer, the register file and the calibration engine were laid out before
-the own-loop changes and have not been laid out again (a sequencer run was
-stopped in detailed routing), a known issue. Of the transmit lane, the FFE and the predistortion
-(about 36,000 cells each at width 32) have no layout result, a known issue.
-The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
+Every unit of both lanes is in the table, and every run meets the
+criteria above. The adaptation engine and the sequencer were laid out again after their last
+change. The rows of the slicer, the register file and the calibration engine
+were laid out before the own-loop changes and have not been laid out again,
+a known issue. The flows of the transmit FFE and predistortion took 35 min
+each with 7 threads and peaked at 12.0 and 11.3 GB. The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
 `syn/config.mk`, because the hold repair of the CTS step stopped at its
 buffer limit at the default of 40. The register file runs at 15 % utilization, because its 5,348 ports
 need a die edge of 514 um. The calibration runs are above the 40,000 cells
@@ -498,7 +497,11 @@ GB.
   In the bit-true model the short and jittery presets lock on each other's
   channel and the long profile locks only with its own preset, which fails
   on the other two, so a list of two presets is the candidate fix. It needs
-  a second staging bank in the FFE coefficient banks and is not built. The
+  a second staging bank in the FFE coefficient banks and is not built. A
+  failed search costs 22,528 cycles and the worst lock of the model sweep
+  was 43,552 cycles, so a second preset tried after a failed search could
+  need about 66,000 cycles, above the 60,000 of the target, unless the lock
+  test fails the first preset sooner. That estimate was not run. The
   six `acq_long_*` runs, `acq_at_long_p148`, `ber_loops_p1`, `w32/false_lock_p1`,
   `w32/cal_conv_p1` and the eight-lane test (two long-profile lanes) fail
   for this reason and are listed in `dv/tests/known_issues.list`. The
@@ -506,11 +509,12 @@ GB.
   calibration residuals of the long profile in the table above are those of
   release 1.0.
 - The own-loop BER misses the requirement of at most 1.5 times the model's
-  BER at its 1e-4 point: 1.91 on the short profile and 1.92 on the jittery
-  profile (`ber_loops_p0`, `ber_loops_p2`). Those tests pass, because their
-  check compares with the model run on the lane's own samples (ratios 0.40
-  and 1.25). The acquisition gear brings alpha to 39/256 and 62/256 against
-  the model's 32/256 and 64/256.
+  BER at its 1e-4 point: 1.97 on the short profile and 1.78 on the jittery
+  profile. `ber_loops_p0` and `ber_loops_p2` check that ratio, fail, and are
+  listed in `dv/tests/known_issues.list`. Their second check, against the
+  model run on the lane's own samples, passes (ratios 0.40 and 1.25). The
+  acquisition gear brings alpha to 39/256 and 62/256 against the model's
+  32/256 and 64/256.
 - The alpha dither on the rate of low-margin MLSE decisions is built and
   bit-exact but off at reset, because its effect on acquisition was not
   swept. Only `w32/drift_dither` runs with it on. In single runs of the
@@ -520,20 +524,16 @@ GB.
 - The clock recovery detector still works on the target levels, so its
   lock point moves with an alpha error. A detector on the learned level
   table, which holds the phase within 0.016 UI in the model, is not built.
-- With the acquisition gear the adaptation engine keeps +136 ps and the
-  sequencer +207 ps of setup slack at full width (`make synth-unit-adapt`,
-  `make synth-unit-seq`), below the 208 ps target. The adaptation path runs
-  from `ADAPT_CTRL.GEAR_MU` through the step select into the tap
-  accumulators, and the sequencer path from the drift sum of the lock test
-  into the relock counter. The changed receive units were not laid out
-  again, and `make synth` as a whole, `make synth-mlse` and `make
-  netlist-test` were not rerun on this tree.
+- The tap step of the adaptation engine is registered, so a write to
+  `ADAPT_CTRL.MU` or `GEAR_MU` reaches the taps one cycle after the other
+  `ADAPT_CTRL` fields. The bit-true model follows, but no test writes either
+  field while updates run, so that cycle is not exercised.
+- The slicer, the register file and the calibration engine changed for the
+  own loops and were not laid out again. Their layout rows predate those
+  changes.
 - Mutant m103 (reset value of the calibration engine's skew sum) survives
   and is listed as open in `dv/mutants/survivors.tsv`. It looks equivalent,
-  but its eqy proof did not close. Mutant m101 (the dither's comparison of
-  its two low-margin counts) survives too, because it differs only when the
-  two counts tie, which `w32/drift_dither` does not reach. It is listed as
-  open.
+  but its eqy proof did not close.
 - The transmit lane's bank-timing proofs check one or two of the 32
   positions each (a proof over four positions gave no answer in 600 s), hold
   precoding off, and check PRBS31 vectors for presence only. The chain from
@@ -596,7 +596,7 @@ GB.
   (the tracked `L` at the reset values of `SLICER_CFG.FOLLOW` and
   `SEQ_CTRL.TRACK`, `SLICER_CFG.SCALE` otherwise) and late-tap decisions
   against the target scale and alpha. A preset or a host-owned shadow set
-  whose levels are about 20 % off that scale stops the acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests.
+  whose levels are about 20 % off that scale stops the acquisition. `MLSE_CFG.MARGIN` stays at its reset value in the loop tests, apart from `w32/dither_tie`, which sets it to 0 after lock.
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).
@@ -606,9 +606,6 @@ GB.
   `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset
   of the model's worst runs but do not repeat the model's lock time, and
   every lane of the eight-lane test locks in the first search bin.
-- `make synth` was not rerun as a whole. Each unit was synthesized again
-  on its own after its last change, and `make synth-mlse` was not rerun
-  after the MLSE stage became a module.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
   routing, on the chain of two ACS steps into the path-metric register. The
   tap accumulators of the adaptation engine meet it by 49.8 ps. Both split
@@ -650,9 +647,8 @@ GB.
   level sum of the engine then stayed unknown at the first update, so the
   engine's data pipeline is reset as well, which changes no value the lane
   uses. The netlist grew from 46,190 to 46,828 cells with the same 1,903
-  flops. The calibration
-  has not been synthesized or laid out again since this change, so its rows
-  in the synthesis and layout tables predate it.
+  flops. The calibration's synthesis row is from after this change, and its
+  layout rows predate it.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.

@@ -214,21 +214,22 @@ settings of the datasheet, the same on every profile, and then leave the
 lane to the sequencer. Under host ownership they also load the shadow bank
 with the 1+alphaD design of the profile, which the sequencer commits at MLSE
 enable. The acquisition and own-loop BER rows come from the cold-start
-settings. The width-32 loop rows (false lock, slips, closed loop, drift,
-loss of signal) and the eight-lane row give the figures of release 1.0,
-measured with the preset, slicer scale and margin of each channel's own
-design. In this tree those tests pass from the cold-start settings, apart
-from the long-profile ones listed as known issues, and their new figures
-have not been transcribed. In every single-lane test the scoreboard compares
+settings. The eight-lane row gives the figures of release 1.0, measured
+with the preset, slicer scale and margin of each channel's own design. From
+the cold-start settings its two long-profile lanes do not lock, a known
+issue, and the six others lock 8,624 cycles after their enable. In every single-lane test the scoreboard compares
 `pi_code`, every observation point, every beat and every register read with
 the bit-true model in every cycle, and no test showed a mismatch. The
 transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
 response with the transmit lane's bit-true model in every cycle. The
 eight-lane test has no bit-true model and checks each lane against its own
-transmitter and against an undisturbed run. The figures come from one `.ci/run` on a clean clone of
-4a3fb7a, which passed in 29 minutes on eight cores (real time 28 min 58 s,
-with a layout run beside it for part of the time). The commits after it
-add 12 mutant rows, list two of them as open and change documents only.
+transmitter and against an undisturbed run. The figures come from one
+`.ci/run` on a clean clone of 818f2bc, which passed in 36 min 39 s on eight
+cores. The same figures came from a run limited to two cores
+(`taskset -c 0,1 .ci/run`) on a clean clone of 78a8af7, which passed in 103
+min 26 s. The two runs overlapped for about 35 minutes, and the eight-core
+run had a synthesis run beside it, so both times are upper figures. The
+commits after 818f2bc change documents only.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -241,11 +242,12 @@ add 12 mutant rows, list two of them as open and change documents only.
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Acquisition from the cold-start settings, random phase, host ownership, 11 runs over the short and jittery profiles at -150 to +150 ppm, each profile at its BER point | Every run locked within 25,016 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 3.5e-4 over 10^6 symbols (requirement below 1e-3). The 6 long-profile runs do not lock, a known issue | `make test` (acq_*) |
 | Acquisition from the cold-start settings at the phase, offset and seed of the worst model run of each profile, adaptation ownership | Locked at 22,008 cycles (short) and 38,392 cycles (jittery), BER after lock 5.4e-4 and 8.6e-4. The long profile does not lock, a known issue | `make test` (acq_at_*) |
-| False lock at the reset lock-test settings, w32 | Locked at 8,626 to 16,818 cycles at -150 and +150 ppm, `CDR_FREQ` within 82 of the offset, BER 7.7e-5 to 1.1e-4 | `make test` (w32/false_lock_p0 to p2) |
-| Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 7,743 cycles later. Half-UI jump: 1,170 and 7,745 cycles. One-UI jump: lock kept (a known issue). BER after each 1.1e-4 to 1.3e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
-| Closed loop at +150 and -150 ppm, w32 | 50 UI wraps each in 10,417 cycles, no slip, no `pi_code` step above `MAX_STEP`, BER 1.2e-4 and 1.1e-4 | `make test` (w32/cdr_wrap) |
-| Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 1.62 codes after 3 time constants, no tap at a limit, held taps unchanged, BER 3.1e-4 | `make test` (w32/drift) |
-| Loss of signal and return, w32 | Relock with cause loss of signal, locked again 8,831 cycles after the return | `make test` (w32/los_relock) |
+| False lock at the reset lock-test settings, w32 | Short and jittery profiles at -150 ppm locked at 8,628 cycles, `CDR_FREQ` within 86 of the offset after lock and within 26 after the BER window, BER 1.1e-4 and 8.0e-5. The long profile at +150 ppm does not lock, a known issue | `make test` (w32/false_lock_p0 to p2) |
+| Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 7,743 cycles later. Half-UI jump: 1,170 and 7,745 cycles. One-UI jump: lock kept (a known issue). BER after each 1.1e-4 to 1.2e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
+| Closed loop at +150 and -150 ppm, w32 | 50 and 51 UI wraps in 10,417 cycles, no slip, largest `pi_code` step 4 and 5 with `MAX_STEP` 32, and 1 with `MAX_STEP` 1, BER 1.2e-4 both ways | `make test` (w32/cdr_wrap) |
+| Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 0.89 codes after 3 time constants, no tap at a limit in 41,666 updates, BER 2.0e-4 | `make test` (w32/drift) |
+| Alpha dither with every decision a tie (`MLSE_CFG.MARGIN` 0 after lock), w32 | Alpha read 2 to 10/256 around its centre of 6/256 over 4 decisions, 0 low-margin flags in 35,500 MLSE vectors | `make test` (w32/dither_tie) |
+| Loss of signal and return, w32 | Relock with cause loss of signal, locked again 8,831 cycles after the return, BER 1.2e-4 before and after | `make test` (w32/los_relock) |
 | MLSE blocks against a full-length Viterbi run, w32 | 2,998 blocks, 264 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 11, equal to the model | `make test` (w32/mlse_viterbi) |
 | Backpressure within the sink contract, w32 | 21 stall cycles, no drop | `make test` (w32/backpressure_in) |
 | Backpressure past the contract, w32 | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (w32/backpressure_out) |
@@ -266,13 +268,13 @@ add 12 mutant rows, list two of them as open and change documents only.
 | Lint, Verilator `-Wall` and slang, both lanes at widths 224 and 32 | Clean, two waivers on the receive lane and one on the transmit lane (the `dm_pkg` parameters it does not use), each with its reason | `make lint` |
 | Elaboration, both lanes at widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
-| Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on the tree with the own-loop changes | Worst slack +495 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
+| Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
-| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 90 rows in the `.ci/run` below: 78 killed, 10 proved equivalent by eqy, 2 waived. Among them 15 rows drawn over the transmit units (seed 2026, 8 on control lines): 12 killed, 3 proved equivalent. 12 rows over the units changed for the own loops (seeds 2612 and 2613) were added after that run and run alone with `dv/mutants/run.sh`: 9 killed, 1 proved equivalent, 2 open (m101, m103) | `make mutants` |
-| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 99.4 %, branch 99.0 %, every unit at or above 96 %, 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 40 cover points of the test plan hit | `make coverage` |
+| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 102 rows: 88 killed, 11 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Among them 15 rows drawn over the transmit units (seed 2026, 8 on control lines) and 12 over the units changed for the own loops (seeds 2612 and 2613) | `make mutants` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 99.4 %, branch 99.1 %, every unit at or above 96 %, 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 40 cover points of the test plan hit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, and seed 1 on the sequencer after the late-tap change, on the three adaptation runs and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
 | Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
 | Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,113,293 cells, 133,000.6 um2, worst slack +285 ps at the slow corner, synthesis 118 s at 2.7 GB and timing 143 s at 6.4 GB, run outside `.ci/run` on 7e35838 | `make synth-mlse` |
@@ -358,14 +360,14 @@ are given below.
 | Output stream | 100.0 % | 100.0 % |
 | Register file | 100.0 % | 100.0 % |
 | Clock recovery | 100.0 % | 100.0 % |
-| Adaptation | 98.1 % | 96.1 % |
-| Link sequencer | 96.6 % | 97.1 % |
+| Adaptation | 98.2 % | 96.8 % |
+| Link sequencer | 96.4 % | 97.1 % |
 | TI-ADC calibration | 100.0 % | 99.2 % |
 | Monitor | 100.0 % | 100.0 % |
 | RAM wrapper | 100.0 % | 100.0 % |
 | Lane top | 100.0 % | 100.0 % |
 | Transmit lane | 100.0 % | 100.0 % |
-| Total (669 line and 1,120 branch points, 45 excluded) | 99.4 % | 99.0 % |
+| Total (670 line and 1,123 branch points, 45 excluded) | 99.4 % | 99.1 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
@@ -548,12 +550,6 @@ GB.
   second set is committed while data flows, the receive design is reloaded
   for it, because the first set's design gave 2 bit errors in the 10,000
   cycles after the commit.
-- The transmit FFE and predistortion have no layout result at width 32
-  (about 36,000 cells each). One FFE run was ended by the machine running
-  out of memory at 9.7 GB in detailed routing, a second was stopped at 60 %
-  of its first routing pass to leave memory for CI, and the predistortion
-  run was stopped in its second routing pass with 10,988 violations left.
-  Each needs a machine to itself for over an hour.
 - The transmit register file keeps +156.6 ps of setup slack at the slow
   corner after layout, with `paddr` reaching `pslverr` through logic in
   1,211 ps. It meets the layout criteria, and its synthesis slack is +815 ps.
@@ -622,6 +618,10 @@ GB.
 - The detailed router peaked near 10 GB on the 35,115-cell MLSE stage and at
   12.0 GB on the 44,624-cell calibration sums, so two layouts of that size
   do not fit beside other jobs in 24 GB.
+- `make netlist-test` was not rerun on the release sources. A run on
+  78a8af7 was stopped after 70 minutes in the flow's synthesis step, which
+  took 13.8 minutes on an idle machine, to leave the cores to CI. Its row
+  above is from 8844cb0, before the own-loop changes.
 - The bit-exact netlist test (`make netlist-test`) compares only the lane
   ports, runs without timing, and has been run on `bitexact_p0` only. Cells
   are modelled from the flow's Liberty files by Yosys, and the register-file
@@ -652,11 +652,11 @@ GB.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI misses the half hour on two cores (59 minutes on release 1.0 before
-  the m064 proof, against 19 on eight cores of an idle machine). The two-core
-  time of this tree, with the transmit lane's tests, was not measured.
-  `make mutants` takes the largest share, since 17 of the 75 mutants need a
-  lane test and build the width-32 lane again, one mutant after another.
+- CI misses the half hour: 36 min 39 s on eight cores and 103 min 26 s on
+  two, each with other work beside it (19 and 59 minutes on release 1.0).
+  `make mutants` takes the largest share, since 24 of the 102 mutants build
+  the width-32 receive lane again and 12 the transmit lane, one after
+  another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)
   is proved equivalent by eqy for resets of any length, now that the
   engine's data pipeline is reset. Mutant m021 (reset value of the path bit

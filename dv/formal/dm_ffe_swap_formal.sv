@@ -71,6 +71,10 @@ module dm_ffe_swap_formal
   assign loops.adapt_enable = adapt_enable;
   assign loops.seq_preset  = seq_preset;
   assign loops.seq_shadow  = seq_shadow;
+  assign loops.seq_index = '0;
+  assign loops.seq_hold = 1'b0;
+  assign host.publish_index = '0;
+  assign host.preset_sel = '0;
 
   // ---------------------------------------------------------------------------
   // Tagged samples

@@ -13,6 +13,7 @@ module dm_cdr
           dm_decision_if.snk early_tap,
           dm_decision_if.snk late_tap,
           dm_target_if.unit  target,
+          dm_level_if.cdr    levels,
           dm_seq_if.unit     seq,
           dm_loop_csr_if.cdr loop_csr,
           dm_phase_if.cdr    phase
@@ -46,6 +47,9 @@ module dm_cdr
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [FREQ_W-1:0] freq_t;
   typedef logic signed [STEP_W-1:0] step_t;
+
+  logic unused_level;
+  assign unused_level = ^{levels.table_y, seq.rank};
 
   if (LANES < 3) begin : g_lanes_check
     $error("dm_cdr needs at least three positions per vector");

@@ -13,6 +13,8 @@ interface dm_coef_host_if;
   logic [COEF_W-1:0]    wr_data;
   logic                 commit;         // commit shadow to active
   logic                 publish;        // publish staging to preset
+  logic [PRESET_INDEX_W-1:0] publish_index; // preset the publish writes
+  logic [PRESET_INDEX_W-1:0] preset_sel;    // preset shown for readback
   logic                 owner_wr;       // ownership change
   coef_owner_e          owner_req;
 
@@ -25,7 +27,7 @@ interface dm_coef_host_if;
   coef_set_t            active;
   coef_set_t            shadow;
   coef_set_t            staging;
-  coef_set_t            preset;
+  coef_set_t            preset;         // the preset that preset_sel names
 
   modport regs(
       output wr_shadow,
@@ -34,6 +36,8 @@ interface dm_coef_host_if;
       output wr_data,
       output commit,
       output publish,
+      output publish_index,
+      output preset_sel,
       output owner_wr,
       output owner_req,
       input owner,
@@ -54,6 +58,8 @@ interface dm_coef_host_if;
       input wr_data,
       input commit,
       input publish,
+      input publish_index,
+      input preset_sel,
       input owner_wr,
       input owner_req,
       output owner,

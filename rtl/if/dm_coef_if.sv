@@ -16,6 +16,8 @@ interface dm_coef_if;
   // Link sequencer
   logic                 seq_preset;     // load the preset bank (cancels others)
   logic                 seq_shadow;     // commit the shadow bank
+  logic [PRESET_INDEX_W-1:0] seq_index; // preset to load, with seq_preset
+  logic                 seq_hold;       // sequencer holds the active bank
 
   // Bank events and state
   coef_owner_e          owner;
@@ -33,6 +35,8 @@ interface dm_coef_if;
       input adapt_enable,
       input seq_preset,
       input seq_shadow,
+      input seq_index,
+      input seq_hold,
       output owner,
       output commit_done,
       output commit_src,
@@ -59,6 +63,8 @@ interface dm_coef_if;
       output adapt_enable,
       output seq_preset,
       output seq_shadow,
+      output seq_index,
+      output seq_hold,
       input owner,
       input commit_done,
       input commit_src

@@ -11,5 +11,6 @@ interface dm_level_if;
 
   modport est(output table_y);
   modport mlse(input table_y);
+  modport cdr(input table_y);
 
 endinterface

@@ -26,6 +26,12 @@ interface dm_loop_csr_if;
   logic [COUNT_W-1:0]          seq_relocks;
   logic [COUNT_W-1:0]          seq_lock_time;
   logic                        seq_relock;     // pulse, a relock started
+  logic                        seq_hold;       // sequencer holds the active bank
+  logic [PRESET_INDEX_W-1:0]   seq_preset;     // preset in use
+  logic [PRESET_INDEX_W-1:0]   seq_last;       // preset that last locked
+  logic                        seq_last_valid;
+  logic [PRESETS-1:0][PRESET_INDEX_W-1:0] seq_order;  // search order, [0] first
+  logic [PRESETS-1:0][SEQ_SCORE_W-1:0]    seq_score;  // ranking scores
 
   modport regs(
       output cdr_cfg,
@@ -40,7 +46,13 @@ interface dm_loop_csr_if;
       input seq_bin,
       input seq_relocks,
       input seq_lock_time,
-      input seq_relock
+      input seq_relock,
+      input seq_hold,
+      input seq_preset,
+      input seq_last,
+      input seq_last_valid,
+      input seq_order,
+      input seq_score
   );
 
   modport cdr(
@@ -61,7 +73,13 @@ interface dm_loop_csr_if;
       output seq_bin,
       output seq_relocks,
       output seq_lock_time,
-      output seq_relock
+      output seq_relock,
+      output seq_hold,
+      output seq_preset,
+      output seq_last,
+      output seq_last_valid,
+      output seq_order,
+      output seq_score
   );
 
 endinterface

@@ -19,6 +19,7 @@ interface dm_seq_if;
   logic               mlse_en;      // MLSE on
   logic               path_mlse;    // path select request
   logic               freq_preset;  // pulse, load the frequency integrator
+  logic               rank;         // preset ranking, phase stepped, no updates
   logic [FREQ_W-1:0]  freq_bin;     // signed frequency integrator preset
   logic               scale_load;   // load L from scale_init
   logic [SCALE_W-1:0] scale_init;
@@ -37,6 +38,7 @@ interface dm_seq_if;
       output mlse_en,
       output path_mlse,
       output freq_preset,
+      output rank,
       output freq_bin,
       output scale_load,
       output scale_init
@@ -56,6 +58,7 @@ interface dm_seq_if;
       input mlse_en,
       input path_mlse,
       input freq_preset,
+      input rank,
       input freq_bin,
       input scale_load,
       input scale_init

@@ -97,6 +97,7 @@ package dm_pkg;
   localparam int CDR_GAIN_W       = 5;                  // gains are right shifts
   localparam int CDR_OFFSET_W     = 16;
   localparam int CDR_DET_LATENCY  = 6;                  // det(c) joins the sum at edge c + 6
+  localparam int CDR_DET_SHIFT    = 6;                  // y times level, back to y units
 
   typedef struct packed {
     logic                     freeze;
@@ -157,7 +158,8 @@ package dm_pkg;
     SEQ_PHASE_LOCK  = 3'd3,
     SEQ_TRAIN       = 3'd4,
     SEQ_MLSE_ENABLE = 3'd5,
-    SEQ_LOCKED      = 3'd6
+    SEQ_LOCKED      = 3'd6,
+    SEQ_RANK        = 3'd7
   } seq_state_e;
 
   typedef enum logic [2:0] {
@@ -182,6 +184,16 @@ package dm_pkg;
   localparam int SEQ_CDR_HOLD      = 64;   // cycles after the move with the detector at 0
   localparam int SEQ_TRACK_SHIFT   = 5;    // tracker gain, about 1/128 of the error per cycle
 
+  // Preset list and ranking
+  localparam int PRESETS          = 4;
+  localparam int PRESET_INDEX_W   = $clog2(PRESETS);
+  localparam int SEQ_RANK_COUNT_W = 3;
+  localparam int SEQ_RANK_LOG2_W  = 4;
+  localparam int SEQ_RANK_MIN     = 4;    // LOG2 floor
+  localparam int SEQ_RANK_MAX     = 10;   // LOG2 ceiling
+  localparam int SEQ_RANK_STEP_W  = 6;
+  localparam int SEQ_SCORE_W      = 16;   // saturating
+
   typedef struct packed {
     logic                      auto_en;
     logic                      mlse;
@@ -198,6 +210,11 @@ package dm_pkg;
     logic [SEQ_WINDOWS_W-1:0]  mlse_windows;
     logic [SEQ_WINDOWS_W-1:0]  phase_timeout;
     logic [SEQ_WINDOWS_W-1:0]  lol_count;
+    logic [SEQ_RANK_COUNT_W-1:0] rank_count;
+    logic [SEQ_RANK_LOG2_W-1:0]  rank_log2;
+    logic [SEQ_RANK_STEP_W-1:0]  rank_step;
+    logic [SEQ_THRESH_W-1:0]     early_thresh;
+    logic [SEQ_WINDOWS_W-1:0]    early_start;
   } seq_cfg_t;
 
   // ---------------------------------------------------------------------------

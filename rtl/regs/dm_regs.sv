@@ -530,6 +530,8 @@ module dm_regs
   assign cursor_write = select[REG_SHADOW_CURSOR] | select[REG_STAGING_CURSOR];
 
   assign coef_host.wr_shadow = write[REG_SHADOW_COEF] | write[REG_SHADOW_CURSOR];
+  assign coef_host.publish_index = '0;
+  assign coef_host.preset_sel = '0;
   assign coef_host.wr_staging = write[REG_STAGING_COEF] | write[REG_STAGING_CURSOR];
   assign coef_host.wr_index = cursor_write ? COEF_INDEX_CURSOR : COEF_INDEX_W'(index);
   assign coef_host.commit = commit;

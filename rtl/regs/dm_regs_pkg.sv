@@ -625,7 +625,12 @@ package dm_regs_pkg;
       train: 8'd16,
       mlse_windows: 8'd4,
       phase_timeout: 8'd16,
-      lol_count: 8'd4
+      lol_count: 8'd4,
+      rank_count: 3'd4,
+      rank_log2: 4'd7,
+      rank_step: 6'd32,
+      early_thresh: 16'd0,
+      early_start: 8'd1
   };
 
 endpackage

@@ -535,6 +535,9 @@ module dm_seq
   assign coef.adapt_enable = adapt_allow;
   assign coef.seq_preset = seq.acq_start;
   assign coef.seq_shadow = mlse_start && coef.owner == OWNER_HOST;
+  assign coef.seq_index = '0;
+  assign coef.seq_hold = 1'b0;
+  assign seq.rank = 1'b0;
 
   // Under host ownership the table waits until the committed shadow set
   // reaches the FFE output, and is built from the host's scale and alpha
@@ -568,5 +571,11 @@ module dm_seq
   assign loop_csr.seq_relocks = relocks_q;
   assign loop_csr.seq_lock_time = lock_time_q;
   assign loop_csr.seq_relock = relock_q;
+  assign loop_csr.seq_hold = 1'b0;
+  assign loop_csr.seq_preset = '0;
+  assign loop_csr.seq_last = '0;
+  assign loop_csr.seq_last_valid = 1'b0;
+  assign loop_csr.seq_order = '0;
+  assign loop_csr.seq_score = '0;
 
 endmodule

@@ -150,6 +150,7 @@ module dm_lane
       .early_tap(early_tap),
       .late_tap (late_tap),
       .target   (target),
+      .levels   (level),
       .seq      (seq),
       .loop_csr (loop_csr),
       .phase    (phase)

@@ -174,6 +174,10 @@ module tb_ffe;
     loops.adapt_enable <= d_adapt_enable;
     loops.seq_preset   <= d_seq_preset;
     loops.seq_shadow   <= d_seq_shadow;
+    loops.seq_index    <= '0;
+    loops.seq_hold     <= 1'b0;
+    host.publish_index <= '0;
+    host.preset_sel    <= '0;
     cycle              <= cycle + 1;
   end
 

@@ -2,6 +2,7 @@
 // dm_lane.f : synthesizable lane sources in compile order
 // =============================================================================
 rtl/pkg/dm_pkg.sv
+rtl/pkg/dm_preset_pkg.sv
 rtl/tical/dm_tical_pkg.sv
 rtl/monitor/dm_monitor_pkg.sv
 rtl/if/dm_sample_if.sv

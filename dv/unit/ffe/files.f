@@ -2,6 +2,7 @@
 -y rtl/common
 +libext+.sv
 rtl/pkg/dm_pkg.sv
+rtl/pkg/dm_preset_pkg.sv
 rtl/if/dm_sample_if.sv
 rtl/if/dm_ffe_if.sv
 rtl/if/dm_coef_host_if.sv

@@ -390,8 +390,9 @@ jittery      28.0 dB    0 in 1,280,320 bits         0 in 1,280,320 bits
 ===========  =========  ==========================  =============================
 
 At the SNR point of each profile from section 7, the same run over 62,500
-cycles (62,505 vectors, 4,000,320 bits) gives the bit error ratios below, with precoding
-off. The three runs of a profile use the same channel seed, so they draw the
+cycles gives the bit error ratios below, with precoding off. They are the
+scoreboard's ratios over the 4,000,384 decoded bits it compares with the
+transmitter, the count the README gives as well. The three runs of a profile use the same channel seed, so they draw the
 same noise sequence, scaled to the SNR of their own nominal levels. Each run
 designs the receive lane for its own nominal levels, so the level table
 follows the uncorrected DAC as well. The bit error ratio is reported and not

@@ -168,6 +168,30 @@ O3    One common alpha bound or bias fits one profile at most,    High      An `
                                                                             gaps
 ====  ==========================================================  ========  ==========================================================  ============================================================
 
+Second review of the own loops
+==============================
+
+The redesign that adds the preset list, the preset ranking with early fail
+and the clock recovery detector on the learned levels was reviewed on the
+same terms. Its findings are listed in the following table.
+
+====  ==========================================================  ========  ==========================================================  ============================================================
+ID    Failing case                                                Severity  Fix                                                         Coverage
+====  ==========================================================  ========  ==========================================================  ============================================================
+D1    Cold start on the long profile at 0 ppm. The phase does     High      The sequencer steps the phase code by a fixed amount at     ``make acq-model`` (0 ppm, small offsets and both ends of
+      not turn during a ranking window, so every preset is                  every update edge of a ranking slot, so each preset is      the range), ``acq_rank_fail`` (the first-ranked preset
+      scored at one random phase, a neighbouring preset ranks               scored over the whole UI. A bin of the search ends early    fails and a later one locks), ``acq_at_*`` at the worst
+      first and fails its whole search, and the lock needs the              once its window count passes ``SEQ_EARLY.THRESH``, and a    run of each profile, ``w32/slip_freq`` (a relock takes the
+      ranking plus 22,528 plus 43,552 cycles, above 60,000. A               relock tries the last preset that locked first              last locked preset first)
+      relock repeats it
+D2    A lane under host ownership relocks. The host commits its   Medium    The sequencer holds the active bank from the acquisition    ``w32/bank_hold`` (a host commit in every acquisition state
+      1+0.625D set during the preset search, the slicer cannot              start to MLSE enable under either ownership. A host         and in the cycle of a preset load, under both ownerships,
+      decide it, every remaining bin fails, and a host that                 commit in that window is refused with ``PSLVERR``,          with the response and the active bank checked)
+      commits once per search keeps the lane from locking                   ``STATUS.SEQ_BANK`` shows the window, and the host's set
+                                                                            reaches the active bank through the sequencer's commit at
+                                                                            MLSE enable
+====  ==========================================================  ========  ==========================================================  ============================================================
+
 Transmit lane
 =============
 

@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points presets mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -1133,6 +1133,15 @@ $(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
 
 snr-points: $(BUILD)/model/gen_snr_points
 	$< dv/tests/cases/snr_points.txt
+
+# Reset values of the FFE preset list, an MMSE family on a parametric
+# channel. gen_presets --check dv/tests/cases/snr_points.txt prints the
+# lock-test figures on the channel profiles. Outside CI.
+$(BUILD)/model/gen_presets: dv/model/gen_presets.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+presets: $(BUILD)/model/gen_presets
+	$< rtl/pkg/dm_preset_pkg.sv dv/model/dm_presets.h
 
 # Integer Viterbi on the lane's y and level table at each SNR point, with the
 # branch-metric clip and every SHIFT against the plain squared error. Outside

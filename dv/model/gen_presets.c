@@ -25,8 +25,11 @@
 #define PI               3.14159265358979323846
 #define SQRT2            1.41421356237309504880
 
-// -3 dB bandwidths in baud, widest first
-static const double bandwidth[PRESETS] = {0.43, 0.33, 0.26, 0.20};
+// -3 dB bandwidth of set i in baud, widest first
+#define WIDEST_BANDWIDTH 0.37
+#define BANDWIDTH_STEP   0.8
+
+static double bandwidth(int set) { return WIDEST_BANDWIDTH * pow(BANDWIDTH_STEP, set); }
 
 // -----------------------------------------------------------------------------
 // Parametric channel
@@ -131,7 +134,7 @@ static int write_package(const char *path, int coef[PRESETS][TAPS]) {
   fprintf(f, "  endfunction\n\n");
   fprintf(f, "  // Gaussian low-pass bandwidth in baud, widest first\n");
   for (int i = 0; i < PRESETS; i++) {
-    fprintf(f, "  localparam int TAPS_%d[TAPS] = '{  // %.2f baud\n", i, bandwidth[i]);
+    fprintf(f, "  localparam int TAPS_%d[TAPS] = '{  // %.3f baud\n", i, bandwidth(i));
     for (int row = 0; row < 2; row++) {
       fprintf(f, "     ");
       for (int k = row * 16; k < row * 16 + 16; k++)
@@ -181,10 +184,11 @@ static int write_header(const char *path, int coef[PRESETS][TAPS]) {
 
 // Fraction of positions the lock test calls unreliable, with the slicer on
 // derived thresholds at S = mean |y| / 2 of the run
-static double unreliable_fraction(const int16_t *y, long count) {
+static double unreliable_fraction(const int16_t *y, long count, int *level_scale) {
   double magnitude = 0.0;
   for (long n = 0; n < count; n++) magnitude += abs(y[n]);
   int scale = (int)floor(magnitude / count / 2.0 + 0.5);
+  *level_scale = scale;
   int bound = scale - ((3 * scale) >> 3);
 
   int low, middle, high;
@@ -231,14 +235,14 @@ static int check(const char *snr_path, int coef[PRESETS][TAPS]) {
   int16_t *y     = malloc(sizeof(int16_t) * (size_t)count);
   if (!x || !y) return -1;
 
-  printf("Unreliable early-tap positions, best phase code and mean over 128 codes\n");
+  printf("Unreliable early-tap positions at the best pi code (with its S) and mean over all codes\n");
   printf("%-8s %6s", "profile", "SNR");
-  for (int i = 0; i < PRESETS; i++) printf("   best %d  code   mean %d", i, i);
+  for (int i = 0; i < PRESETS; i++) printf("  best %d  code    S  mean %d", i, i);
   printf("\n");
 
   for (int profile = 0; profile < CHECK_PROFILES; profile++) {
     double best[PRESETS], mean[PRESETS];
-    int    best_code[PRESETS];
+    int    best_code[PRESETS], best_scale[PRESETS];
     for (int i = 0; i < PRESETS; i++) {
       best[i] = 2.0;
       mean[i] = 0.0;
@@ -259,17 +263,20 @@ static int check(const char *snr_path, int coef[PRESETS][TAPS]) {
           for (int k = 0; k < TAPS; k++) sum += coef[i][k] * x[at + CURSOR - k];
           y[n] = (int16_t)dm_bt_ffe_round(sum);
         }
-        double fraction = unreliable_fraction(y, count);
+        int    scale;
+        double fraction = unreliable_fraction(y, count, &scale);
         mean[i] += fraction / DM_CHAN_PI_STEPS;
         if (fraction < best[i]) {
-          best[i]      = fraction;
-          best_code[i] = code;
+          best[i]       = fraction;
+          best_code[i]  = code;
+          best_scale[i] = scale;
         }
       }
     }
 
     printf("%-8s %6.2f", dm_chan_profile_name(profile), snr_db[profile]);
-    for (int i = 0; i < PRESETS; i++) printf("  %6.1f %%  %4d  %6.1f %%", 100.0 * best[i], best_code[i], 100.0 * mean[i]);
+    for (int i = 0; i < PRESETS; i++)
+      printf("  %4.1f %%  %4d  %3d  %4.1f %%", 100.0 * best[i], best_code[i], best_scale[i], 100.0 * mean[i]);
     printf("\n");
   }
   free(x);
@@ -283,8 +290,8 @@ static int check(const char *snr_path, int coef[PRESETS][TAPS]) {
 int main(int argc, char **argv) {
   int coef[PRESETS][TAPS];
   for (int i = 0; i < PRESETS; i++) {
-    if (design_set(bandwidth[i], coef[i])) {
-      fprintf(stderr, "gen_presets: design failed at %.2f baud\n", bandwidth[i]);
+    if (design_set(bandwidth(i), coef[i])) {
+      fprintf(stderr, "gen_presets: design failed at %.3f baud\n", bandwidth(i));
       return 1;
     }
   }
@@ -301,7 +308,7 @@ int main(int argc, char **argv) {
     return 1;
   }
   for (int i = 0; i < PRESETS; i++) {
-    printf("preset %d  %.2f baud ", i, bandwidth[i]);
+    printf("preset %d  %.3f baud ", i, bandwidth(i));
     for (int k = 0; k < 16; k++) printf(" %d", coef[i][k]);
     printf("\n");
   }

@@ -16,23 +16,23 @@ package dm_preset_pkg;
   endfunction
 
   // Gaussian low-pass bandwidth in baud, widest first
-  localparam int TAPS_0[TAPS] = '{  // 0.43 baud
-         0,    0,    0,    0,    0,    0,    0,   -7,  128,   -7,    0,    0,    0,    0,    0,    0,
+  localparam int TAPS_0[TAPS] = '{  // 0.370 baud
+         0,    0,    0,    0,    0,    0,    1,  -13,  138,  -13,    1,    0,    0,    0,    0,    0,
          0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0
   };
 
-  localparam int TAPS_1[TAPS] = '{  // 0.33 baud
-         0,    0,    0,    0,    0,    0,    3,  -20,  150,  -20,    3,    0,    0,    0,    0,    0,
+  localparam int TAPS_1[TAPS] = '{  // 0.296 baud
+         0,    0,    0,    0,    0,   -1,    5,  -29,  165,  -29,    5,   -1,    0,    0,    0,    0,
          0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0
   };
 
-  localparam int TAPS_2[TAPS] = '{  // 0.26 baud
-         0,    0,    0,    0,    0,   -2,   10,  -45,  190,  -45,   10,   -2,    0,    0,    0,    0,
+  localparam int TAPS_2[TAPS] = '{  // 0.237 baud
+         0,    0,    0,    0,    1,   -3,   15,  -61,  216,  -61,   15,   -3,    1,    0,    0,    0,
          0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0
   };
 
-  localparam int TAPS_3[TAPS] = '{  // 0.20 baud
-         0,    0,   -1,    1,   -1,   -4,   27, -102,  285, -102,   27,   -4,   -1,    1,   -1,    0,
+  localparam int TAPS_3[TAPS] = '{  // 0.189 baud
+         0,    1,   -1,    3,   -3,   -1,   28, -116,  313, -116,   28,   -1,   -3,    3,   -1,    1,
          0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0,    0
   };
 

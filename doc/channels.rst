@@ -205,6 +205,90 @@ long     62    -1    3     -8    27    -85   256   -103  28    -7    2
 jittery  107   0     0     0     3     -30   256   -37   5     -1    0
 =======  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
+6.1 Preset Family
+~~~~~~~~~~~~~~~~~
+
+The four FFE presets of the lane reset to a family of fixed equalizers that
+covers the bandwidth range of the profiles, so the sequencer can open the eye
+of an unknown channel from a cold start. ``dv/model/gen_presets.c`` designs
+the family and writes ``rtl/pkg/dm_preset_pkg.sv`` and
+``dv/model/dm_presets.h`` (``make presets``). Neither file may be edited by
+hand.
+
+Each set is the MMSE equalizer for a one-UI NRZ pulse through a Gaussian
+low-pass filter, sampled at the pulse peak, without a pole, level compression
+or jitter. The design uses the target ``1 + 0D``, 32 taps at cursor 8 in the
+tap convention above, 36 LSB per level, and a noise loading of white noise at
+an SNR of 19 dB (as defined in section 3) plus the quantizer noise of 1/12
+LSB\ :sup:`2`. The taps are scaled so that the level scale of
+``y = round(sum c x / 64)`` is 64 on that channel, and are then rounded to 10
+bits. Set ``i`` has a -3 dB bandwidth of ``0.37 x 0.8^i`` baud, so index 0 is
+the widest.
+
+The narrowest set lies near the -3 dB bandwidth of the long profile with its
+pole (0.20 baud). The widest lies below that of the short profile (0.43 baud),
+because a set at 0.37 baud opens the short profile about as well at the best
+phase (3.6 % against 3.0 % of unreliable positions, measured as below) and
+keeps it open over a wider phase range (a mean of 29.9 % against 32.5 % over
+all pi codes), which the ranking rewards. The sets are listed below. They are
+symmetric about the cursor because the Gaussian pulse is.
+
+======  =========  ======  ====  ========  =========  ============
+Preset  Bandwidth  Cursor  c8    c7, c9    c6, c10    Nonzero taps
+======  =========  ======  ====  ========  =========  ============
+0       0.370      8       138   -13       1          c6 to c10
+1       0.296      8       165   -29       5          c5 to c11
+2       0.237      8       216   -61       15         c4 to c12
+3       0.189      8       313   -116      28         c1 to c15
+======  =========  ======  ====  ========  =========  ============
+
+The check mode of the generator counts the early-tap positions that the lock
+test of the interface datasheet (Link sequencer) would call unreliable with
+each set. Every profile runs at its SNR point of section 7 with its own seed,
+jitter and ADC gain, at each of the 128 pi codes for 256 vectors of 224
+samples, the first two of which fill the taps. The output ``y`` is formed from
+the 8-bit samples as the lane forms it. The slicer uses derived thresholds at
+the scale ``S = mean |y| / 2`` of the run and a margin of 25 (the reset
+``SLICER_CFG.MARGIN``), and a position counts when its flag is 0 or ``y`` lies
+outside ``t +/- B``. The scale tracker and the window timing of the sequencer
+are not modelled. The figures were measured with the commands below.
+
+.. code-block:: text
+
+   make build/model/gen_presets
+   build/model/gen_presets --check dv/tests/cases/snr_points.txt
+
+The fractions at the best pi code of each set are listed below, with the
+level scale ``S`` at that code in parentheses.
+
+========  ========  =============  =============  =============  =============
+Profile   SNR       Preset 0       Preset 1       Preset 2       Preset 3
+========  ========  =============  =============  =============  =============
+short     19.21 dB  3.6 % (67)     17.0 % (77)    37.2 % (101)   26.4 % (145)
+long      23.91 dB  54.5 % (42)    47.4 % (47)    23.9 % (56)    12.6 % (75)
+jittery   20.94 dB  5.7 % (58)     4.9 % (68)     27.7 % (85)    39.7 % (124)
+========  ========  =============  =============  =============  =============
+
+Preset 0 fits the short profile, preset 1 the jittery profile and preset 3
+the long profile, each below the 15 % of the reset ``SEQ_LOCK.THRESH``.
+Preset 2 is the best set on none of the three.
+
+The means over all 128 pi codes are listed below. They stand for the
+ranking, in which the phase turns through the UI while the counts are
+summed.
+
+========  ========  ========  ========  ========
+Profile   Preset 0  Preset 1  Preset 2  Preset 3
+========  ========  ========  ========  ========
+short     29.9 %    31.5 %    40.1 %    38.8 %
+long      58.6 %    55.0 %    45.0 %    34.2 %
+jittery   37.9 %    31.9 %    37.0 %    41.9 %
+========  ========  ========  ========  ========
+
+The mean ranks the best set of the previous table first on every profile.
+The margin is smallest on the short profile, 1.6 percentage points between
+presets 0 and 1, and preset 1 gives 17.0 % there at its best code.
+
 7. Double-Precision Receiver
 ----------------------------
 

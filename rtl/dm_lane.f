@@ -42,6 +42,7 @@ rtl/adapt/dm_adapt_target.sv
 rtl/adapt/dm_adapt_taps.sv
 rtl/adapt/dm_adapt.sv
 rtl/seq/dm_seq_lock.sv
+rtl/seq/dm_seq_rank.sv
 rtl/seq/dm_seq.sv
 rtl/mlse/dm_mlse_bm.sv
 rtl/mlse/dm_mlse_acs.sv

@@ -23,6 +23,7 @@ module dm_seq
   localparam int WINDOWS_MAX = (1 << SEQ_WINDOWS_W) - 1;
   localparam logic [SEQ_TIMER_W-1:0] FILL_LAST = SEQ_TIMER_W'(SEQ_MLSE_FILL - 1);
   localparam int PRESET_W = FREQ_W + SEQ_BINS_W;
+  localparam int UNRELIABLE_W = $clog2(SEQ_LOCK_POSITIONS + 1);
   localparam int FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
 
   seq_cfg_t cfg;
@@ -42,7 +43,8 @@ module dm_seq
       loop_csr.adapt_cfg.mu_target,
       loop_csr.adapt_cfg.commit_log2,
       coef.commit_done,
-      coef.commit_src
+      coef.commit_src,
+      cfg.rank_step
   };
 
   // ---------------------------------------------------------------------------
@@ -63,34 +65,38 @@ module dm_seq
   // ---------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------
-  seq_state_e                        state_q;
-  seq_state_e                        state_d;
-  relock_cause_e                     cause_q;
-  logic          [  SEQ_TIMER_W-1:0] timer_q;
-  logic                              restart_q;
-  logic                              moved_q;
-  logic                              moved_d;
-  logic                              mlse_route_q;
-  logic                              mlse_route_d;
-  logic                              tap_late_q;
-  logic          [   SEQ_BINS_W-1:0] bin_q;
-  logic          [SEQ_WINDOWS_W-1:0] windows_q;
-  logic          [SEQ_WINDOWS_W-1:0] run_q;
-  logic          [      COUNT_W-1:0] relocks_q;
-  logic          [      COUNT_W-1:0] relocks_up_q;
-  logic          [      COUNT_W-1:0] acquire_cycles_q;
-  logic          [      COUNT_W-1:0] lock_time_q;
-  logic                              relock_q;
+  seq_state_e                         state_q;
+  seq_state_e                         state_d;
+  relock_cause_e                      cause_q;
+  logic          [   SEQ_TIMER_W-1:0] timer_q;
+  logic                               restart_q;
+  logic                               moved_q;
+  logic                               moved_d;
+  logic                               mlse_route_q;
+  logic                               mlse_route_d;
+  logic                               tap_late_q;
+  logic          [    SEQ_BINS_W-1:0] bin_q;
+  logic          [PRESET_INDEX_W-1:0] position_q;
+  logic          [ SEQ_WINDOWS_W-1:0] windows_q;
+  logic          [ SEQ_WINDOWS_W-1:0] run_q;
+  logic          [       COUNT_W-1:0] relocks_q;
+  logic          [       COUNT_W-1:0] relocks_up_q;
+  logic          [       COUNT_W-1:0] acquire_cycles_q;
+  logic          [       COUNT_W-1:0] lock_time_q;
+  logic                               relock_q;
+  logic                               hold_q;
 
   // ---------------------------------------------------------------------------
   // Lock test
   // ---------------------------------------------------------------------------
-  logic                              tap_late;
-  logic                              restart;
-  logic                              window_end;
-  logic                              window_good;
-  logic              [  SCALE_W-1:0] lock_scale;
-  logic              [  ALPHA_W-1:0] lock_alpha;
+  logic                               tap_late;
+  logic                               restart;
+  logic                               window_end;
+  logic                               window_good;
+  logic          [  UNRELIABLE_W-1:0] unreliable;
+  logic          [    SEQ_THRESH_W:0] running;
+  logic          [       SCALE_W-1:0] lock_scale;
+  logic          [       ALPHA_W-1:0] lock_alpha;
 
   assign window_end = (timer_q & win_mask) == win_mask;
 
@@ -117,6 +123,8 @@ module dm_seq
       .drift     (cfg.drift),
       .scale     (lock_scale),
       .alpha     (lock_alpha),
+      .count     (unreliable),
+      .running   (running),
       .good      (window_good)
   );
 
@@ -153,6 +161,34 @@ module dm_seq
   assign lol_done = run_next >= (SEQ_WINDOWS_W + 1)'(at_least_one(cfg.lol_count));
   assign last_bin = (SEQ_BINS_W + 1)'(bin_q) + 1'b1 >= (SEQ_BINS_W + 1)'(bin_total);
 
+  // Preset ranking
+  logic [SEQ_RANK_COUNT_W-1:0]                     rank_count;
+  logic                                            ranking;
+  logic                                            ranking_used;
+  logic                                            rank_done;
+  logic                                            rank_entry;
+  logic                                            rank_exit;
+  logic                                            rank_load;
+  logic [  PRESET_INDEX_W-1:0]                     rank_index;
+  logic [         PRESETS-1:0][PRESET_INDEX_W-1:0] order;
+  logic [         PRESETS-1:0][   SEQ_SCORE_W-1:0] score;
+
+  assign ranking      = state_q == SEQ_RANK;
+  assign ranking_used = rank_count >= SEQ_RANK_COUNT_W'(2);
+
+  // Search positions in the order
+  logic last_preset;
+
+  assign last_preset = (SEQ_RANK_COUNT_W'(position_q) + 1'b1) >= rank_count;
+
+  // Early fail
+  logic early_armed;
+  logic early;
+
+  assign early_armed = state_q == SEQ_FREQ_SEARCH && cfg.early_thresh != '0 &&
+                       windows_q >= cfg.early_start;
+  assign early = early_armed && running > (SEQ_THRESH_W + 1)'(cfg.early_thresh);
+
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
@@ -161,6 +197,7 @@ module dm_seq
     logic          relock;
     relock_cause_e cause;
     logic          next_bin;
+    logic          next_preset;
     logic          move;
     logic          restart;
   } outcome_t;
@@ -169,22 +206,25 @@ module dm_seq
   logic          relock;
   relock_cause_e relock_cause;
   logic          next_bin;
+  logic          next_preset;
   logic          move;
   outcome_t      on_good;
   outcome_t      on_bad;
+  outcome_t      on_early;
   outcome_t      taken;
 
   assign run = rst_n && cfg.auto_en && csr.lane_en;
 
   // A relock re-enters wait for signal and restarts the timer even from
   // wait for signal itself
-  function automatic outcome_t outcome(input logic bad);
+  function automatic outcome_t outcome(input logic bad, input logic fail);
     outcome_t next;
-    next.state    = state_q;
-    next.relock   = 1'b0;
-    next.cause    = CAUSE_NONE;
-    next.next_bin = 1'b0;
-    next.move     = 1'b0;
+    next.state       = state_q;
+    next.relock      = 1'b0;
+    next.cause       = CAUSE_NONE;
+    next.next_bin    = 1'b0;
+    next.next_preset = 1'b0;
+    next.move        = 1'b0;
 
     if (!run) begin
       next.state = SEQ_DISABLED;
@@ -200,19 +240,28 @@ module dm_seq
       case (state_q)
         SEQ_WAIT_SIGNAL: begin
           if (!csr.los) begin
+            next.state = ranking_used ? SEQ_RANK : SEQ_FREQ_SEARCH;
+          end
+        end
+
+        SEQ_RANK: begin
+          if (rank_done) begin
             next.state = SEQ_FREQ_SEARCH;
           end
         end
 
+        // An early fail ends the bin as a bad last window would
         SEQ_FREQ_SEARCH: begin
-          if (window_end && dwell_done) begin
-            if (!bad) begin
+          if (fail || (window_end && dwell_done)) begin
+            if (!bad && !fail) begin
               next.state = SEQ_PHASE_LOCK;
-            end else if (last_bin) begin
+            end else if (!last_bin) begin
+              next.next_bin = 1'b1;
+            end else if (!last_preset) begin
+              next.next_preset = 1'b1;
+            end else begin
               next.relock = 1'b1;
               next.cause  = CAUSE_SEARCH;
-            end else begin
-              next.next_bin = 1'b1;
             end
           end
         end
@@ -271,22 +320,26 @@ module dm_seq
     if (next.relock) begin
       next.state = SEQ_WAIT_SIGNAL;
     end
-    next.restart = next.relock || (next.state != state_q) || next.next_bin || next.move;
+    next.restart = next.relock || (next.state != state_q) || next.next_bin ||
+                   next.next_preset || next.move;
     return next;
   endfunction
 
-  // The window result comes late from the drift compare, so both outcomes
-  // are formed first and the result only selects one of them
+  // The window result comes late from the drift compare, and the early fail
+  // from the running count, so every outcome is formed first and the results
+  // only select one of them
   always_comb begin
-    on_good = outcome(1'b0);
-    on_bad  = outcome(1'b1);
-    taken   = window_bad ? on_bad : on_good;
+    on_good  = outcome(1'b0, 1'b0);
+    on_bad   = outcome(1'b1, 1'b0);
+    on_early = outcome(1'b1, 1'b1);
+    taken    = early ? on_early : window_bad ? on_bad : on_good;
   end
 
   assign state_d      = taken.state;
   assign relock       = taken.relock;
   assign relock_cause = taken.cause;
   assign next_bin     = taken.next_bin;
+  assign next_preset  = taken.next_preset;
   assign move         = taken.move;
   assign restart      = taken.restart;
 
@@ -318,8 +371,10 @@ module dm_seq
       mlse_route_q <= 1'b0;
       tap_late_q   <= 1'b0;
       bin_q        <= '0;
+      position_q   <= '0;
       windows_q    <= '0;
       run_q        <= '0;
+      hold_q       <= 1'b0;
     end else begin
       state_q   <= state_d;
       restart_q <= restart;
@@ -343,13 +398,20 @@ module dm_seq
         end
       end
 
-      moved_q      <= moved_d;
+      moved_q <= moved_d;
       mlse_route_q <= mlse_route_d;
       tap_late_q   <= (state_d == SEQ_MLSE_ENABLE && moved_d) ||
                       (state_d == SEQ_LOCKED && mlse_route_d);
 
+      hold_q <= state_d inside {SEQ_WAIT_SIGNAL, SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK,
+                                SEQ_TRAIN};
+
       if (state_d == SEQ_FREQ_SEARCH && state_q != SEQ_FREQ_SEARCH) begin
-        bin_q <= '0;
+        bin_q      <= '0;
+        position_q <= '0;
+      end else if (next_preset) begin
+        bin_q      <= '0;
+        position_q <= position_q + 1'b1;
       end else if (next_bin) begin
         bin_q <= bin_q + 1'b1;
       end
@@ -464,7 +526,7 @@ module dm_seq
   assign track_step = (track_error + TRACK_ERR_W'(1 << (SEQ_TRACK_SHIFT - 1))) >>> SEQ_TRACK_SHIFT;
   assign track_next = TRACK_NEXT_W'(track_acc_q) + TRACK_NEXT_W'(track_step);
 
-  assign tracking = rst_n && cfg.track && state_q inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK};
+  assign tracking = rst_n && cfg.track && state_q inside {SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -491,6 +553,76 @@ module dm_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Preset list
+  // ---------------------------------------------------------------------------
+  logic                      wait_load;
+  logic                      search_load;
+  logic                      preset_load;
+  logic [PRESET_INDEX_W-1:0] preset_index;
+  logic [PRESET_INDEX_W-1:0] preset_q;
+  logic [PRESET_INDEX_W-1:0] last_q;
+  logic                      last_valid_q;
+
+  // Ranking entry and exit do not depend on the window result, so they are
+  // taken from the good outcome, which is off the late path
+  assign rank_entry = state_q == SEQ_WAIT_SIGNAL && on_good.state == SEQ_RANK;
+  assign rank_exit  = state_q == SEQ_RANK && on_good.state == SEQ_FREQ_SEARCH;
+
+  dm_seq_rank u_rank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ranking      (ranking),
+      .clear        (rank_entry),
+      .form         (rank_exit),
+      .timer        (timer_q),
+      .count_setting(cfg.rank_count),
+      .log2_setting (cfg.rank_log2),
+      .count        (unreliable),
+      .last_valid   (last_valid_q),
+      .last         (last_q),
+      .used         (rank_count),
+      .done         (rank_done),
+      .load         (rank_load),
+      .load_index   (rank_index),
+      .score        (score),
+      .order        (order)
+  );
+
+  // Loads
+  assign wait_load   = seq.acq_start;
+  assign search_load = restart_q && state_q == SEQ_FREQ_SEARCH && bin_q == '0;
+  assign preset_load = wait_load || rank_load || search_load;
+
+  always_comb begin
+    if (rank_load) begin
+      preset_index = rank_index;
+    end else if (search_load) begin
+      preset_index = order[position_q];
+    end else if (last_valid_q) begin
+      preset_index = last_q;
+    end else begin
+      preset_index = '0;
+    end
+  end
+
+  // Preset in use and last locked
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preset_q     <= '0;
+      last_q       <= '0;
+      last_valid_q <= 1'b0;
+    end else begin
+      if (preset_load) begin
+        preset_q <= preset_index;
+      end
+      if (lock_entry) begin
+        last_q       <= preset_q;
+        last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Controls
   // ---------------------------------------------------------------------------
   logic mlse_on;
@@ -500,7 +632,7 @@ module dm_seq
   assign mlse_on = state_q == SEQ_MLSE_ENABLE || (state_q == SEQ_LOCKED && mlse_route_q);
   // The late-tap select fans out to every position of the clock recovery tap
   // mux, so it leaves a flop loaded from the next state rather than a decode.
-  assign tap_late    = tap_late_q;
+  assign tap_late = tap_late_q;
   assign mlse_start = restart_q && state_q == SEQ_MLSE_ENABLE && !moved_q;
   assign adapt_allow = state_q inside {SEQ_DISABLED, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED};
 
@@ -532,12 +664,13 @@ module dm_seq
   assign seq.scale_init = tracking ? track_acc_q[TARGET_SCALE_W-1-:SCALE_W] :
                                      loop_csr.adapt_cfg.init_scale;
 
+  assign seq.rank = state_q == SEQ_RANK;
+
   assign coef.adapt_enable = adapt_allow;
-  assign coef.seq_preset = seq.acq_start;
+  assign coef.seq_preset = preset_load;
+  assign coef.seq_index = preset_index;
   assign coef.seq_shadow = mlse_start && coef.owner == OWNER_HOST;
-  assign coef.seq_index = '0;
-  assign coef.seq_hold = 1'b0;
-  assign seq.rank = 1'b0;
+  assign coef.seq_hold = hold_q;
 
   // Under host ownership the table waits until the committed shadow set
   // reaches the FFE output, and is built from the host's scale and alpha
@@ -556,8 +689,7 @@ module dm_seq
     end
   end
 
-  assign host_init = state_q == SEQ_MLSE_ENABLE && !moved_q &&
-                     timer_q == SET_AT_FFE && host_set_q;
+  assign host_init = state_q == SEQ_MLSE_ENABLE && !moved_q && timer_q == SET_AT_FFE && host_set_q;
 
   assign level.seq_init = (mlse_start && coef.owner != OWNER_HOST) || host_init;
   assign level.seq_scale = target.scale;
@@ -571,11 +703,11 @@ module dm_seq
   assign loop_csr.seq_relocks = relocks_q;
   assign loop_csr.seq_lock_time = lock_time_q;
   assign loop_csr.seq_relock = relock_q;
-  assign loop_csr.seq_hold = 1'b0;
-  assign loop_csr.seq_preset = '0;
-  assign loop_csr.seq_last = '0;
-  assign loop_csr.seq_last_valid = 1'b0;
-  assign loop_csr.seq_order = '0;
-  assign loop_csr.seq_score = '0;
+  assign loop_csr.seq_hold = hold_q;
+  assign loop_csr.seq_preset = preset_q;
+  assign loop_csr.seq_last = last_q;
+  assign loop_csr.seq_last_valid = last_valid_q;
+  assign loop_csr.seq_order = order;
+  assign loop_csr.seq_score = score;
 
 endmodule

@@ -7,20 +7,22 @@ module dm_seq_lock
 #(
     parameter int LANES = LANE_WIDTH_DEFAULT
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-           dm_decision_if.snk                    early_tap,
-           dm_decision_if.snk                    late_tap,
-    input  logic                                 tap_late,
-    input  logic                                 clear,
-    input  logic                                 window_end,
-    input  logic              [SEQ_THRESH_W-1:0] thresh,
-    input  logic                                 prop_valid,
-    input  logic              [  CDR_PROP_W-1:0] prop,
-    input  logic              [ SEQ_DRIFT_W-1:0] drift,
-    input  logic              [     SCALE_W-1:0] scale,
-    input  logic              [     ALPHA_W-1:0] alpha,
-    output logic                                 good
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+           dm_decision_if.snk                                      early_tap,
+           dm_decision_if.snk                                      late_tap,
+    input  logic                                                   tap_late,
+    input  logic                                                   clear,
+    input  logic                                                   window_end,
+    input  logic              [                  SEQ_THRESH_W-1:0] thresh,
+    input  logic                                                   prop_valid,
+    input  logic              [                    CDR_PROP_W-1:0] prop,
+    input  logic              [                   SEQ_DRIFT_W-1:0] drift,
+    input  logic              [                       SCALE_W-1:0] scale,
+    input  logic              [                       ALPHA_W-1:0] alpha,
+    output logic              [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0] count,
+    output logic              [                    SEQ_THRESH_W:0] running,
+    output logic                                                   good
 );
 
   localparam int UNRELIABLE_W = $clog2(SEQ_LOCK_POSITIONS + 1);
@@ -63,12 +65,12 @@ module dm_seq_lock
   // The scale and alpha are registered, and so are the bounds t +- that
   // limit, which keeps the multiply between flops. The bounds follow the
   // inputs two cycles late.
-  logic        [    SCALE_W-1:0] scale_q;
-  logic        [    ALPHA_W-1:0] alpha_q;
-  logic        [  PRODUCT_W-1:0] product;
-  logic        [    SCALE_W-1:0] limit;
-  logic signed [    BOUND_W-1:0] lower_q [LEVEL_PAIRS];
-  logic signed [    BOUND_W-1:0] upper_q [LEVEL_PAIRS];
+  logic        [  SCALE_W-1:0] scale_q;
+  logic        [  ALPHA_W-1:0] alpha_q;
+  logic        [PRODUCT_W-1:0] product;
+  logic        [  SCALE_W-1:0] limit;
+  logic signed [  BOUND_W-1:0] lower_q [LEVEL_PAIRS];
+  logic signed [  BOUND_W-1:0] upper_q [LEVEL_PAIRS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,8 +92,11 @@ module dm_seq_lock
     logic signed [PAIR_SUM_W-1:0] pair_sum;
     logic signed [   BOUND_W-1:0] target_level;
 
-    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(PAIR_SUM_W'(scale_q)) * PAIR_SUM_W'(256) +
-                      PAIR_SUM_W'(PREVIOUS) * $signed(PAIR_SUM_W'(product)) + PAIR_SUM_W'(128);
+    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(
+        PAIR_SUM_W'(scale_q)
+    ) * PAIR_SUM_W'(256) + PAIR_SUM_W'(PREVIOUS) * $signed(
+        PAIR_SUM_W'(product)
+    ) + PAIR_SUM_W'(128);
     assign target_level = BOUND_W'(pair_sum >>> 8);
 
     always_ff @(posedge clk) begin
@@ -108,16 +113,16 @@ module dm_seq_lock
   // ---------------------------------------------------------------------------
   // Unreliable positions of the selected tap
   // ---------------------------------------------------------------------------
-  logic                                    tap_valid;
-  logic [SEQ_LOCK_POSITIONS-1:0]             tap_rel;
-  logic [SEQ_LOCK_POSITIONS-1:0][  Y_W-1:0]  tap_y;
-  logic [SEQ_LOCK_POSITIONS-1:0][SYM_W-1:0]  tap_sym;
-  logic [               SYM_W-1:0]           tap_last;
-  logic [               SYM_W-1:0]           carry_q;
-  logic [SEQ_LOCK_POSITIONS-1:0]             far;
-  logic [SEQ_LOCK_POSITIONS-1:0]             flags_q;
-  logic [      UNRELIABLE_W-1:0]             unreliable;
-  logic [      UNRELIABLE_W-1:0]             count_q;
+  logic                                     tap_valid;
+  logic [SEQ_LOCK_POSITIONS-1:0]            tap_rel;
+  logic [SEQ_LOCK_POSITIONS-1:0][  Y_W-1:0] tap_y;
+  logic [SEQ_LOCK_POSITIONS-1:0][SYM_W-1:0] tap_sym;
+  logic [             SYM_W-1:0]            tap_last;
+  logic [             SYM_W-1:0]            carry_q;
+  logic [SEQ_LOCK_POSITIONS-1:0]            far;
+  logic [SEQ_LOCK_POSITIONS-1:0]            flags_q;
+  logic [      UNRELIABLE_W-1:0]            unreliable;
+  logic [      UNRELIABLE_W-1:0]            count_q;
 
   assign tap_valid = tap_late ? late_tap.valid : early_tap.valid;
   assign tap_rel   = tap_late ? late_tap.rel[SEQ_LOCK_POSITIONS-1:0] :
@@ -126,14 +131,14 @@ module dm_seq_lock
                                 early_tap.y[SEQ_LOCK_POSITIONS-1:0];
   assign tap_sym   = tap_late ? late_tap.sym[SEQ_LOCK_POSITIONS-1:0] :
                                 early_tap.sym[SEQ_LOCK_POSITIONS-1:0];
-  assign tap_last  = tap_late ? late_tap.sym[LANES-1] : early_tap.sym[LANES-1];
+  assign tap_last = tap_late ? late_tap.sym[LANES-1] : early_tap.sym[LANES-1];
 
   always_comb begin
     for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
-      logic        [SYM_W-1:0]   previous;
+      logic        [  SYM_W-1:0] previous;
       logic        [2*SYM_W-1:0] pair;
       logic signed [BOUND_W-1:0] y_wide;
-      previous = (p == 0) ? carry_q : tap_sym[(p == 0) ? 0 : p-1];
+      previous = (p == 0) ? carry_q : tap_sym[(p==0)?0 : p-1];
       pair     = {tap_sym[p], previous};
       y_wide   = BOUND_W'($signed(tap_y[p]));
       far[p]   = (y_wide < lower_q[pair]) || (y_wide > upper_q[pair]);
@@ -184,6 +189,8 @@ module dm_seq_lock
   assign total_wide = {1'b0, sum_q} + (SUM_W + 1)'(count_q);
   assign total      = total_wide[SUM_W] ? SUM_MAX : total_wide[SUM_W-1:0];
   assign count_good = total <= SUM_W'(thresh);
+  assign count      = count_q;
+  assign running    = total;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,18 +238,18 @@ module dm_seq_lock
     return next;
   endfunction
 
-  logic signed [DRIFT_SUM_W-1:0] drift_sum_q;
-  logic                          drift_clear_q;
-  logic signed [DRIFT_SUM_W-1:0] drift_sum;
-  logic signed [DRIFT_SUM_W-1:0] drift_total;
-  logic signed [DRIFT_SUM_W-1:0] drift_limit;
-  logic signed [ CDR_PROP_W-1:0] prop_taken;
-  drift_bounds_t                 running_q;
-  drift_bounds_t                 empty_q;
-  drift_bounds_t                 drift_bounds;
-  logic                          below_high;
-  logic                          above_low;
-  logic                          drift_good;
+  logic signed   [DRIFT_SUM_W-1:0] drift_sum_q;
+  logic                            drift_clear_q;
+  logic signed   [DRIFT_SUM_W-1:0] drift_sum;
+  logic signed   [DRIFT_SUM_W-1:0] drift_total;
+  logic signed   [DRIFT_SUM_W-1:0] drift_limit;
+  logic signed   [ CDR_PROP_W-1:0] prop_taken;
+  drift_bounds_t                   running_q;
+  drift_bounds_t                   empty_q;
+  drift_bounds_t                   drift_bounds;
+  logic                            below_high;
+  logic                            above_low;
+  logic                            drift_good;
 
   // The clear comes late from the state logic, so it is registered alone and
   // applied after the flops of the sum and the bounds. Both forms of the

@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top dm_seq_progress_formal dm_pkg.sv dm_decision_if.sv dm_csr_if.sv dm_loop_csr_if.sv dm_target_if.sv dm_coef_if.sv dm_level_host_if.sv dm_phase_if.sv dm_seq_if.sv dm_seq_lock.sv dm_seq.sv dm_seq_progress_formal.sv
+read_slang -D SYNTHESIS --top dm_seq_progress_formal dm_pkg.sv dm_decision_if.sv dm_csr_if.sv dm_loop_csr_if.sv dm_target_if.sv dm_coef_if.sv dm_level_host_if.sv dm_phase_if.sv dm_seq_if.sv dm_seq_lock.sv dm_seq_rank.sv dm_seq.sv dm_seq_progress_formal.sv
 prep -top dm_seq_progress_formal
 
 [files]
@@ -20,5 +20,6 @@ prep -top dm_seq_progress_formal
 ../../rtl/if/dm_phase_if.sv
 ../../rtl/if/dm_seq_if.sv
 ../../rtl/seq/dm_seq_lock.sv
+../../rtl/seq/dm_seq_rank.sv
 ../../rtl/seq/dm_seq.sv
 dm_seq_progress_formal.sv

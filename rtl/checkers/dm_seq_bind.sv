@@ -31,5 +31,19 @@ bind dm_seq dm_seq_checker u_seq_checker (
     .bin         (loop_csr.seq_bin),
     .relocks     (loop_csr.seq_relocks),
     .lock_time   (loop_csr.seq_lock_time),
-    .relock      (loop_csr.seq_relock)
+    .relock      (loop_csr.seq_relock),
+    .rank        (seq.rank),
+    .hold        (coef.seq_hold),
+    .csr_hold    (loop_csr.seq_hold),
+    .seq_index   (coef.seq_index),
+    .preset      (loop_csr.seq_preset),
+    .last        (loop_csr.seq_last),
+    .last_valid  (loop_csr.seq_last_valid),
+    .order       (loop_csr.seq_order),
+    .score       (loop_csr.seq_score),
+    .position    (position_q),
+    .early       (early),
+    .windows     (windows_q),
+    .running     (running),
+    .unreliable  (unreliable)
 );

@@ -5,35 +5,49 @@
 module dm_seq_checker
   import dm_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           lane_en,
-    input logic                           los,
-    input seq_cfg_t                       cfg,
-    input logic          [ADAPT_GEAR_W-1:0] gear_time,
-    input logic                           relock_cmd,
-    input seq_state_e                     state,
-    input logic                           active,
-    input logic                           locked,
-    input logic                           acq_start,
-    input logic                           cdr_run,
-    input logic                           cdr_late,
-    input logic                           track_gains,
-    input logic                           adapt_allow,
-    input logic                           mlse_mode,
-    input logic                           mlse_en,
-    input logic                           path_mlse,
-    input logic                           freq_preset,
-    input logic          [    FREQ_W-1:0] freq_bin,
-    input logic                           adapt_enable,
-    input logic                           seq_preset,
-    input logic                           seq_shadow,
-    input logic                           seq_init,
-    input relock_cause_e                  cause,
-    input logic          [SEQ_BINS_W-1:0] bin,
-    input logic          [   COUNT_W-1:0] relocks,
-    input logic          [   COUNT_W-1:0] lock_time,
-    input logic                           relock
+    input logic                                                                   clk,
+    input logic                                                                   rst_n,
+    input logic                                                                   lane_en,
+    input logic                                                                   los,
+    input seq_cfg_t                                                               cfg,
+    input logic          [                  ADAPT_GEAR_W-1:0]                     gear_time,
+    input logic                                                                   relock_cmd,
+    input seq_state_e                                                             state,
+    input logic                                                                   active,
+    input logic                                                                   locked,
+    input logic                                                                   acq_start,
+    input logic                                                                   cdr_run,
+    input logic                                                                   cdr_late,
+    input logic                                                                   track_gains,
+    input logic                                                                   adapt_allow,
+    input logic                                                                   mlse_mode,
+    input logic                                                                   mlse_en,
+    input logic                                                                   path_mlse,
+    input logic                                                                   freq_preset,
+    input logic          [                        FREQ_W-1:0]                     freq_bin,
+    input logic                                                                   adapt_enable,
+    input logic                                                                   seq_preset,
+    input logic                                                                   seq_shadow,
+    input logic                                                                   seq_init,
+    input relock_cause_e                                                          cause,
+    input logic          [                    SEQ_BINS_W-1:0]                     bin,
+    input logic          [                       COUNT_W-1:0]                     relocks,
+    input logic          [                       COUNT_W-1:0]                     lock_time,
+    input logic                                                                   relock,
+    input logic                                                                   rank,
+    input logic                                                                   hold,
+    input logic                                                                   csr_hold,
+    input logic          [                PRESET_INDEX_W-1:0]                     seq_index,
+    input logic          [                PRESET_INDEX_W-1:0]                     preset,
+    input logic          [                PRESET_INDEX_W-1:0]                     last,
+    input logic                                                                   last_valid,
+    input logic          [                       PRESETS-1:0][PRESET_INDEX_W-1:0] order,
+    input logic          [                       PRESETS-1:0][   SEQ_SCORE_W-1:0] score,
+    input logic          [                PRESET_INDEX_W-1:0]                     position,
+    input logic                                                                   early,
+    input logic          [                 SEQ_WINDOWS_W-1:0]                     windows,
+    input logic          [                    SEQ_THRESH_W:0]                     running,
+    input logic          [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0]                     unreliable
 );
 
   // ---------------------------------------------------------------------------
@@ -68,7 +82,8 @@ module dm_seq_checker
     if (to == from || to == SEQ_DISABLED) return 1'b1;
     case (from)
       SEQ_DISABLED:    return to == SEQ_WAIT_SIGNAL;
-      SEQ_WAIT_SIGNAL: return to == SEQ_FREQ_SEARCH;
+      SEQ_WAIT_SIGNAL: return to inside {SEQ_RANK, SEQ_FREQ_SEARCH};
+      SEQ_RANK:        return to inside {SEQ_WAIT_SIGNAL, SEQ_FREQ_SEARCH};
       SEQ_FREQ_SEARCH: return to inside {SEQ_WAIT_SIGNAL, SEQ_PHASE_LOCK};
       SEQ_PHASE_LOCK:  return to inside {SEQ_WAIT_SIGNAL, SEQ_TRAIN};
       SEQ_TRAIN:       return to inside {SEQ_WAIT_SIGNAL, SEQ_MLSE_ENABLE, SEQ_LOCKED};
@@ -79,8 +94,8 @@ module dm_seq_checker
   endfunction
 
   a_state_legal :
-  assert property (state inside {SEQ_DISABLED, SEQ_WAIT_SIGNAL, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK,
-                                 SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED});
+  assert property (state inside {SEQ_DISABLED, SEQ_WAIT_SIGNAL, SEQ_RANK, SEQ_FREQ_SEARCH,
+                                 SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED});
 
   a_transition_listed :
   assert property (##1 allowed($past(state), state));
@@ -108,7 +123,8 @@ module dm_seq_checker
 
   a_los_cause :
   assert property (##1 relock && $past(
-      los && state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE, SEQ_LOCKED}
+      los && state inside {SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE,
+                           SEQ_LOCKED}
   ) |-> cause == CAUSE_LOS);
 
   // ---------------------------------------------------------------------------
@@ -123,6 +139,11 @@ module dm_seq_checker
   logic       [STAY_W-1:0] stay_last;
   logic       [STAY_W-1:0] stay;
   logic       [STAY_W-1:0] window;
+  logic       [STAY_W-1:0] presets_used;
+  logic       [STAY_W-1:0] slot_length;
+  logic       [       5:0] slot_log2;
+  logic       [STAY_W-1:0] rank_bound;
+  logic       [STAY_W-1:0] search_bound;
   logic       [STAY_W-1:0] bound;
 
   function automatic logic [STAY_W-1:0] one_if_zero(input logic [SEQ_WINDOWS_W-1:0] count);
@@ -147,22 +168,39 @@ module dm_seq_checker
 
   always_comb begin
     window = STAY_W'(1) << ((cfg.win_log2 < SEQ_WIN_W'(SEQ_WIN_MIN)) ? SEQ_WIN_W'(SEQ_WIN_MIN) : cfg.win_log2);
+    if (cfg.rank_count == '0) begin
+      presets_used = STAY_W'(1);
+    end else if (cfg.rank_count > SEQ_RANK_COUNT_W'(PRESETS)) begin
+      presets_used = STAY_W'(PRESETS);
+    end else begin
+      presets_used = STAY_W'(cfg.rank_count);
+    end
+    if (cfg.rank_log2 < SEQ_RANK_LOG2_W'(SEQ_RANK_MIN)) begin
+      slot_log2 = 6'(SEQ_RANK_MIN + 1);
+    end else if (cfg.rank_log2 > SEQ_RANK_LOG2_W'(SEQ_RANK_MAX)) begin
+      slot_log2 = 6'(SEQ_RANK_MAX + 1);
+    end else begin
+      slot_log2 = 6'(cfg.rank_log2) + 1'b1;
+    end
+    slot_length = STAY_W'(1) << slot_log2;
+    rank_bound = presets_used * slot_length;
+    search_bound = presets_used * ((cfg.bin_count == '0) ? STAY_W'(1) : STAY_W'(cfg.bin_count)) *
+                   one_if_zero(cfg.dwell) * window;
     case (state)
-      SEQ_FREQ_SEARCH: begin
-        bound = ((cfg.bin_count == '0) ? STAY_W'(1) : STAY_W'(cfg.bin_count)) *
-            one_if_zero(cfg.dwell) * window;
-      end
-      SEQ_PHASE_LOCK:  bound = one_if_zero(cfg.phase_timeout) * window;
-      SEQ_TRAIN:       bound = one_if_zero(cfg.train) * window;
-      SEQ_MLSE_ENABLE: bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
-                               (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
-      default:         bound = '1;
+      SEQ_RANK: bound = rank_bound;
+      SEQ_FREQ_SEARCH: bound = search_bound;
+      SEQ_PHASE_LOCK: bound = one_if_zero(cfg.phase_timeout) * window;
+      SEQ_TRAIN: bound = one_if_zero(cfg.train) * window;
+      SEQ_MLSE_ENABLE:
+      bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
+          (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
+      default: bound = '1;
     endcase
   end
 
   a_transient_bound :
-  assert property (state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE}
-                   |-> stay < bound);
+  assert property (state inside {SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN,
+                                 SEQ_MLSE_ENABLE} |-> stay < bound);
 
   a_wait_left :
   assert property (state == SEQ_WAIT_SIGNAL && !los |=> state != SEQ_WAIT_SIGNAL || acq_start);
@@ -183,8 +221,11 @@ module dm_seq_checker
       relock_cmd
   ))));
 
-  a_preset_with_acq_start :
-  assert property (seq_preset == acq_start);
+  a_preset_at_acq_start :
+  assert property (acq_start |-> seq_preset && seq_index == (last_valid ? last : '0));
+
+  a_preset_search_start :
+  assert property (freq_preset && bin == '0 |-> seq_preset && seq_index == order[position]);
 
   a_adapt_enable :
   assert property (adapt_enable == adapt_allow);
@@ -220,22 +261,190 @@ module dm_seq_checker
   end
 
   a_mlse_start :
-  assert property (seq_init |-> state == SEQ_MLSE_ENABLE && !path_mlse &&
-                   ($past(state) == SEQ_TRAIN || shadow_seen[SET_AT_FFE-1]));
+  assert property (seq_init |-> state == SEQ_MLSE_ENABLE && !path_mlse && ($past(
+      state
+  ) == SEQ_TRAIN || shadow_seen[SET_AT_FFE-1]));
 
   a_shadow_then_init :
   assert property (seq_shadow |-> !seq_init ##SET_AT_FFE
                    (seq_init || !rst_n || state != SEQ_MLSE_ENABLE));
 
   a_path_after_fill :
-  assert property (seq_init && $past(state) == SEQ_TRAIN |->
-                   !path_mlse [* SEQ_MLSE_FILL] ##1 (path_mlse || state != SEQ_MLSE_ENABLE));
+  assert property (seq_init && $past(
+      state
+  ) == SEQ_TRAIN |-> !path_mlse [* SEQ_MLSE_FILL] ##1 (path_mlse || state != SEQ_MLSE_ENABLE));
 
   a_preset_in_search :
   assert property (freq_preset |-> state == SEQ_FREQ_SEARCH);
 
   a_preset_first_bin :
   assert property (freq_preset && $past(state) != SEQ_FREQ_SEARCH |-> bin == '0 && freq_bin == '0);
+
+  // ---------------------------------------------------------------------------
+  // Bank hold and preset loads
+  // ---------------------------------------------------------------------------
+  a_hold_states :
+  assert property (hold == (state inside {SEQ_WAIT_SIGNAL, SEQ_RANK, SEQ_FREQ_SEARCH,
+                                          SEQ_PHASE_LOCK, SEQ_TRAIN}));
+
+  a_hold_status :
+  assert property (csr_hold == hold);
+
+  a_preset_in_hold :
+  assert property (seq_preset |-> hold);
+
+  a_preset_in_use :
+  assert property (seq_preset && rst_n |=> preset == $past(seq_index));
+
+  a_preset_kept :
+  assert property (!seq_preset && rst_n |=> $stable(preset));
+
+  a_last_on_lock :
+  assert property (state == SEQ_LOCKED && $past(
+      state
+  ) != SEQ_LOCKED |-> last_valid && last == $past(
+      preset
+  ));
+
+  a_last_kept :
+  assert property (!(state == SEQ_LOCKED && $past(
+      state
+  ) != SEQ_LOCKED) && $past(
+      rst_n
+  ) |-> $stable(
+      last
+  ) && $stable(
+      last_valid
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Ranking
+  // ---------------------------------------------------------------------------
+  // Slot timing is checked from the first cycle of ranking for as long as
+  // the settings stay as they were there
+  logic [STAY_W-1:0] rank_time;
+  logic              rank_steady;
+  logic [STAY_W-1:0] rank_slot;
+  logic [STAY_W-1:0] rank_offset;
+
+  always_ff @(posedge clk) begin
+    if (state != SEQ_RANK) begin
+      rank_time   <= '0;
+      rank_steady <= 1'b1;
+    end else begin
+      rank_time   <= rank_time + 1'b1;
+      rank_steady <= rank_steady && $stable(cfg);
+    end
+  end
+
+  assign rank_slot   = rank_time >> slot_log2;
+  assign rank_offset = rank_time & (slot_length - 1'b1);
+
+  a_rank_output :
+  assert property (rank == (state == SEQ_RANK));
+
+  a_rank_entry_scores_clear :
+  assert property (state == SEQ_RANK && $past(state) != SEQ_RANK |-> score == '0);
+
+  a_rank_slot_load :
+  assert property (state == SEQ_RANK && rank_steady |->
+                   seq_preset == (rank_offset == '0 && rank_slot < presets_used) &&
+                   (!seq_preset || STAY_W'(seq_index) == rank_slot));
+
+  a_rank_length :
+  assert property (state == SEQ_RANK && rank_steady && rank_time == rank_bound - 1'b1 &&
+                   run && !los && !relock_cmd |=> state == SEQ_FREQ_SEARCH);
+
+  a_rank_score_add :
+  assert property (state == SEQ_RANK && rank_steady && rst_n |=> score == $past(
+      score_after(
+          score,
+          rank_offset >= slot_length >> 1 && rank_slot < presets_used,
+          PRESET_INDEX_W'(rank_slot),
+          unreliable
+      )
+  ));
+
+  a_scores_outside_rank :
+  assert property (state != SEQ_RANK && $past(
+      state
+  ) != SEQ_RANK && $past(
+      rst_n
+  ) |-> $stable(
+      score
+  ));
+
+  function automatic logic [PRESETS-1:0][SEQ_SCORE_W-1:0] score_after(
+      input logic [PRESETS-1:0][SEQ_SCORE_W-1:0] previous, input logic add,
+      input logic [PRESET_INDEX_W-1:0] index,
+      input logic [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0] count);
+    logic [PRESETS-1:0][SEQ_SCORE_W-1:0] updated;
+    logic [SEQ_SCORE_W:0] sum;
+    updated = previous;
+    sum = (SEQ_SCORE_W + 1)'(previous[index]) + (SEQ_SCORE_W + 1)'(count);
+    if (add) begin
+      updated[index] = sum[SEQ_SCORE_W] ? '1 : sum[SEQ_SCORE_W-1:0];
+    end
+    return updated;
+  endfunction
+
+  // Scores saturate, so a score never drops while it accumulates
+  for (genvar i = 0; i < PRESETS; i++) begin : g_score
+    a_score_saturates :
+    assert property (state == SEQ_RANK && $past(state) == SEQ_RANK |-> score[i] >= $past(score[i]));
+  end
+
+  // Order
+  function automatic logic permutation(input logic [PRESETS-1:0][PRESET_INDEX_W-1:0] list);
+    logic [PRESETS-1:0] seen;
+    seen = '0;
+    for (int k = 0; k < PRESETS; k++) begin
+      seen[list[k]] = 1'b1;
+    end
+    return seen == '1;
+  endfunction
+
+  // Presets not ranked carry a key above every score
+  function automatic logic in_order(input logic [PRESET_INDEX_W-1:0] ahead,
+                                    input logic [PRESET_INDEX_W-1:0] behind);
+    logic [SEQ_SCORE_W:0] ahead_key;
+    logic [SEQ_SCORE_W:0] behind_key;
+    ahead_key  = {STAY_W'(ahead) >= presets_used, score[ahead]};
+    behind_key = {STAY_W'(behind) >= presets_used, score[behind]};
+    return ahead_key < behind_key || (ahead_key == behind_key && ahead < behind);
+  endfunction
+
+  logic rank_left;
+
+  assign rank_left = state == SEQ_FREQ_SEARCH && $past(state) == SEQ_RANK;
+
+  a_order_permutation :
+  assert property (rank_left |-> permutation(order));
+
+  a_order_last_first :
+  assert property (rank_left && last_valid |-> order[0] == last);
+
+  a_order_front_sorted :
+  assert property (rank_left && !last_valid && $stable(cfg) |-> in_order(order[0], order[1]));
+
+  for (genvar k = 1; k < PRESETS - 1; k++) begin : g_order
+    a_order_sorted :
+    assert property (rank_left && $stable(cfg) |-> in_order(order[k], order[k+1]));
+  end
+
+  a_order_kept :
+  assert property (!rank_left && $past(rst_n) |-> $stable(order));
+
+  // ---------------------------------------------------------------------------
+  // Early fail
+  // ---------------------------------------------------------------------------
+  a_early_in_search :
+  assert property (early |-> state == SEQ_FREQ_SEARCH && cfg.early_thresh != '0 &&
+                   windows >= cfg.early_start && running > (SEQ_THRESH_W + 1)'(cfg.early_thresh));
+
+  a_early_ends_bin :
+  assert property (early && run && !los && !relock_cmd |=>
+                   freq_preset || (relock && cause == CAUSE_SEARCH));
 
   // ---------------------------------------------------------------------------
   // Known values
@@ -264,14 +473,22 @@ module dm_seq_checker
         bin,
         relocks,
         lock_time,
-        relock
+        relock,
+        rank,
+        hold,
+        seq_index,
+        preset,
+        last,
+        last_valid,
+        order,
+        score
       }
   ));
 
   // ---------------------------------------------------------------------------
   // Bound on the acquisition
   // ---------------------------------------------------------------------------
-  // From the first cycle of frequency search the sequencer reaches locked or
+  // From the first cycle after wait for signal the sequencer reaches locked or
   // relocks within the sum of the transient bounds. The count restarts at a
   // settings change, like the state count above.
   logic              transient;
@@ -279,7 +496,8 @@ module dm_seq_checker
   logic [STAY_W-1:0] acquire;
   logic [STAY_W-1:0] acquire_bound;
 
-  assign transient = state inside {SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN, SEQ_MLSE_ENABLE};
+  assign transient = state inside {SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK, SEQ_TRAIN,
+                                   SEQ_MLSE_ENABLE};
 
   always_ff @(posedge clk) begin
     acquire_last <= acquire;
@@ -295,12 +513,13 @@ module dm_seq_checker
     end
   end
 
-  assign acquire_bound = ((cfg.bin_count == '0) ? STAY_W'(1) : STAY_W'(cfg.bin_count)) *
-                         one_if_zero(cfg.dwell) * window +
-                         one_if_zero(cfg.phase_timeout) * window +
-                         one_if_zero(cfg.train) * window +
-                         STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
-                         (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
+  assign acquire_bound = rank_bound + search_bound + one_if_zero(
+      cfg.phase_timeout
+  ) * window + one_if_zero(
+      cfg.train
+  ) * window + STAY_W'(SEQ_MLSE_FILL) + one_if_zero(
+      cfg.mlse_windows
+  ) * window + (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
 
   a_acquire_bound :
   assert property (transient |-> acquire < acquire_bound);
@@ -328,6 +547,18 @@ module dm_seq_checker
 
   c_seq_locked :
   cover property (state == SEQ_LOCKED);
+
+  c_seq_rank :
+  cover property (state == SEQ_RANK);
+
+  c_seq_rank_left :
+  cover property (rank_left);
+
+  c_seq_next_preset :
+  cover property (freq_preset && bin == '0 && position != '0);
+
+  c_seq_early_fail :
+  cover property (early);
 
   c_seq_relock_los :
   cover property (relock && cause == CAUSE_LOS);

@@ -782,19 +782,28 @@ counter, the held windows and the position.
 Link sequencer
 --------------
 
-The sequencer states follow.
+The sequencer acquires the link with a list of four FFE presets. It scores
+each preset with the lock test while clock recovery turns the sampling phase,
+runs the frequency search with the presets in the order of their scores, and
+trains and locks on the first preset whose search succeeds. The states are
+given in the following table with the number that ``SEQ_STATUS.STATE`` reads.
 
 ===  =================  ==============================================================
 #    State              Activity
 ===  =================  ==============================================================
 0    Disabled           Loops idle, manual mode
 1    Wait for signal    Acquisition start, waits while ``STATUS.LOS`` is 1
-2    Frequency search   Frequency integrator preset bin by bin, acquisition gains
+7    Preset ranking     Presets scored in turn, phase stepped, no loop update
+2    Frequency search   Frequency integrator preset bin by bin for each preset in
+                        the ranked order, acquisition gains
 3    Phase lock         Acquisition gains, waits for good windows
 4    FFE training       Tracking gains, adaptation allowed, slicer mode
 5    MLSE enable        MLSE on, level table initialised, path moved to the MLSE
 6    Locked             ``STATUS.LOCKED`` set, loss-of-lock watch
 ===  =================  ==============================================================
+
+Lock test
+~~~~~~~~~
 
 The lock test counts, in every cycle ``c``, the unreliable positions among
 positions 0 to 31 of a valid vector in cycle ``c - 2`` on the tap that clock
@@ -843,33 +852,39 @@ reset ``WIN_LOG2``. At the BER point of the long profile the bit-true model
 counts about 12 % of the early-tap positions of a lane at the right
 frequency, and more than 23 % in a wrong search bin.
 
-For a channel the host programs the FFE preset through the staging bank,
-``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
-``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
-level scale of the preset's output, and it is used only with
-``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` and ``SEQ_CTRL.TRACK`` at their
-reset values the slicer takes ``L``, which follows the scale tracker, so
-neither ``SLICER_CFG.SCALE`` nor ``ADAPT_INIT.SCALE`` depends on the
-channel. Under host ownership the host also
+With ``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values the
+slicer takes ``L``, which follows the scale tracker, so no scale setting
+depends on the channel. A host that does not use them programs
+``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED`` to the level scale of the
+presets' output and ``ADAPT_INIT.SCALE``. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
 30 ppm per bin, and every shift of ``CDR_GAIN`` is lowered by
 ``log2(224 / LANE_WIDTH)`` rounded, which keeps the loop bandwidth.
 
-The transitions are taken at the edge ending the cycle named.
+Transitions
+~~~~~~~~~~~
+
+The transitions are taken at the edge ending the cycle named. ``COUNT`` below
+is the effective ``SEQ_RANK.COUNT``, where 0 acts as 1 and a value above 4
+acts as 4.
 
 - Any state goes to disabled in the cycle after ``AUTO``, ``LANE_EN`` or
   ``rst_n`` is low. Disabled goes to wait for signal when all three are high.
-- Wait for signal goes to frequency search, bin 0, in a cycle with
-  ``STATUS.LOS`` at 0.
+- Wait for signal goes to preset ranking in a cycle with ``STATUS.LOS`` at 0
+  when ``COUNT`` is 2 or more, and to frequency search otherwise.
+- Preset ranking goes to frequency search after its last slot.
 - Frequency search tries bins ``k = 0`` to ``BINS - 1`` with the presets
   0, +STEP, -STEP, +2 STEP, -2 STEP and so on, that is
   ``ceil(k/2) STEP`` with the sign + for odd ``k``. ``STEP`` is unsigned,
   and a preset beyond the signed 16-bit range of ``F`` saturates to that
-  range. A bin ends with its ``DWELL``-th window. A good last window goes to
-  phase lock. Otherwise the next bin starts, and after the last one a relock
-  follows.
+  range. The bins are tried with FFE preset ``order[0]``, then with
+  ``order[1]`` and so on up to ``order[COUNT - 1]``. A bin ends with its
+  ``DWELL``-th window or with an early fail. A good last window goes to
+  phase lock. Otherwise the next bin starts, after the last bin of an FFE
+  preset the search starts again at bin 0 with the next one, and after the
+  last bin of the last FFE preset a relock follows.
 - Phase lock goes to FFE training at the end of the ``LOCK_GOOD``-th good
   window in a row, and relocks at the end of window ``PHASE_TIMEOUT`` when
   it has not.
@@ -884,7 +899,7 @@ The transitions are taken at the edge ending the cycle named.
 - Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
   ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
   0 counts as bad.
-- Every state from frequency search to locked relocks in a cycle with
+- Every state from preset ranking to locked relocks in a cycle with
   ``STATUS.LOS`` at 1. Every state except disabled relocks in a cycle with a
   ``SEQ_CMD.RELOCK`` write.
 
@@ -896,24 +911,117 @@ the cause of the one that acted.
 A relock enters wait for signal, counts in ``SEQ_RELOCKS``, records its
 cause and sets ``IRQ_STATUS.RELOCK``. Wait for signal entered from disabled
 is an acquisition start too, with no count. Disabled and locked have no
-timeout, and wait for signal waits as long as loss of signal lasts, so every
-other state leaves within a bound set by the registers.
+timeout, and wait for signal waits as long as loss of signal lasts. Every
+other state leaves within a bound set by the registers. Preset ranking lasts
+``COUNT * 2**(LOG2 + 1)`` cycles unless it relocks, and frequency search at
+most ``COUNT * BINS * DWELL * 2**WIN_LOG2`` cycles, each with the effective
+field values.
 
-The sequencer acts as follows.
+Preset ranking
+~~~~~~~~~~~~~~
 
-==============================================  ==========================================================
-Cycle                                           Action
-==============================================  ==========================================================
-First cycle of wait for signal                  Preset load request, ``F`` cleared, early tap, slicer path
-First cycle of every frequency search bin       ``F`` preset to the bin
-First cycle of MLSE enable                      MLSE on. Under adaptation ownership level table
-                                                ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
-                                                host ownership shadow commit request, ``LA`` loaded
-                                                with ``256 * ADAPT_INIT.SCALE``
-Cycle 11 of MLSE enable, under host ownership   Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
-Cycle 64 of MLSE enable, and later              Path select on the MLSE, clock recovery on the late tap
-Locked                                          ``STATUS.LOCKED``, the ``tuser`` lock bit
-==============================================  ==========================================================
+Ranking has ``COUNT`` slots of ``2**(LOG2 + 1)`` cycles, where ``LOG2`` is
+``SEQ_RANK.LOG2`` limited to 4 to 10. The timer restarts at ranking entry,
+and slot ``i`` covers the timer values ``i * 2**(LOG2 + 1)`` to
+``(i + 1) * 2**(LOG2 + 1) - 1``. In the first cycle of slot ``i`` the
+sequencer requests a preset load of preset ``i``. In every cycle ``c`` of
+the second half of the slot, where timer bit ``LOG2`` is 1, it adds the
+lock-test count of cycle ``c`` to the score of preset ``i``. The first half
+covers the time the loaded set takes to reach the lock test. A score
+saturates at 65,535. The edge entering ranking and ``rst_n`` clear the
+scores, and ``SEQ_SCORE01`` and ``SEQ_SCORE23`` read them at any time. Ranking
+ends at the edge ending the cycle whose timer is the last of slot
+``COUNT - 1``. The end compare is an inequality, so a smaller ``COUNT`` or
+``LOG2`` written during ranking ends it in the next cycle.
+
+The search order is formed at that edge from the scores that include the
+count of the last cycle. The ranked presets 0 to ``COUNT - 1`` come first in
+ascending score, with ties to the lower index, and the presets that were not
+ranked follow in index order. When ``SEQ_STATUS.LAST_VALID`` is 1, preset
+``LAST`` moves to the front and the others keep their order.
+``SEQ_STATUS.ORDER`` reads the order from the first cycle of frequency
+search. It changes only at the end of a ranking, and ``rst_n`` clears it,
+so a search entered without a ranking uses the order of the last ranking,
+or preset 0 alone after ``rst_n``.
+
+In ranking, clock recovery makes no loop update. At every update edge the
+phase moves by ``min(SEQ_RANK.STEP, MAX_STEP)`` whole codes and ``F`` holds
+at the 0 of the acquisition start, so the phase turns a whole UI within
+``128 / STEP`` updates and every preset is scored over all sampling phases
+(section 4.2). The scale tracker runs, and ``L`` follows it, as in frequency
+search and phase lock.
+
+Search over the ranked order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the first cycle of bin 0 of each FFE preset in the search, the sequencer
+requests a preset load of that preset, ``order[k]`` for the ``k``-th. The
+first one is loaded in the first cycle of frequency search, also when
+``COUNT`` is 1. ``F`` takes the bin-0 preset as at every bin start.
+``SEQ_STATUS.PRESET`` is the preset of the last preset load request, from
+the cycle after the request. ``rst_n`` clears it.
+
+Early fail
+~~~~~~~~~~
+
+A wrong preset or bin often shows a high count long before the bin ends.
+While ``SEQ_EARLY.THRESH`` is above 0 and at least ``SEQ_EARLY.START``
+windows of the current bin have ended, a bin of the frequency search fails
+in the first cycle whose running window count exceeds ``THRESH``. The
+running count is the count of the current window so far, including this
+cycle's contribution, that is, the value the window end compares with
+``SEQ_LOCK.THRESH``. That cycle acts as the end of a bad last window, even
+when it also ends a good one. It starts the next bin or the next FFE
+preset, or it relocks with cause search, and the timer and the window count
+restart. A ``THRESH`` of 0 turns early fail off.
+
+Last locked preset
+~~~~~~~~~~~~~~~~~~
+
+At the edge entering locked, the preset in use (``SEQ_STATUS.PRESET``) is
+recorded as ``SEQ_STATUS.LAST``, and ``LAST_VALID`` is set. ``rst_n`` clears
+both. The preset load in the first cycle of wait for signal loads ``LAST``
+when ``LAST_VALID`` is 1 and preset 0 otherwise, and the ranking moves
+``LAST`` to the front of the order.
+
+Bank hold
+~~~~~~~~~
+
+The sequencer holds the active bank while it acquires. The hold flag is 1
+in exactly the cycles whose state is wait for signal, preset ranking,
+frequency search, phase lock or FFE training, and 0 in disabled, MLSE enable
+and locked. ``STATUS.SEQ_BANK`` reads it. A ``COEF_CMD.COMMIT`` write in a
+cycle with the flag at 1 is refused with ``PSLVERR`` under either ownership
+and changes nothing, a ``PUBLISH`` in the same write included. The FFE also
+drops a host commit strobe while the flag is 1. Shadow and staging writes,
+publishes in writes without a commit and ownership changes are not affected.
+Under host ownership the host's shadow set still reaches the active bank
+through the sequencer's shadow commit in the first cycle of MLSE enable.
+Every preset load falls in a cycle with the flag at 1, so a host commit never
+meets one.
+
+Actions
+~~~~~~~
+
+The sequencer acts as given in the following table.
+
+================================================  ==========================================================
+Cycle                                             Action
+================================================  ==========================================================
+First cycle of wait for signal                    Preset load request of ``LAST`` or preset 0, ``F``
+                                                  cleared, early tap, slicer path
+First cycle of ranking slot ``i``                 Preset load request of preset ``i``
+Second half of ranking slot ``i``                 Lock-test count added to score ``i``
+First cycle of bin 0 of FFE preset ``order[k]``   Preset load request of ``order[k]``
+First cycle of every frequency search bin         ``F`` preset to the bin
+First cycle of MLSE enable                        MLSE on. Under adaptation ownership level table
+                                                  ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
+                                                  host ownership shadow commit request, ``LA`` loaded
+                                                  with ``256 * ADAPT_INIT.SCALE``
+Cycle 11 of MLSE enable, under host ownership     Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
+Cycle 64 of MLSE enable, and later                Path select on the MLSE, clock recovery on the late tap
+Locked                                            ``STATUS.LOCKED``, the ``tuser`` lock bit
+================================================  ==========================================================
 
 A request of the sequencer in cycle ``c`` is decided in cycle ``c`` like a
 host request (section 3.3), so a preset load applies to vector ``c + 2`` and
@@ -931,20 +1039,17 @@ Cold start
 ----------
 
 A host that does not know which channel is connected brings the lane up with
-the settings below, which are the same for every channel profile. Every
+the settings below, which are the same for every channel profile. The reset
+sets of the preset list are the cold-start presets, so the host writes no
+preset, and the sequencer ranks the four sets at every acquisition. Every
 other register keeps its reset value, and the host writes ``UPDATE.APPLY``
 after the shadowed fields and before the lane enable. With
 ``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values of 1 the
-slicer and ``L`` follow the scale tracker, so no scale is programmed. The
-preset has a main tap of 150, so the FFE output of the short and jittery
-profiles sits near a level scale of 64 to 72, where the branch metric of the
-MLSE is not clipped.
+slicer and ``L`` follow the scale tracker, so no scale is programmed.
 
 ==================================  ==================================================
 Setting                             Value
 ==================================  ==================================================
-Preset (staging bank, then          Taps 6 to 11 at 2, -18, 150, -22, 3 and -1, every
-``COEF_CMD.PUBLISH``)               other tap 0, cursor 8
 ``SLICER_CFG.MARGIN``               25
 ``DP_CTRL.THR_DERIVED``             1
 ``LOS_THRESH.LOW``                  16

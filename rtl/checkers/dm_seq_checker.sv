@@ -299,23 +299,25 @@ module dm_seq_checker
   a_preset_kept :
   assert property (!seq_preset && rst_n |=> $stable(preset));
 
+  // Values of the cycle before
+  logic                                       rst_n_last;
+  logic [PRESET_INDEX_W-1:0]                  preset_last;
+  logic [       PRESETS-1:0][SEQ_SCORE_W-1:0] score_last;
+  logic                                       lock_entered;
+
+  always_ff @(posedge clk) begin
+    rst_n_last  <= rst_n;
+    preset_last <= preset;
+    score_last  <= score;
+  end
+
+  assign lock_entered = state == SEQ_LOCKED && state_last != SEQ_LOCKED;
+
   a_last_on_lock :
-  assert property (state == SEQ_LOCKED && $past(
-      state
-  ) != SEQ_LOCKED |-> last_valid && last == $past(
-      preset
-  ));
+  assert property (lock_entered |-> last_valid && last == preset_last);
 
   a_last_kept :
-  assert property (!(state == SEQ_LOCKED && $past(
-      state
-  ) != SEQ_LOCKED) && $past(
-      rst_n
-  ) |-> $stable(
-      last
-  ) && $stable(
-      last_valid
-  ));
+  assert property (!lock_entered && rst_n_last |-> $stable(last) && $stable(last_valid));
 
   // ---------------------------------------------------------------------------
   // Ranking
@@ -333,7 +335,7 @@ module dm_seq_checker
       rank_steady <= 1'b1;
     end else begin
       rank_time   <= rank_time + 1'b1;
-      rank_steady <= rank_steady && $stable(cfg);
+      rank_steady <= rank_steady && cfg == cfg_last;
     end
   end
 
@@ -344,7 +346,7 @@ module dm_seq_checker
   assert property (rank == (state == SEQ_RANK));
 
   a_rank_entry_scores_clear :
-  assert property (state == SEQ_RANK && $past(state) != SEQ_RANK |-> score == '0);
+  assert property (state == SEQ_RANK && state_last != SEQ_RANK |-> score == '0);
 
   a_rank_slot_load :
   assert property (state == SEQ_RANK && rank_steady |->
@@ -354,25 +356,6 @@ module dm_seq_checker
   a_rank_length :
   assert property (state == SEQ_RANK && rank_steady && rank_time == rank_bound - 1'b1 &&
                    run && !los && !relock_cmd |=> state == SEQ_FREQ_SEARCH);
-
-  a_rank_score_add :
-  assert property (state == SEQ_RANK && rank_steady && rst_n |=> score == $past(
-      score_after(
-          score,
-          rank_offset >= slot_length >> 1 && rank_slot < presets_used,
-          PRESET_INDEX_W'(rank_slot),
-          unreliable
-      )
-  ));
-
-  a_scores_outside_rank :
-  assert property (state != SEQ_RANK && $past(
-      state
-  ) != SEQ_RANK && $past(
-      rst_n
-  ) |-> $stable(
-      score
-  ));
 
   function automatic logic [PRESETS-1:0][SEQ_SCORE_W-1:0] score_after(
       input logic [PRESETS-1:0][SEQ_SCORE_W-1:0] previous, input logic add,
@@ -388,10 +371,26 @@ module dm_seq_checker
     return updated;
   endfunction
 
-  // Scores saturate, so a score never drops while it accumulates
+  logic [PRESETS-1:0][SEQ_SCORE_W-1:0] score_next;
+
+  assign score_next = score_after(
+      score,
+      rank_offset >= slot_length >> 1 && rank_slot < presets_used,
+      PRESET_INDEX_W'(rank_slot),
+      unreliable
+  );
+
+  a_rank_score_add :
+  assert property (state == SEQ_RANK && rank_steady && rst_n |=> score == $past(score_next));
+
+  a_scores_outside_rank :
+  assert property (state != SEQ_RANK && state_last != SEQ_RANK && rst_n_last |->
+                   score == score_last);
+
+  // A score never drops while it accumulates, because it saturates
   for (genvar i = 0; i < PRESETS; i++) begin : g_score
     a_score_saturates :
-    assert property (state == SEQ_RANK && $past(state) == SEQ_RANK |-> score[i] >= $past(score[i]));
+    assert property (state == SEQ_RANK && state_last == SEQ_RANK |-> score[i] >= score_last[i]);
   end
 
   // Order
@@ -416,7 +415,7 @@ module dm_seq_checker
 
   logic rank_left;
 
-  assign rank_left = state == SEQ_FREQ_SEARCH && $past(state) == SEQ_RANK;
+  assign rank_left = state == SEQ_FREQ_SEARCH && state_last == SEQ_RANK;
 
   a_order_permutation :
   assert property (rank_left |-> permutation(order));
@@ -433,7 +432,7 @@ module dm_seq_checker
   end
 
   a_order_kept :
-  assert property (!rank_left && $past(rst_n) |-> $stable(order));
+  assert property (!rank_left && rst_n_last |-> $stable(order));
 
   // ---------------------------------------------------------------------------
   // Early fail

@@ -85,6 +85,7 @@ module dm_seq
   logic          [       COUNT_W-1:0] lock_time_q;
   logic                               relock_q;
   logic                               hold_q;
+  logic                               rank_q;
 
   // ---------------------------------------------------------------------------
   // Lock test
@@ -375,6 +376,7 @@ module dm_seq
       windows_q    <= '0;
       run_q        <= '0;
       hold_q       <= 1'b0;
+      rank_q       <= 1'b0;
     end else begin
       state_q   <= state_d;
       restart_q <= restart;
@@ -403,6 +405,7 @@ module dm_seq
       tap_late_q   <= (state_d == SEQ_MLSE_ENABLE && moved_d) ||
                       (state_d == SEQ_LOCKED && mlse_route_d);
 
+      rank_q <= state_d == SEQ_RANK;
       hold_q <= state_d inside {SEQ_WAIT_SIGNAL, SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK,
                                 SEQ_TRAIN};
 
@@ -664,7 +667,7 @@ module dm_seq
   assign seq.scale_init = tracking ? track_acc_q[TARGET_SCALE_W-1-:SCALE_W] :
                                      loop_csr.adapt_cfg.init_scale;
 
-  assign seq.rank = state_q == SEQ_RANK;
+  assign seq.rank = rank_q;
 
   assign coef.adapt_enable = adapt_allow;
   assign coef.seq_preset = preset_load;

@@ -940,9 +940,8 @@ ascending score, with ties to the lower index, and the presets that were not
 ranked follow in index order. When ``SEQ_STATUS.LAST_VALID`` is 1, preset
 ``LAST`` moves to the front and the others keep their order.
 ``SEQ_STATUS.ORDER`` reads the order from the first cycle of frequency
-search. It changes only at the end of a ranking, and ``rst_n`` clears it,
-so a search entered without a ranking uses the order of the last ranking,
-or preset 0 alone after ``rst_n``.
+search. The edge from wait for signal into frequency search and ``rst_n``
+clear the order, so a search entered without a ranking runs preset 0 alone.
 
 In ranking, clock recovery makes no loop update. At every update edge the
 phase moves by ``min(SEQ_RANK.STEP, MAX_STEP)`` whole codes and ``F`` holds

@@ -325,20 +325,22 @@ module dm_seq_checker
   // Slot timing is checked from the first cycle of ranking for as long as
   // the settings stay as they were there
   logic [STAY_W-1:0] rank_time;
+  logic              rank_steady_q;
   logic              rank_steady;
   logic [STAY_W-1:0] rank_slot;
   logic [STAY_W-1:0] rank_offset;
 
   always_ff @(posedge clk) begin
     if (state != SEQ_RANK) begin
-      rank_time   <= '0;
-      rank_steady <= 1'b1;
+      rank_time <= '0;
+      rank_steady_q <= 1'b1;
     end else begin
-      rank_time   <= rank_time + 1'b1;
-      rank_steady <= rank_steady && cfg == cfg_last;
+      rank_time <= rank_time + 1'b1;
+      rank_steady_q <= rank_steady;
     end
   end
 
+  assign rank_steady = rank_steady_q && (state_last != SEQ_RANK || cfg == cfg_last);
   assign rank_slot   = rank_time >> slot_log2;
   assign rank_offset = rank_time & (slot_length - 1'b1);
 
@@ -431,8 +433,16 @@ module dm_seq_checker
     assert property (rank_left && $stable(cfg) |-> in_order(order[k], order[k+1]));
   end
 
+  // A search entered without a ranking runs preset 0 alone
+  logic rank_skipped;
+
+  assign rank_skipped = state == SEQ_FREQ_SEARCH && state_last == SEQ_WAIT_SIGNAL;
+
+  a_order_cleared :
+  assert property (rank_skipped |-> order == '0);
+
   a_order_kept :
-  assert property (!rank_left && rst_n_last |-> $stable(order));
+  assert property (!rank_left && !rank_skipped && rst_n_last |-> $stable(order));
 
   // ---------------------------------------------------------------------------
   // Early fail

@@ -168,6 +168,7 @@ module dm_seq
   logic                                            ranking_used;
   logic                                            rank_done;
   logic                                            rank_entry;
+  logic                                            rank_skip;
   logic                                            rank_exit;
   logic                                            rank_load;
   logic [  PRESET_INDEX_W-1:0]                     rank_index;
@@ -569,13 +570,15 @@ module dm_seq
   // Ranking entry and exit do not depend on the window result, so they are
   // taken from the good outcome, which is off the late path
   assign rank_entry = state_q == SEQ_WAIT_SIGNAL && on_good.state == SEQ_RANK;
+  assign rank_skip  = state_q == SEQ_WAIT_SIGNAL && on_good.state == SEQ_FREQ_SEARCH;
   assign rank_exit  = state_q == SEQ_RANK && on_good.state == SEQ_FREQ_SEARCH;
 
   dm_seq_rank u_rank (
       .clk          (clk),
       .rst_n        (rst_n),
       .ranking      (ranking),
-      .clear        (rank_entry),
+      .clear_scores (rank_entry),
+      .clear_order  (rank_skip),
       .form         (rank_exit),
       .timer        (timer_q),
       .count_setting(cfg.rank_count),

@@ -8,7 +8,8 @@ module dm_seq_rank
     input  logic                                                          clk,
     input  logic                                                          rst_n,
     input  logic                                                          ranking,
-    input  logic                                                          clear,
+    input  logic                                                          clear_scores,
+    input  logic                                                          clear_order,
     input  logic                                                          form,
     input  logic [                   SEQ_TIMER_W-1:0]                     timer,
     input  logic [              SEQ_RANK_COUNT_W-1:0]                     count_setting,
@@ -33,8 +34,6 @@ module dm_seq_rank
   // ---------------------------------------------------------------------------
   logic [SEQ_RANK_LOG2_W-1:0] half_log2;
   logic [SEQ_RANK_LOG2_W-1:0] slot_log2;
-  logic [    SEQ_TIMER_W-1:0] slot;
-  logic                       slot_used;
   logic                       add;
 
   always_comb begin
@@ -56,15 +55,13 @@ module dm_seq_rank
   end
 
   assign slot_log2  = half_log2 + 1'b1;
-  assign slot       = timer >> slot_log2;
-  assign slot_used  = slot < SEQ_TIMER_W'(used);
-  assign load_index = PRESET_INDEX_W'(slot);
+  assign load_index = PRESET_INDEX_W'(timer >> slot_log2);
 
   // The end compare is an inequality, so a shorter setting written during
   // ranking ends it at the next cycle instead of after a timer wrap
   assign done       = SLOT_END_W'(timer) + 1'b1 >= SLOT_END_W'(used) << slot_log2;
-  assign load       = ranking && slot_used && (timer & ~({SEQ_TIMER_W{1'b1}} << slot_log2)) == '0;
-  assign add        = ranking && slot_used && timer[half_log2];
+  assign load       = ranking && (timer & ~({SEQ_TIMER_W{1'b1}} << slot_log2)) == '0;
+  assign add        = ranking && timer[half_log2];
 
   // ---------------------------------------------------------------------------
   // Scores
@@ -80,7 +77,7 @@ module dm_seq_rank
       sum       = (SEQ_SCORE_W + 1)'(score_q[i]) + (SEQ_SCORE_W + 1)'(count);
       raised[i] = sum[SEQ_SCORE_W] ? SCORE_MAX : sum[SEQ_SCORE_W-1:0];
       adding[i] = add && load_index == PRESET_INDEX_W'(i);
-      if (clear) begin
+      if (clear_scores) begin
         score_d[i] = '0;
       end else if (adding[i]) begin
         score_d[i] = raised[i];
@@ -184,6 +181,8 @@ module dm_seq_rank
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      order_q <= '0;
+    end else if (clear_order) begin
       order_q <= '0;
     end else if (form) begin
       order_q <= order_d;

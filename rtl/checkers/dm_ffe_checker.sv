@@ -22,41 +22,49 @@ module dm_ffe_checker
     input logic      [     TAPS-1:0][    3:0][MULT_W-1:0] multiple,
 
     // Host requests and bank state
-    input logic               host_wr_shadow,
-    input logic               host_commit,
-    input logic               host_publish,
-    input logic               host_owner_wr,
-    input coef_owner_e        owner,
-    input logic               pending,
-    input commit_src_e        last_src,
-    input logic        [15:0] commit_count,
-    input logic               commit_done,
-    input coef_set_t          active,
-    input coef_set_t          shadow,
-    input coef_set_t          preset,
+    input logic                             host_wr_shadow,
+    input logic                             host_commit,
+    input logic                             host_publish,
+    input logic        [PRESET_INDEX_W-1:0] publish_index,
+    input logic        [PRESET_INDEX_W-1:0] preset_sel,
+    input logic                             host_owner_wr,
+    input coef_owner_e                      owner,
+    input logic                             pending,
+    input commit_src_e                      last_src,
+    input logic        [              15:0] commit_count,
+    input logic                             commit_done,
+    input coef_set_t                        active,
+    input coef_set_t                        shadow,
+    input coef_set_t                        staging,
+    input coef_set_t                        preset,
+    input coef_set_t   [       PRESETS-1:0] presets,
 
     // Loop requests and events
-    input logic        adapt_wr,
-    input logic        adapt_commit,
-    input logic        adapt_enable,
-    input logic        seq_preset,
-    input logic        seq_shadow,
-    input commit_src_e commit_src,
-    input logic        adapt_cancel,
-    input logic        reload,
-    input logic        pend_adapt
+    input logic                             adapt_wr,
+    input logic                             adapt_commit,
+    input logic                             adapt_enable,
+    input logic                             seq_preset,
+    input logic                             seq_shadow,
+    input logic        [PRESET_INDEX_W-1:0] seq_index,
+    input logic                             seq_hold,
+    input commit_src_e                      commit_src,
+    input logic                             adapt_cancel,
+    input logic                             reload,
+    input logic                             pend_host,
+    input logic                             pend_adapt
 );
 
   localparam int STAGES = FFE_LATENCY;
 
-  logic [STAGES-1:0]                  running_q;
-  logic                               lane_up;
-  logic                               owner_host;
-  logic                               adapt_allowed;
-  logic                               host_eligible;
-  logic                               adapt_eligible;
-  logic                               any_request;
-  logic [  TAPS-1:0][3:0][MULT_W-1:0] multiple_expect;
+  logic      [STAGES-1:0]                  running_q;
+  logic                                    lane_up;
+  logic                                    owner_host;
+  logic                                    adapt_allowed;
+  logic                                    host_eligible;
+  logic                                    adapt_eligible;
+  logic                                    any_request;
+  coef_set_t                               preset_loaded;
+  logic      [  TAPS-1:0][3:0][MULT_W-1:0] multiple_expect;
 
   assign lane_up        = rst_n && presetn;
   assign owner_host     = (owner == OWNER_HOST);
@@ -64,6 +72,7 @@ module dm_ffe_checker
   assign host_eligible  = host_commit && owner_host;
   assign adapt_eligible = adapt_commit && adapt_allowed;
   assign any_request    = seq_preset || seq_shadow || host_eligible || adapt_eligible;
+  assign preset_loaded  = presets[seq_index];
 
   // ---------------------------------------------------------------------------
   // Refused host requests never reach the unit
@@ -119,7 +128,7 @@ module dm_ffe_checker
   assert property (@(posedge clk) disable iff (!presetn)
       commit_done |-> (commit_src != COMMIT_NONE) && (last_src == commit_src));
 
-    a_reload_after_commit :
+  a_reload_after_commit :
   assert property (@(posedge clk) disable iff (!presetn)
       commit_done && (commit_src != COMMIT_ADAPT) |-> reload);
 
@@ -145,12 +154,32 @@ module dm_ffe_checker
       lane_up && adapt_wr && adapt_allowed
   ));
 
-  a_preset_needs_publish :
-  assert property (@(posedge clk) presetn |=> (preset == $past(
-      preset
-  )) || $past(
-      host_publish && rst_n
-  ));
+  for (genvar i = 0; i < PRESETS; i++) begin : g_preset
+    a_preset_needs_publish :
+    assert property (@(posedge clk) presetn |=> (presets[i] == $past(
+        presets[i]
+    )) || $past(
+        host_publish && rst_n && (publish_index == i)
+    ));
+
+    a_publish_takes_staging :
+    assert property (@(posedge clk) presetn && rst_n && host_publish && (publish_index == i) |=>
+        presets[i] == $past(
+        staging
+    ));
+  end
+
+  a_readback_select :
+  assert property (@(posedge clk) preset == presets[preset_sel]);
+
+  // ---------------------------------------------------------------------------
+  // Bank hold
+  // ---------------------------------------------------------------------------
+  // A host commit strobe under hold is dropped, so only a commit that was
+  // already pending can still complete.
+  a_hold_blocks_host :
+  assert property (@(posedge clk) lane_up && seq_hold && !pend_host |=>
+      !(commit_done && (commit_src == COMMIT_HOST)) && !pend_host);
 
   // ---------------------------------------------------------------------------
   // Preset load
@@ -159,7 +188,7 @@ module dm_ffe_checker
   assert property (@(posedge clk) lane_up && seq_preset |=>
       commit_done && (commit_src == COMMIT_SEQ_PRESET) && !pending &&
       (active == $past(
-      preset
+      preset_loaded
   )));
 
   a_preset_cancels_adapt :
@@ -195,27 +224,42 @@ module dm_ffe_checker
   // the shadow otherwise, as both stood in the cycle of the decision.
   a_commit_one_bank :
   assert property (@(posedge clk) lane_up |=> commit_done ?
-      (active == ((commit_src == COMMIT_SEQ_PRESET) ? $past(preset) : $past(shadow))) :
-      (active == $past(active)));
+      (active == ((commit_src == COMMIT_SEQ_PRESET) ? $past(
+      preset_loaded
+  ) : $past(
+      shadow
+  ))) : (active == $past(
+      active
+  )));
 
   a_preset_leaves_nothing :
-  assert property (@(posedge clk) lane_up && $past(lane_up && seq_preset) &&
-      !(seq_preset || seq_shadow || host_commit || adapt_commit) |=> !commit_done);
+  assert property (@(posedge clk) lane_up && $past(
+      lane_up && seq_preset
+  ) && !(seq_preset || seq_shadow || host_commit || adapt_commit) |=> !commit_done);
 
   a_owner_change_accepted :
-  assert property (@(posedge clk) presetn |=> (owner == $past(owner)) || $past(host_owner_wr && !pending));
+  assert property (@(posedge clk) presetn |=> (owner == $past(
+      owner
+  )) || $past(
+      host_owner_wr && !pending
+  ));
 
   a_host_commit_under_host :
-  assert property (@(posedge clk) presetn |=>
-      !(commit_done && commit_src == COMMIT_HOST) || $past(owner_host));
+  assert property (@(posedge clk) presetn |=> !(commit_done && commit_src == COMMIT_HOST) || $past(
+      owner_host
+  ));
 
   a_adapt_commit_allowed :
-  assert property (@(posedge clk) presetn |=>
-      !(commit_done && commit_src == COMMIT_ADAPT) || $past(adapt_allowed && rst_n));
+  assert property (@(posedge clk) presetn |=> !(commit_done && commit_src == COMMIT_ADAPT) || $past(
+      adapt_allowed && rst_n
+  ));
 
   a_shadow_owner_writes :
-  assert property (@(posedge clk) presetn |=> (shadow == $past(shadow)) ||
-      $past(owner_host ? host_wr_shadow : (lane_up && adapt_wr && adapt_enable)));
+  assert property (@(posedge clk) presetn |=> (shadow == $past(
+      shadow
+  )) || $past(
+      owner_host ? host_wr_shadow : (lane_up && adapt_wr && adapt_enable)
+  ));
 
   // Cover points
   // ---------------------------------------------------------------------------
@@ -237,5 +281,16 @@ module dm_ffe_checker
 
   c_ffe_publish :
   cover property (@(posedge clk) lane_up && host_publish);
+
+  c_ffe_host_commit_in_hold :
+  cover property (@(posedge clk) lane_up && host_commit && owner_host && seq_hold);
+
+  for (genvar i = 0; i < PRESETS; i++) begin : g_preset_cover
+    c_ffe_publish_index :
+    cover property (@(posedge clk) lane_up && host_publish && (publish_index == i));
+
+    c_ffe_load_index :
+    cover property (@(posedge clk) lane_up && seq_preset && (seq_index == i));
+  end
 
 endmodule

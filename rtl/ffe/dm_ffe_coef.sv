@@ -42,7 +42,7 @@ module dm_ffe_coef
   coef_set_t                        active_q;
   coef_set_t                        shadow_q;
   coef_set_t                        staging_q;
-  coef_set_t                        preset_q;
+  coef_set_t   [       PRESETS-1:0] preset_q;
   coef_owner_e                      owner_q;
   commit_src_e                      last_src_q;
   logic        [COMMIT_COUNT_W-1:0] count_q;
@@ -74,8 +74,9 @@ module dm_ffe_coef
   // ---------------------------------------------------------------------------
   // Request qualification
   // ---------------------------------------------------------------------------
-  // The register file refuses host requests that break ownership or meet
-  // rst_n. They are qualified again here so a stray strobe changes nothing.
+  // The register file refuses host requests that break ownership, meet rst_n
+  // or come while the sequencer holds the bank. They are qualified again here
+  // so a stray strobe changes nothing.
   assign lane_up = rst_n && presetn;
   assign owner_host = (owner_q == OWNER_HOST);
   assign adapt_allowed = (owner_q == OWNER_ADAPT) && loops.adapt_enable;
@@ -90,7 +91,7 @@ module dm_ffe_coef
 
   assign want_preset = lane_up && loops.seq_preset;
   assign want_seq = lane_up && (loops.seq_shadow || pend_seq_q);
-  assign want_host = lane_up && ((host.commit && owner_host) || pend_host_q);
+  assign want_host = lane_up && ((host.commit && owner_host && !loops.seq_hold) || pend_host_q);
   assign want_adapt = lane_up && adapt_allowed && (loops.adapt_commit || pend_adapt_q);
 
   // ---------------------------------------------------------------------------
@@ -158,10 +159,12 @@ module dm_ffe_coef
       active_q  <= identity_set();
       shadow_q  <= identity_set();
       staging_q <= identity_set();
-      preset_q  <= identity_set();
+      for (int i = 0; i < PRESETS; i++) begin
+        preset_q[i] <= dm_preset_pkg::PRESET_RESET[i];
+      end
     end else begin
       if (winner == COMMIT_SEQ_PRESET) begin
-        active_q <= preset_q;
+        active_q <= preset_q[loops.seq_index];
       end else if (winner != COMMIT_NONE) begin
         active_q <= shadow_q;
       end
@@ -177,7 +180,7 @@ module dm_ffe_coef
       end
 
       if (rst_n && host.publish) begin
-        preset_q <= staging_q;
+        preset_q[host.publish_index] <= staging_q;
       end
     end
   end
@@ -214,7 +217,7 @@ module dm_ffe_coef
   assign host.active        = active_q;
   assign host.shadow        = shadow_q;
   assign host.staging       = staging_q;
-  assign host.preset        = preset_q;
+  assign host.preset        = preset_q[host.preset_sel];
 
   assign loops.owner        = owner_q;
   assign loops.commit_done  = done_q;

@@ -69,6 +69,7 @@ rtl/monitor/dm_monitor.sv
 rtl/regs/dm_regs_pkg.sv
 rtl/regs/dm_regs_apb.sv
 rtl/regs/dm_regs_irq.sv
+rtl/regs/dm_regs_coef.sv
 rtl/regs/dm_regs_loops.sv
 rtl/regs/dm_regs_cal.sv
 rtl/regs/dm_regs_monitor.sv

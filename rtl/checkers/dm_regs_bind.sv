@@ -17,6 +17,7 @@ bind dm_regs dm_regs_checker u_regs_checker (
     .select          (select),
     .write           (write),
     .refused         (refused),
+    .seq_hold        (loop_csr.seq_hold),
     .irq_status      (irq_status),
     .irq_enable      (irq_enable),
     .irq             (irq),

@@ -20,6 +20,7 @@ module dm_regs_checker
     input reg_sel_t                              select,
     input reg_sel_t                              write,
     input logic                                  refused,
+    input logic                                  seq_hold,
     input logic     [     IRQ_W-1:0]             irq_status,
     input logic     [     IRQ_W-1:0]             irq_enable,
     input logic                                  irq,
@@ -119,6 +120,13 @@ module dm_regs_checker
 
   a_refused_is_error :
   assert property (refused |-> pslverr && write == '0);
+
+  // A commit while the sequencer holds the bank is refused whole, under
+  // either owner, so a publish in the same write is lost too.
+  a_hold_refuses_commit :
+  assert property (disable iff (!started || !presetn)
+      done && pwrite && select[REG_COEF_CMD] && pstrb[0] && pwdata[CMD_COMMIT] && seq_hold |->
+      pslverr && refused && write == '0);
 
   // ---------------------------------------------------------------------------
   // Address decode

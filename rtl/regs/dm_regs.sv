@@ -106,6 +106,7 @@ module dm_regs
       .pstrb         (pstrb),
       .owner_adapt   (coef_host.owner == OWNER_ADAPT),
       .commit_pending(coef_host.pending),
+      .seq_hold      (loop_csr.seq_hold),
       .lane_reset    (!rst_n),
       .owner_written (ctrl_q.coef_owner),
       .pready        (pready),
@@ -184,6 +185,25 @@ module dm_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Coefficient bank registers
+  // ---------------------------------------------------------------------------
+  logic [COEF_REGS-1:0][APB_DATA_W-1:0] coef_word;
+
+  dm_regs_coef u_coef (
+      .clk          (clk),
+      .presetn      (presetn),
+      .select       (select[COEF_FIRST+:COEF_REGS]),
+      .write        (write[COEF_FIRST+:COEF_REGS]),
+      .index        (index),
+      .pwdata       (pwdata),
+      .write_mask   (write_mask),
+      .ctrl_write   (write[REG_CTRL]),
+      .owner_written(ctrl_q.coef_owner),
+      .coef_host    (coef_host),
+      .word         (coef_word)
+  );
+
+  // ---------------------------------------------------------------------------
   // Calibration registers
   // ---------------------------------------------------------------------------
   logic [CAL_REGS-1:0][APB_DATA_W-1:0] cal_word;
@@ -249,6 +269,7 @@ module dm_regs
     word[REG_STATUS][STATUS_COMMIT_PENDING] = coef_host.pending;
     word[REG_STATUS][STATUS_LANE_RESET] = !rst_n;
     word[REG_STATUS][STATUS_OUT_ACTIVE] = csr.out_active;
+    word[REG_STATUS][STATUS_SEQ_BANK] = loop_csr.seq_hold;
     word[REG_IRQ_STATUS][IRQ_W-1:0] = irq_status;
     word[REG_IRQ_ENABLE][IRQ_W-1:0] = irq_enable;
 
@@ -275,19 +296,6 @@ module dm_regs
     word[REG_OUT_DROPS] = csr.out_drops;
     word[REG_PI_MANUAL][PI_W-1:0] = pi_manual_q;
 
-    // Coefficient banks
-    word[REG_COEF_STATUS][COEF_STATUS_PENDING] = coef_host.pending;
-    word[REG_COEF_STATUS][COEF_STATUS_SOURCE+:$bits(commit_src_e)] = coef_host.last_src;
-    word[REG_COEF_STATUS][COEF_STATUS_COUNT+:16] = coef_host.commit_count;
-    word[REG_SHADOW_CURSOR][CURSOR_W-1:0] = coef_host.shadow.cursor;
-    word[REG_STAGING_CURSOR][CURSOR_W-1:0] = coef_host.staging.cursor;
-    word[REG_ACTIVE_CURSOR][CURSOR_W-1:0] = coef_host.active.cursor;
-    word[REG_PRESET_CURSOR][CURSOR_W-1:0] = coef_host.preset.cursor;
-    word[REG_SHADOW_COEF] = APB_DATA_W'(signed'(coef_host.shadow.coef[index]));
-    word[REG_STAGING_COEF] = APB_DATA_W'(signed'(coef_host.staging.coef[index]));
-    word[REG_ACTIVE_COEF] = APB_DATA_W'(signed'(coef_host.active.coef[index]));
-    word[REG_PRESET_COEF] = APB_DATA_W'(signed'(coef_host.preset.coef[index]));
-
     // Per-slice arrays
     word[REG_INGRESS_SLICE][SLICE_OFFSET_LSB+:OFFSET_W] = ingress_q.offset[index];
     word[REG_INGRESS_SLICE][SLICE_GAIN_LSB+:GAIN_W] = ingress_q.gain[index];
@@ -308,7 +316,10 @@ module dm_regs
     word[REG_LEVEL_INIT][LEVEL_ALPHA_LSB+:ALPHA_W] = level_alpha_q;
     word[REG_LEVEL_TABLE] = APB_DATA_W'(signed'(level_host.entry[index[LEVEL_INDEX_W-1:0]]));
 
-    // Loops
+    // Coefficient banks and loops
+    for (int r = 0; r < COEF_REGS; r++) begin
+      word[COEF_FIRST+r] = coef_word[r];
+    end
     for (int r = 0; r < LOOP_REGS; r++) begin
       word[LOOP_FIRST+r] = loop_word[r];
     end
@@ -345,16 +356,12 @@ module dm_regs
   logic apply;
   logic prbs_clear;
   logic drop_clear;
-  logic commit;
-  logic publish;
   logic mlse_clear;
   logic level_init;
 
   assign apply      = write[REG_UPDATE] & pwdata[CMD_APPLY] & write_mask[CMD_APPLY];
   assign prbs_clear = write[REG_PRBS_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
   assign drop_clear = write[REG_OUT_CTRL] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
-  assign commit     = write[REG_COEF_CMD] & pwdata[CMD_COMMIT] & write_mask[CMD_COMMIT];
-  assign publish    = write[REG_COEF_CMD] & pwdata[CMD_PUBLISH] & write_mask[CMD_PUBLISH];
   assign mlse_clear = write[REG_MLSE_CMD] & pwdata[CMD_CLEAR] & write_mask[CMD_CLEAR];
   assign level_init = write[REG_LEVEL_CMD] & pwdata[CMD_INIT] & write_mask[CMD_INIT];
 
@@ -521,36 +528,6 @@ module dm_regs
   assign level_host.step            = level_step_q;
   assign level_host.init_scale      = level_scale_q;
   assign level_host.init_alpha      = level_alpha_q;
-
-  // ---------------------------------------------------------------------------
-  // Coefficient bank requests
-  // ---------------------------------------------------------------------------
-  logic cursor_write;
-
-  assign cursor_write = select[REG_SHADOW_CURSOR] | select[REG_STAGING_CURSOR];
-
-  assign coef_host.wr_shadow = write[REG_SHADOW_COEF] | write[REG_SHADOW_CURSOR];
-  assign coef_host.publish_index = '0;
-  assign coef_host.preset_sel = '0;
-  assign coef_host.wr_staging = write[REG_STAGING_COEF] | write[REG_STAGING_CURSOR];
-  assign coef_host.wr_index = cursor_write ? COEF_INDEX_CURSOR : COEF_INDEX_W'(index);
-  assign coef_host.commit = commit;
-  assign coef_host.publish = publish;
-  assign coef_host.owner_wr   = write[REG_CTRL] & write_mask[CTRL_COEF_OWNER] &
-                                (pwdata[CTRL_COEF_OWNER] != ctrl_q.coef_owner);
-  assign coef_host.owner_req = pwdata[CTRL_COEF_OWNER] ? OWNER_ADAPT : OWNER_HOST;
-
-  always_comb begin
-    if (select[REG_SHADOW_CURSOR]) begin
-      coef_host.wr_data = COEF_W'(word_next[REG_SHADOW_CURSOR][CURSOR_W-1:0]);
-    end else if (select[REG_STAGING_CURSOR]) begin
-      coef_host.wr_data = COEF_W'(word_next[REG_STAGING_CURSOR][CURSOR_W-1:0]);
-    end else if (select[REG_STAGING_COEF]) begin
-      coef_host.wr_data = word_next[REG_STAGING_COEF][COEF_W-1:0];
-    end else begin
-      coef_host.wr_data = word_next[REG_SHADOW_COEF][COEF_W-1:0];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Interrupts

@@ -16,6 +16,7 @@ module dm_regs_apb
     input  logic     [APB_STRB_W-1:0] pstrb,
     input  logic                      owner_adapt,
     input  logic                      commit_pending,
+    input  logic                      seq_hold,
     input  logic                      lane_reset,
     input  logic                      owner_written,
     output logic                      pready,
@@ -83,7 +84,7 @@ module dm_regs_apb
   assign owner_change = select[REG_CTRL] & pstrb[1] & (pwdata[CTRL_COEF_OWNER] != owner_written);
 
   assign refuse = (shadow_write & owner_adapt) |
-                  (commit_request & owner_adapt) |
+                  (commit_request & (owner_adapt | seq_hold)) |
                   ((commit_request | publish_request) & lane_reset) |
                   (owner_change & commit_pending);
 

@@ -39,6 +39,10 @@ module dm_regs_loops
   localparam int SEQ_RELOCKS = REG_SEQ_RELOCKS - LOOP_FIRST;
   localparam int SEQ_CMD = REG_SEQ_CMD - LOOP_FIRST;
   localparam int SEQ_LOCK_TIME = REG_SEQ_LOCK_TIME - LOOP_FIRST;
+  localparam int SEQ_RANK_CFG = REG_SEQ_RANK - LOOP_FIRST;
+  localparam int SEQ_EARLY = REG_SEQ_EARLY - LOOP_FIRST;
+  localparam int SEQ_SCORE01 = REG_SEQ_SCORE01 - LOOP_FIRST;
+  localparam int SEQ_SCORE23 = REG_SEQ_SCORE23 - LOOP_FIRST;
 
   cdr_cfg_t cdr_q;
   adapt_cfg_t adapt_q;
@@ -99,8 +103,23 @@ module dm_regs_loops
     word[SEQ_STATUS][SEQ_STATE_LSB+:$bits(seq_state_e)] = seq_state;
     word[SEQ_STATUS][SEQ_CAUSE_LSB+:$bits(relock_cause_e)] = loop_csr.seq_cause;
     word[SEQ_STATUS][SEQ_BIN_LSB+:SEQ_BINS_W] = loop_csr.seq_bin;
+    word[SEQ_STATUS][SEQ_PRESET_LSB+:PRESET_INDEX_W] = loop_csr.seq_preset;
+    word[SEQ_STATUS][SEQ_LAST_LSB+:PRESET_INDEX_W] = loop_csr.seq_last;
+    word[SEQ_STATUS][SEQ_LAST_VALID] = loop_csr.seq_last_valid;
+    word[SEQ_STATUS][SEQ_ORDER_LSB+:PRESETS*PRESET_INDEX_W] = loop_csr.seq_order;
     word[SEQ_RELOCKS] = loop_csr.seq_relocks;
     word[SEQ_LOCK_TIME] = loop_csr.seq_lock_time;
+
+    // Preset ranking and early fail
+    word[SEQ_RANK_CFG][SEQ_RANK_COUNT_LSB+:SEQ_RANK_COUNT_W] = seq_q.rank_count;
+    word[SEQ_RANK_CFG][SEQ_RANK_LOG2_LSB+:SEQ_RANK_LOG2_W] = seq_q.rank_log2;
+    word[SEQ_RANK_CFG][SEQ_RANK_STEP_LSB+:SEQ_RANK_STEP_W] = seq_q.rank_step;
+    word[SEQ_EARLY][SEQ_EARLY_THRESH_LSB+:SEQ_THRESH_W] = seq_q.early_thresh;
+    word[SEQ_EARLY][SEQ_EARLY_START_LSB+:SEQ_WINDOWS_W] = seq_q.early_start;
+    word[SEQ_SCORE01][SEQ_SCORE_LOW_LSB+:SEQ_SCORE_W] = loop_csr.seq_score[0];
+    word[SEQ_SCORE01][SEQ_SCORE_HIGH_LSB+:SEQ_SCORE_W] = loop_csr.seq_score[1];
+    word[SEQ_SCORE23][SEQ_SCORE_LOW_LSB+:SEQ_SCORE_W] = loop_csr.seq_score[2];
+    word[SEQ_SCORE23][SEQ_SCORE_HIGH_LSB+:SEQ_SCORE_W] = loop_csr.seq_score[3];
   end
 
   always_comb begin
@@ -183,6 +202,17 @@ module dm_regs_loops
         seq_q.phase_timeout <= word_next[SEQ_LIMIT][SEQ_TIMEOUT_LSB+:SEQ_WINDOWS_W];
         seq_q.lol_count     <= word_next[SEQ_LIMIT][SEQ_LOL_LSB+:SEQ_WINDOWS_W];
       end
+
+      if (write[SEQ_RANK_CFG]) begin
+        seq_q.rank_count <= word_next[SEQ_RANK_CFG][SEQ_RANK_COUNT_LSB+:SEQ_RANK_COUNT_W];
+        seq_q.rank_log2  <= word_next[SEQ_RANK_CFG][SEQ_RANK_LOG2_LSB+:SEQ_RANK_LOG2_W];
+        seq_q.rank_step  <= word_next[SEQ_RANK_CFG][SEQ_RANK_STEP_LSB+:SEQ_RANK_STEP_W];
+      end
+
+      if (write[SEQ_EARLY]) begin
+        seq_q.early_thresh <= word_next[SEQ_EARLY][SEQ_EARLY_THRESH_LSB+:SEQ_THRESH_W];
+        seq_q.early_start  <= word_next[SEQ_EARLY][SEQ_EARLY_START_LSB+:SEQ_WINDOWS_W];
+      end
     end
   end
 
@@ -204,7 +234,9 @@ module dm_regs_loops
       write[ADAPT_UPDATES],
       write[SEQ_STATUS],
       write[SEQ_RELOCKS],
-      write[SEQ_LOCK_TIME]
+      write[SEQ_LOCK_TIME],
+      write[SEQ_SCORE01],
+      write[SEQ_SCORE23]
   };
 
 endmodule

@@ -34,14 +34,15 @@ package dm_regs_pkg;
     REG_OUT_DROPS,
     REG_OUT_CTRL,
     REG_PI_MANUAL,
+    REG_INGRESS_SLICE,
+    REG_SKEW_TRIM,
     REG_COEF_CMD,
     REG_COEF_STATUS,
     REG_SHADOW_CURSOR,
     REG_STAGING_CURSOR,
     REG_ACTIVE_CURSOR,
     REG_PRESET_CURSOR,
-    REG_INGRESS_SLICE,
-    REG_SKEW_TRIM,
+    REG_PRESET_SEL,
     REG_SHADOW_COEF,
     REG_STAGING_COEF,
     REG_ACTIVE_COEF,
@@ -64,6 +65,10 @@ package dm_regs_pkg;
     REG_SEQ_RELOCKS,
     REG_SEQ_CMD,
     REG_SEQ_LOCK_TIME,
+    REG_SEQ_RANK,
+    REG_SEQ_EARLY,
+    REG_SEQ_SCORE01,
+    REG_SEQ_SCORE23,
     REG_MLSE_CTRL,
     REG_MLSE_CFG,
     REG_MLSE_MERGES,
@@ -104,9 +109,13 @@ package dm_regs_pkg;
 
   typedef logic [REG_COUNT-1:0] reg_sel_t;
 
+  // Coefficient bank registers, handled by dm_regs_coef
+  localparam int COEF_FIRST = REG_COEF_CMD;
+  localparam int COEF_REGS = REG_PRESET_COEF - REG_COEF_CMD + 1;
+
   // The loop registers are one run of selects, handled by dm_regs_loops
   localparam int LOOP_FIRST = REG_CDR_CTRL;
-  localparam int LOOP_REGS = REG_SEQ_LOCK_TIME - REG_CDR_CTRL + 1;
+  localparam int LOOP_REGS = REG_SEQ_SCORE23 - REG_CDR_CTRL + 1;
 
   // Calibration and monitor registers, handled by dm_regs_cal and dm_regs_monitor
   localparam int CAL_FIRST = REG_CAL_CTRL;
@@ -144,6 +153,7 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAGING_CURSOR = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE_CURSOR = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_CURSOR = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRESET_SEL = 12'h088;
   localparam logic [APB_ADDR_W-1:0] ADDR_INGRESS_SLICE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_SKEW_TRIM = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW_COEF = 12'h200;
@@ -168,6 +178,10 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_RELOCKS = 12'h618;
   localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_CMD = 12'h61C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_LOCK_TIME = 12'h620;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_RANK = 12'h624;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_EARLY = 12'h628;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_SCORE01 = 12'h62C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEQ_SCORE23 = 12'h630;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CTRL = 12'h700;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_CFG = 12'h704;
   localparam logic [APB_ADDR_W-1:0] ADDR_MLSE_MERGES = 12'h708;
@@ -241,6 +255,7 @@ package dm_regs_pkg;
       REG_STAGING_CURSOR:    return ADDR_STAGING_CURSOR;
       REG_ACTIVE_CURSOR:     return ADDR_ACTIVE_CURSOR;
       REG_PRESET_CURSOR:     return ADDR_PRESET_CURSOR;
+      REG_PRESET_SEL:        return ADDR_PRESET_SEL;
       REG_INGRESS_SLICE:     return ADDR_INGRESS_SLICE;
       REG_SKEW_TRIM:         return ADDR_SKEW_TRIM;
       REG_SHADOW_COEF:       return ADDR_SHADOW_COEF;
@@ -265,6 +280,10 @@ package dm_regs_pkg;
       REG_SEQ_RELOCKS:       return ADDR_SEQ_RELOCKS;
       REG_SEQ_CMD:           return ADDR_SEQ_CMD;
       REG_SEQ_LOCK_TIME:     return ADDR_SEQ_LOCK_TIME;
+      REG_SEQ_RANK:          return ADDR_SEQ_RANK;
+      REG_SEQ_EARLY:         return ADDR_SEQ_EARLY;
+      REG_SEQ_SCORE01:       return ADDR_SEQ_SCORE01;
+      REG_SEQ_SCORE23:       return ADDR_SEQ_SCORE23;
       REG_MLSE_CTRL:         return ADDR_MLSE_CTRL;
       REG_MLSE_CFG:          return ADDR_MLSE_CFG;
       REG_MLSE_MERGES:       return ADDR_MLSE_MERGES;
@@ -360,6 +379,10 @@ package dm_regs_pkg;
   ) | one_hot(
       REG_SEQ_LOCK_TIME
   ) | one_hot(
+      REG_SEQ_SCORE01
+  ) | one_hot(
+      REG_SEQ_SCORE23
+  ) | one_hot(
       REG_MLSE_MERGES
   ) | one_hot(
       REG_MLSE_VECTORS
@@ -420,6 +443,7 @@ package dm_regs_pkg;
   localparam int CMD_CLEAR = 0;
   localparam int CMD_COMMIT = 0;
   localparam int CMD_PUBLISH = 1;
+  localparam int CMD_INDEX_LSB = 4;
   localparam int CMD_INIT = 0;
   localparam int CMD_RELOCK = 0;
 
@@ -431,6 +455,7 @@ package dm_regs_pkg;
   localparam int STATUS_COMMIT_PENDING = 5;
   localparam int STATUS_LANE_RESET = 6;
   localparam int STATUS_OUT_ACTIVE = 7;
+  localparam int STATUS_SEQ_BANK = 8;
 
   localparam int LOS_LOW_LSB = 0;
   localparam int LOS_HIGH_LSB = 8;
@@ -444,6 +469,7 @@ package dm_regs_pkg;
   localparam int COEF_STATUS_PENDING = 0;
   localparam int COEF_STATUS_SOURCE = 1;
   localparam int COEF_STATUS_COUNT = 16;
+  localparam int PRESET_SEL_INDEX_LSB = 0;
 
   localparam int SLICE_OFFSET_LSB = 0;
   localparam int SLICE_GAIN_LSB = 16;
@@ -487,6 +513,17 @@ package dm_regs_pkg;
   localparam int SEQ_STATE_LSB = 0;
   localparam int SEQ_CAUSE_LSB = 4;
   localparam int SEQ_BIN_LSB = 8;
+  localparam int SEQ_PRESET_LSB = 12;
+  localparam int SEQ_LAST_LSB = 16;
+  localparam int SEQ_LAST_VALID = 18;
+  localparam int SEQ_ORDER_LSB = 24;
+  localparam int SEQ_RANK_COUNT_LSB = 0;
+  localparam int SEQ_RANK_LOG2_LSB = 4;
+  localparam int SEQ_RANK_STEP_LSB = 8;
+  localparam int SEQ_EARLY_THRESH_LSB = 0;
+  localparam int SEQ_EARLY_START_LSB = 16;
+  localparam int SEQ_SCORE_LOW_LSB = 0;
+  localparam int SEQ_SCORE_HIGH_LSB = 16;
 
   localparam int MLSE_ENABLE = 0;
   localparam int MLSE_MARGIN_LSB = 0;
@@ -610,6 +647,14 @@ package dm_regs_pkg;
       init_alpha: 8'd0
   };
 
+  // The ranking and early-fail values are provisional. They are set once the
+  // acquisition sweeps have chosen them.
+  localparam logic [SEQ_RANK_COUNT_W-1:0] SEQ_RANK_COUNT_RESET = 3'd4;
+  localparam logic [SEQ_RANK_LOG2_W-1:0] SEQ_RANK_LOG2_RESET = 4'd7;
+  localparam logic [SEQ_RANK_STEP_W-1:0] SEQ_RANK_STEP_RESET = 6'd32;
+  localparam logic [SEQ_THRESH_W-1:0] SEQ_EARLY_THRESH_RESET = 16'd0;
+  localparam logic [SEQ_WINDOWS_W-1:0] SEQ_EARLY_START_RESET = 8'd1;
+
   localparam seq_cfg_t SEQ_RESET = '{
       auto_en: 1'b0,
       mlse: 1'b1,
@@ -626,11 +671,11 @@ package dm_regs_pkg;
       mlse_windows: 8'd4,
       phase_timeout: 8'd16,
       lol_count: 8'd4,
-      rank_count: 3'd4,
-      rank_log2: 4'd7,
-      rank_step: 6'd32,
-      early_thresh: 16'd0,
-      early_start: 8'd1
+      rank_count: SEQ_RANK_COUNT_RESET,
+      rank_log2: SEQ_RANK_LOG2_RESET,
+      rank_step: SEQ_RANK_STEP_RESET,
+      early_thresh: SEQ_EARLY_THRESH_RESET,
+      early_start: SEQ_EARLY_START_RESET
   };
 
 endpackage

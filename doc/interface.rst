@@ -157,22 +157,26 @@ reaches into the vectors before and after it. The FFE latency is 5 cycles.
 Coefficient banks and commits
 -----------------------------
 
-A coefficient set is 32 coefficients and a cursor. The FFE holds the four
+A coefficient set is 32 coefficients and a cursor. The FFE holds the seven
 sets listed below.
 
-========  ====================================================================
-Bank      Role
-========  ====================================================================
-Active    Drives the filter
-Shadow    Written by the owner, copied to active by a commit
-Staging   Written by the host, copied to preset by a publish
-Preset    Loaded into active by the sequencer at acquisition start
-========  ====================================================================
+==============  ==============================================================
+Bank            Role
+==============  ==============================================================
+Active          Drives the filter
+Shadow          Written by the owner, copied to active by a commit
+Staging         Written by the host, copied to one preset by a publish
+Preset 0 to 3   The preset list, loaded into active by the sequencer
+==============  ==============================================================
 
-Every bank is reset by ``presetn`` to the identity set (cursor 0,
-``coef[0] = 256``, other taps 0) and is kept through ``rst_n``.
+Active, shadow and staging are reset by ``presetn`` to the identity set
+(cursor 0, ``coef[0] = 256``, other taps 0). Preset ``i`` is reset by
+``presetn`` to set ``i`` of the preset family (``PRESET_RESET[i]`` of
+``dm_preset_pkg``, the same values as ``dm_preset_reset`` of the model header
+``dm_presets.h``). Every bank is kept through ``rst_n``.
 
-A commit copies shadow (or, for a preset load, preset) into active. Every FFE
+A commit copies shadow into active, and a preset load copies the preset whose
+index the sequencer gives with the request. Every FFE
 output of a vector is computed with exactly one set. A host commit made in
 the access phase of cycle ``t`` applies to every symbol of vector ``t + 2`` and
 later, unless a higher-priority commit displaces it. At most one commit takes
@@ -184,8 +188,13 @@ commit requested in the same cycle or pending. Another losing commit stays
 pending and competes again in the next cycle, so only a commit that lost
 shows as pending, and a host commit alone never does. Requests from the
 sequencer and the adaptation engine in cycle ``t`` also apply to vector
-``t + 2``. A publish copies staging into preset at the same boundary. A
-preset load in that cycle reads the preset as it was before the publish.
+``t + 2``. A publish copies staging into preset ``COEF_CMD.INDEX`` at the
+same boundary. A preset load in that cycle reads the preset as it was before
+the publish, also when both name the same preset.
+
+``PRESET_CURSOR`` and ``PRESET_COEF`` read the preset that
+``PRESET_SEL.INDEX`` selects. A write to ``PRESET_SEL`` applies to every read
+from the next access on.
 
 The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
 
@@ -197,6 +206,18 @@ The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
   permission ends.
 - An ownership change is refused while a commit is pending. Otherwise the new
   owner takes effect in the cycle after the access.
+
+The sequencer holds the active bank in every cycle in which its state is wait
+for signal, preset ranking, frequency search, phase lock or FFE training, and
+``STATUS.SEQ_BANK`` reads 1 in those cycles. A ``COEF_CMD`` write with
+``COMMIT`` in the access phase of such a cycle is refused under either
+ownership. The whole write is refused, so a ``PUBLISH`` in it is lost too,
+and ``COEF_REFUSE`` is set. The FFE also drops a host commit that reaches it
+during the hold, whereas a commit already pending is kept. Every preset load
+falls within the hold. Shadow and staging writes, publishes in writes without
+``COMMIT`` and ownership changes go on as usual. Under host ownership the
+shadow set reaches active through the sequencer's shadow commit in the first
+cycle of MLSE enable.
 
 Slicer
 ------
@@ -1413,18 +1434,19 @@ Offset       Name                 Type    Description
 0x054        OUT_DROPS            RO      Vectors dropped at a full FIFO
 0x058        OUT_CTRL             WO      Drop counter clear
 0x060        PI_MANUAL            RW      Phase interpolator code
-0x070        COEF_CMD             WO      Commit and publish
+0x070        COEF_CMD             WO      Commit and publish to a preset
 0x074        COEF_STATUS          RO      Commit state
 0x078        SHADOW_CURSOR        RW      Shadow bank cursor
 0x07C        STAGING_CURSOR       RW      Staging bank cursor
 0x080        ACTIVE_CURSOR        RO      Active bank cursor
-0x084        PRESET_CURSOR        RO      Preset bank cursor
+0x084        PRESET_CURSOR        RO      Cursor of the selected preset
+0x088        PRESET_SEL           RW      Preset selected for readback
 0x100-0x17C  INGRESS_SLICE[32]    RW      Per-slice correction, shadowed
 0x180-0x1FC  SKEW_TRIM[32]        RW      Per-slice skew trim
 0x200-0x27C  SHADOW_COEF[32]      RW      Shadow bank taps
 0x280-0x2FC  STAGING_COEF[32]     RW      Staging bank taps
 0x300-0x37C  ACTIVE_COEF[32]      RO      Active bank taps
-0x380-0x3FC  PRESET_COEF[32]      RO      Preset bank taps
+0x380-0x3FC  PRESET_COEF[32]      RO      Taps of the selected preset
 0x400        CDR_CTRL             RW      Clock recovery control
 0x404        CDR_GAIN             RW      Loop gains
 0x408        CDR_OFFSET           RW      Detector offset
@@ -1439,10 +1461,14 @@ Offset       Name                 Type    Description
 0x608        SEQ_FREQ             RW      Frequency search grid
 0x60C        SEQ_TIME             RW      Dwell, training and MLSE windows
 0x610        SEQ_LIMIT            RW      Phase lock timeout and loss of lock
-0x614        SEQ_STATUS           RO      State, last relock cause and bin
+0x614        SEQ_STATUS           RO      State, relock cause, bin and presets
 0x618        SEQ_RELOCKS          RO      Relocks
 0x61C        SEQ_CMD              WO      Relock command
 0x620        SEQ_LOCK_TIME        RO      Cycles of the last acquisition
+0x624        SEQ_RANK             RW      Preset ranking
+0x628        SEQ_EARLY            RW      Early end of a search bin
+0x62C        SEQ_SCORE01          RO      Ranking scores of presets 0 and 1
+0x630        SEQ_SCORE23          RO      Ranking scores of presets 2 and 3
 0x700        MLSE_CTRL            RW      MLSE enable
 0x704        MLSE_CFG             RW      Margin and metric shift, shadowed
 0x708        MLSE_MERGES          RO      Merge-check events
@@ -1514,6 +1540,7 @@ STATUS             4        OWNER            RO      0           Effective shado
 STATUS             5        COMMIT_PENDING   RO      0           A commit waits for its boundary
 STATUS             6        LANE_RESET       RO      --          ``rst_n`` is low
 STATUS             7        OUT_ACTIVE       RO      0           Beats are being written
+STATUS             8        SEQ_BANK         RO      0           Sequencer holds the active bank
 IRQ_STATUS         0        LOS_CHANGE       W1C     0           ``STATUS.LOS`` changed
 IRQ_STATUS         1        PRBS_CHANGE      W1C     0           ``STATUS.PRBS_LOCK`` changed
 IRQ_STATUS         2        OUT_DROP         W1C     0           A vector was dropped at a full FIFO
@@ -1542,14 +1569,16 @@ OUT_DROPS          31:0     COUNT            RO      0           Saturating
 OUT_CTRL           0        CLEAR            WO      0           Clear ``OUT_DROPS``
 PI_MANUAL          6:0      CODE             RW      0           Drives ``pi_code``
 COEF_CMD           0        COMMIT           WO      0           Commit shadow to active
-COEF_CMD           1        PUBLISH          WO      0           Publish staging to preset
+COEF_CMD           1        PUBLISH          WO      0           Publish staging to preset ``INDEX``
+COEF_CMD           5:4      INDEX            WO      0           Preset written by ``PUBLISH``
 COEF_STATUS        0        PENDING          RO      0           Same as ``STATUS.COMMIT_PENDING``
 COEF_STATUS        3:1      LAST_SOURCE      RO      0           Source of the last commit (below)
 COEF_STATUS        31:16    COUNT            RO      0           Commits taken, wraps at 2**16
 SHADOW_CURSOR      4:0      CURSOR           RW      0           Refused under adaptation ownership
 STAGING_CURSOR     4:0      CURSOR           RW      0
 ACTIVE_CURSOR      4:0      CURSOR           RO      0
-PRESET_CURSOR      4:0      CURSOR           RO      0
+PRESET_CURSOR      4:0      CURSOR           RO      see below   Preset ``PRESET_SEL.INDEX``
+PRESET_SEL         1:0      INDEX            RW      0           Preset read by ``PRESET_CURSOR`` and ``PRESET_COEF``
 INGRESS_SLICE      7:0      OFFSET           RW      0           Signed, half-LSB units, shadowed
 INGRESS_SLICE      25:16    GAIN             RW      512         Unsigned, 512 is unity, shadowed
 INGRESS_SLICE      31       ALIGN            RW      0           Delay this slice one cycle, shadowed
@@ -1557,7 +1586,7 @@ SKEW_TRIM          5:0      TRIM             RW      0           Signed, drives 
 SHADOW_COEF        9:0      COEF             RW      0x100/0     Tap ``i``, refused under adaptation ownership
 STAGING_COEF       9:0      COEF             RW      0x100/0     Tap ``i``
 ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
-PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+PRESET_COEF        9:0      COEF             RO      see below   Tap ``i`` of preset ``PRESET_SEL.INDEX``
 CDR_CTRL           0        FREEZE           RW      0           Loop updates stopped
 CDR_CTRL           6:4      UPDATE_LOG2      RW      2           Update every ``2**UPDATE_LOG2`` cycles, 0 to 4
 CDR_CTRL           13:8     MAX_STEP         RW      32          Largest code step per update
@@ -1600,9 +1629,22 @@ SEQ_LIMIT          15:8     LOL_COUNT        RW      4           Bad windows in 
 SEQ_STATUS         2:0      STATE            RO      0           Sequencer state, section 4.4
 SEQ_STATUS         6:4      CAUSE            RO      0           Cause of the last relock (below)
 SEQ_STATUS         11:8     BIN              RO      0           Bin of the search, the last one tried
+SEQ_STATUS         13:12    PRESET           RO      0           Preset last loaded by the sequencer
+SEQ_STATUS         17:16    LAST             RO      0           Preset that last reached locked
+SEQ_STATUS         18       LAST_VALID       RO      0           ``LAST`` holds a preset
+SEQ_STATUS         31:24    ORDER            RO      0           Search order, ``order[i]`` in bits ``25+2i:24+2i``
 SEQ_RELOCKS        31:0     COUNT            RO      0           Saturating
 SEQ_CMD            0        RELOCK           WO      0           Start a relock
 SEQ_LOCK_TIME      31:0     CYCLES           RO      0           Saturating
+SEQ_RANK           2:0      COUNT            RW      4           Presets ranked and searched, 1 to 4
+SEQ_RANK           7:4      LOG2             RW      7           Ranking slot of ``2**(LOG2 + 1)`` cycles, 4 to 10
+SEQ_RANK           13:8     STEP             RW      32          Phase step per update in ranking, in codes
+SEQ_EARLY          15:0     THRESH           RW      0           Window count that ends a bin early, 0 never
+SEQ_EARLY          23:16    START            RW      1           Windows of a bin before it can end early
+SEQ_SCORE01        15:0     SCORE0           RO      0           Ranking score of preset 0, saturating
+SEQ_SCORE01        31:16    SCORE1           RO      0           Ranking score of preset 1, saturating
+SEQ_SCORE23        15:0     SCORE2           RO      0           Ranking score of preset 2, saturating
+SEQ_SCORE23        31:16    SCORE3           RO      0           Ranking score of preset 3, saturating
 MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
 MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
 MLSE_CFG           18:16    SHIFT            RW      3           Branch metric right shift, shadowed
@@ -1665,7 +1707,10 @@ SNR_RESULT         15:0     DB               RO      0           Signed, 1/256 d
 SNR_RESULT         31:16    WINDOWS          RO      0           Windows completed, wraps at 2**16
 =================  =======  ===============  ======  ==========  ==================================================
 
-Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
+Coefficient taps of the shadow, staging and active banks reset to 0x100
+for tap 0 and 0 for the others, and their cursors to 0. ``PRESET_CURSOR``
+and ``PRESET_COEF`` reset to the set of the preset family that
+``PRESET_SEL.INDEX`` selects (section 3.3). Coefficient
 registers read back sign-extended to 32 bits, as do the slicer thresholds and
 the ingress offset within its byte. ``CDR_OFFSET``, ``CDR_FREQ`` and
 ``HIST_CFG.BASE`` read back without extension.
@@ -1673,8 +1718,10 @@ the ingress offset within its byte. ``CDR_OFFSET``, ``CDR_FREQ`` and
 A written value outside the range given in a field's description acts as the
 nearest end of that range. ``UPDATE_LOG2`` above 4 acts as 4, ``MU_TARGET``
 above 8 as 8, ``COMMIT_LOG2`` below 6 as 6, the ``WIN_LOG2`` of
-``SEQ_LOCK`` and of ``CAL_CTRL`` below 4 as 4, and ``SNR_CFG.LOG2`` below 4
-as 4 and above 24 as 24. The register reads back the value written.
+``SEQ_LOCK`` and of ``CAL_CTRL`` below 4 as 4, ``SEQ_RANK.COUNT`` 0 as 1
+and above 4 as 4, ``SEQ_RANK.LOG2`` below 4 as 4 and above 10 as 10, and
+``SNR_CFG.LOG2`` below 4 as 4 and above 24 as 24. The register reads back the
+value written.
 
 ``COEF_STATUS.LAST_SOURCE`` takes the following values.
 
@@ -1703,8 +1750,10 @@ Value  Cause of the last relock
 
 ``STATUS.LOCKED`` is ``LANE_EN`` and ``HOST_LOCK`` while the sequencer is
 disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
-``ADAPT_UPDATES``, ``ADAPT_TARGET`` and ``CDR_FREQ`` are reset by
-``rst_n``. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
+``SEQ_SCORE01``, ``SEQ_SCORE23``, ``ADAPT_UPDATES``, ``ADAPT_TARGET`` and
+``CDR_FREQ`` are reset by ``rst_n``. ``SEQ_RANK`` and ``SEQ_EARLY`` are not
+shadowed and act in the cycle after the write, like the other sequencer
+settings. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.
@@ -1748,8 +1797,12 @@ Host commit under adaptation ownership             ``PSLVERR``, nothing changes,
 Host shadow write under adaptation ownership       ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 Owner change while a commit is pending             ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 Host commit or publish while ``rst_n`` is low      ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+Host commit while ``STATUS.SEQ_BANK`` is 1         ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 ``COMMIT`` and ``PUBLISH`` in one write            Both act at the same boundary
 Publish in the cycle of a preset load              The load uses the preset from before the publish
+Publish and preset load of one preset, one cycle   The load takes the old set, the publish then writes it
+``PRESET_SEL`` write and a preset readback         Every read from the next access on shows the new preset
+Host commit and a preset load, one cycle           ``PSLVERR`` for the commit, since every load is in the hold
 Two commits in one cycle                           The higher-priority one takes effect, section 3.3
 Preset load with a pending or same-cycle commit    The preset loads, every other commit is cancelled
 Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
@@ -1769,7 +1822,7 @@ Output enable set while the FIFO drains            Writing starts once the FIFO 
 ``presetn`` with ``m_axis_tready`` low             ``OUT_EN`` clears, the FIFO drains as the sink accepts
 Sequencer preset load and a commit, one cycle      The preset loads, every other commit is cancelled
 Adaptation commit while the sequencer forbids it   Dropped, ``adapt_cancel``, nothing changes
-Host commit in the cycle a relock starts           Host ownership: cancelled by the preset load
+Host commit in the cycle a relock starts           ``PSLVERR``, the preset load falls in the hold
 Host owner change during acquisition               Refused only while a commit is pending
 ``SEQ_CMD.RELOCK`` while disabled                  No effect
 ``SEQ_CMD.RELOCK`` and loss of signal, one cycle   One relock, cause loss of signal

@@ -38,6 +38,7 @@
 #define DM_STAGING_CURSOR           0x07Cu
 #define DM_ACTIVE_CURSOR            0x080u
 #define DM_PRESET_CURSOR            0x084u
+#define DM_PRESET_SEL               0x088u
 #define DM_CDR_CTRL                 0x400u
 #define DM_CDR_GAIN                 0x404u
 #define DM_CDR_OFFSET               0x408u
@@ -56,6 +57,10 @@
 #define DM_SEQ_RELOCKS              0x618u
 #define DM_SEQ_CMD                  0x61Cu
 #define DM_SEQ_LOCK_TIME            0x620u
+#define DM_SEQ_RANK                 0x624u
+#define DM_SEQ_EARLY                0x628u
+#define DM_SEQ_SCORE01              0x62Cu
+#define DM_SEQ_SCORE23              0x630u
 #define DM_MLSE_CTRL                0x700u
 #define DM_MLSE_CFG                 0x704u
 #define DM_MLSE_MERGES              0x708u
@@ -141,6 +146,7 @@
 #define DM_STATUS_COMMIT_PENDING    (1u << 5)
 #define DM_STATUS_LANE_RESET        (1u << 6)
 #define DM_STATUS_OUT_ACTIVE        (1u << 7)
+#define DM_STATUS_SEQ_BANK          (1u << 8)
 
 #define DM_IRQ_LOS_CHANGE           (1u << 0)
 #define DM_IRQ_PRBS_CHANGE          (1u << 1)
@@ -189,6 +195,14 @@
 
 #define DM_COEF_CMD_COMMIT          (1u << 0)
 #define DM_COEF_CMD_PUBLISH         (1u << 1)
+#define DM_COEF_CMD_INDEX_LSB       4
+#define DM_COEF_CMD_INDEX_MASK      0x00000030u
+
+/* PRESET_CURSOR and PRESET_COEF read the preset that INDEX selects */
+#define DM_PRESET_SEL_INDEX_LSB     0
+#define DM_PRESET_SEL_INDEX_MASK    0x00000003u
+#define DM_PRESET_SEL_MASK          0x00000003u
+#define DM_PRESET_LIST              4u
 
 #define DM_COEF_STATUS_PENDING           (1u << 0)
 #define DM_COEF_STATUS_LAST_SOURCE_LSB   1
@@ -316,6 +330,37 @@
 #define DM_SEQ_STATUS_CAUSE_MASK    0x00000070u
 #define DM_SEQ_STATUS_BIN_LSB       8
 #define DM_SEQ_STATUS_BIN_MASK      0x00000F00u
+#define DM_SEQ_STATUS_PRESET_LSB    12
+#define DM_SEQ_STATUS_PRESET_MASK   0x00003000u
+#define DM_SEQ_STATUS_LAST_LSB      16
+#define DM_SEQ_STATUS_LAST_MASK     0x00030000u
+#define DM_SEQ_STATUS_LAST_VALID    (1u << 18)
+/* order[i] of the search in bits 25 + 2i : 24 + 2i */
+#define DM_SEQ_STATUS_ORDER_LSB     24
+#define DM_SEQ_STATUS_ORDER_MASK    0xFF000000u
+
+/* COUNT 0 acts as 1 and above 4 as 4, LOG2 is clamped to 4..10 */
+#define DM_SEQ_RANK_COUNT_LSB       0
+#define DM_SEQ_RANK_COUNT_MASK      0x00000007u
+#define DM_SEQ_RANK_LOG2_LSB        4
+#define DM_SEQ_RANK_LOG2_MASK       0x000000F0u
+#define DM_SEQ_RANK_STEP_LSB        8
+#define DM_SEQ_RANK_STEP_MASK       0x00003F00u
+#define DM_SEQ_RANK_MASK            0x00003FF7u
+
+/* THRESH 0 turns the early fail off */
+#define DM_SEQ_EARLY_THRESH_LSB     0
+#define DM_SEQ_EARLY_THRESH_MASK    0x0000FFFFu
+#define DM_SEQ_EARLY_START_LSB      16
+#define DM_SEQ_EARLY_START_MASK     0x00FF0000u
+#define DM_SEQ_EARLY_MASK           0x00FFFFFFu
+
+/* SEQ_SCORE01 holds presets 0 and 1, SEQ_SCORE23 presets 2 and 3 */
+#define DM_SEQ_SCORE_LO_LSB         0
+#define DM_SEQ_SCORE_LO_MASK        0x0000FFFFu
+#define DM_SEQ_SCORE_HI_LSB         16
+#define DM_SEQ_SCORE_HI_MASK        0xFFFF0000u
+#define DM_SEQ_SCORE_MAX            0xFFFFu
 
 /* Values of SEQ_STATUS.STATE */
 #define DM_STATE_DISABLED           0u
@@ -325,6 +370,7 @@
 #define DM_STATE_TRAIN              4u
 #define DM_STATE_MLSE_ENABLE        5u
 #define DM_STATE_LOCKED             6u
+#define DM_STATE_RANK               7u
 
 /* Values of SEQ_STATUS.CAUSE */
 #define DM_CAUSE_NONE               0u
@@ -466,6 +512,7 @@
 #define DM_PI_MANUAL_RESET          0x00000000u
 #define DM_COEF_STATUS_RESET        0x00000000u
 #define DM_CURSOR_RESET             0x00000000u
+#define DM_PRESET_SEL_RESET         0x00000000u
 #define DM_INGRESS_SLICE_RESET      0x02000000u
 #define DM_SKEW_TRIM_RESET          0x00000000u
 #define DM_COEF0_RESET              0x00000100u
@@ -493,6 +540,10 @@
 #define DM_SEQ_STATUS_RESET         0x00000000u
 #define DM_SEQ_RELOCKS_RESET        0x00000000u
 #define DM_SEQ_LOCK_TIME_RESET      0x00000000u
+#define DM_SEQ_RANK_RESET           0x00002074u
+#define DM_SEQ_EARLY_RESET          0x00010000u
+#define DM_SEQ_SCORE01_RESET        0x00000000u
+#define DM_SEQ_SCORE23_RESET        0x00000000u
 #define DM_CAL_CTRL_RESET             0x02220CF0u
 #define DM_CAL_SAT_RESET              0x01000078u
 #define DM_CAL_STATUS_RESET           0x00000000u

@@ -2,6 +2,7 @@
 // dm_bt.c : lane data path, coefficient banks and output stream
 // =============================================================================
 #include "dm_bt_int.h"
+#include "dm_presets.h"
 
 #include <stdlib.h>
 #include <string.h>
@@ -101,7 +102,11 @@ static void coef_reset(dm_bt_t *m) {
   bt_set_identity(&m->active);
   bt_set_identity(&m->shadow);
   bt_set_identity(&m->staging);
-  bt_set_identity(&m->preset);
+  for (int i = 0; i < PRESETS; i++) {
+    for (int k = 0; k < DM_BT_TAPS; k++) m->preset[i].coef[k] = (int16_t)dm_preset_reset[i][k];
+    m->preset[i].cursor = dm_preset_reset[i][DM_BT_CURSOR_INDEX] & 31;
+  }
+  m->preset_sel = 0;
   m->owner_reg = 0;
   m->owner_eff = 0;
   memset(m->pend, 0, sizeof(m->pend));
@@ -181,7 +186,8 @@ static void image_capture(dm_bt_t *m) {
                (m->owner_eff ? DM_STATUS_OWNER : 0) |
                (pending ? DM_STATUS_COMMIT_PENDING : 0) |
                (m->rst_n ? 0 : DM_STATUS_LANE_RESET) |
-               (m->writing ? DM_STATUS_OUT_ACTIVE : 0);
+               (m->writing ? DM_STATUS_OUT_ACTIVE : 0) |
+               (m->seq_hold ? DM_STATUS_SEQ_BANK : 0);
   im->irq_status = m->irq_status;
   im->irq_enable = m->irq_enable;
   im->presetn = m->presetn;
@@ -193,7 +199,7 @@ static void image_capture(dm_bt_t *m) {
                     ((uint32_t)m->last_src << DM_COEF_STATUS_LAST_SOURCE_LSB) |
                     ((uint32_t)(m->commit_count & 0xFFFF) << DM_COEF_STATUS_COUNT_LSB);
   im->active = m->active;
-  im->preset = m->preset;
+  memcpy(im->preset, m->preset, sizeof(im->preset));
   bt_loops_image(m, im);
 }
 
@@ -438,6 +444,16 @@ void dm_bt_host_port(dm_bt_t *m, int wr_shadow, int wr_staging, int wr_index,
   if (owner_wr) m->owner_reg = owner_req & 1;
 }
 
+void dm_bt_host_index(dm_bt_t *m, int publish_index, int preset_sel) {
+  m->publish_index = publish_index & (PRESETS - 1);
+  m->preset_sel = preset_sel & (PRESETS - 1);
+}
+
+void dm_bt_seq_port(dm_bt_t *m, int seq_index, int seq_hold) {
+  m->seq_index = seq_index & (PRESETS - 1);
+  m->seq_hold = seq_hold != 0;
+}
+
 void dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index, int adapt_data,
                      int adapt_commit, int adapt_enable, int seq_preset,
                      int seq_shadow) {
@@ -458,6 +474,8 @@ void dm_bt_coef_port(dm_bt_t *m, int adapt_wr, int adapt_index, int adapt_data,
 static void coef_edge(dm_bt_t *m) {
   m->took_last = 0;
 
+  // a host commit strobe is dropped while the sequencer holds the bank
+  if (m->seq_hold) m->req[DM_BT_SRC_HOST] = 0;
   for (int s = 1; s <= 4; s++) {
     m->pend[s] |= m->req[s];
     m->req[s] = 0;
@@ -467,7 +485,7 @@ static void coef_edge(dm_bt_t *m) {
   if (!m->adapt_enable) m->pend[DM_BT_SRC_ADAPT] = 0;
   // a write in this cycle lands at the same edge as the copy, so it misses it
   if (m->pend[DM_BT_SRC_SEQ_PRESET]) {
-    m->active = m->preset;
+    m->active = m->preset[m->seq_index];
     m->last_src = DM_BT_SRC_SEQ_PRESET;
     memset(m->pend, 0, sizeof(m->pend));
     m->took_last = 1;
@@ -482,13 +500,17 @@ static void coef_edge(dm_bt_t *m) {
     }
   }
   if (m->took_last) m->commit_count = (m->commit_count + 1) & 0xFFFF;
-  if (m->publish_req) m->preset = m->staging_start;
+  if (m->publish_req) m->preset[m->publish_index] = m->staging_start;
   m->publish_req = 0;
+  m->publish_index = 0;
+  m->seq_index = 0;
 }
 
 int dm_bt_bank(const dm_bt_t *m, int bank, int16_t *coef) {
   const bt_set_t *s = bank == 0 ? &m->active : bank == 1 ? &m->shadow
-                    : bank == 2 ? &m->staging : &m->preset;
+                    : bank == 2 ? &m->staging
+                    : bank == 3 ? &m->preset[m->preset_sel]
+                    : &m->preset[(bank - DM_BT_BANK_PRESET(0)) & (PRESETS - 1)];
   if (coef) memcpy(coef, s->coef, sizeof(s->coef));
   return s->cursor;
 }

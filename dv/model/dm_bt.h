@@ -43,6 +43,10 @@ extern "C" {
 // Index of the cursor word on the bank write ports (0..31 are taps)
 #define DM_BT_CURSOR_INDEX    32
 
+// FFE preset list
+#define DM_BT_PRESETS         4
+#define DM_BT_BANK_PRESET(i)  (4 + (i))
+
 // Choices where the specification allows more than one reading
 #define DM_BT_OPT_ADAPT_WR_FREE          0x1  // adaptation writes ignore adapt_enable
 #define DM_BT_OPT_BYPASS_INGRESS         0x2  // samples go to the FFE unchanged
@@ -152,7 +156,16 @@ void     dm_bt_host_port(dm_bt_t *m, int wr_shadow, int wr_staging,
                          int wr_index, int wr_data, int commit, int publish,
                          int owner_wr, int owner_req);
 
-// Bank state. bank: 0 active, 1 shadow, 2 staging, 3 preset. coef holds 32
+// Preset index of a sequencer load and the bank hold flag on dm_coef_if in
+// the current cycle, and the publish index and readback select on
+// dm_coef_host_if, for the same testbench. The index and the hold flag apply
+// to this cycle only. The select stays until it is given again or PRESET_SEL
+// is written.
+void     dm_bt_seq_port(dm_bt_t *m, int seq_index, int seq_hold);
+void     dm_bt_host_index(dm_bt_t *m, int publish_index, int preset_sel);
+
+// Bank state. bank: 0 active, 1 shadow, 2 staging, 3 the preset that
+// PRESET_SEL selects, DM_BT_BANK_PRESET(i) preset i. coef holds 32
 // signed taps. Returns the cursor. Requests are arbitrated at the edge ending
 // their cycle t: the winner copies the banks as they were during cycle t and
 // drives vector t + 2 on, and a loser stays pending for the next edge. After
@@ -236,6 +249,11 @@ int      dm_bt_seq_cause(const dm_bt_t *m);
 int      dm_bt_seq_bin(const dm_bt_t *m);
 uint32_t dm_bt_seq_relocks(const dm_bt_t *m);
 uint32_t dm_bt_seq_lock_time(const dm_bt_t *m);
+int      dm_bt_seq_hold(const dm_bt_t *m);
+int      dm_bt_seq_preset(const dm_bt_t *m);           // last preset loaded
+int      dm_bt_seq_last(const dm_bt_t *m);             // last locked, -1 for none
+int      dm_bt_seq_order(const dm_bt_t *m, int position);
+int      dm_bt_seq_score(const dm_bt_t *m, int preset);
 int      dm_bt_seq_lock_count(const dm_bt_t *m);
 int64_t  dm_bt_seq_window_count(const dm_bt_t *m);
 int64_t  dm_bt_seq_window_drift(const dm_bt_t *m);

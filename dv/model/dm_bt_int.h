@@ -43,6 +43,11 @@
 #define BT_SEQ_MLSE_WINDOWS    DM_SEQ_TIME_MLSE_LSB, DM_SEQ_TIME_MLSE_MASK
 #define BT_SEQ_PHASE_TIMEOUT   DM_SEQ_LIMIT_PHASE_TIMEOUT_LSB, DM_SEQ_LIMIT_PHASE_TIMEOUT_MASK
 #define BT_SEQ_LOL_COUNT       DM_SEQ_LIMIT_LOL_COUNT_LSB, DM_SEQ_LIMIT_LOL_COUNT_MASK
+#define BT_RANK_COUNT          DM_SEQ_RANK_COUNT_LSB, DM_SEQ_RANK_COUNT_MASK
+#define BT_RANK_LOG2           DM_SEQ_RANK_LOG2_LSB, DM_SEQ_RANK_LOG2_MASK
+#define BT_RANK_STEP           DM_SEQ_RANK_STEP_LSB, DM_SEQ_RANK_STEP_MASK
+#define BT_EARLY_THRESH        DM_SEQ_EARLY_THRESH_LSB, DM_SEQ_EARLY_THRESH_MASK
+#define BT_EARLY_START         DM_SEQ_EARLY_START_LSB, DM_SEQ_EARLY_START_MASK
 #define BT_FIELD(word, field)  bt_field((word), field)
 
 // Bits that hold state in the registers without a mask in the header
@@ -52,7 +57,9 @@
 #define BT_SEQ_TIME_MASK       (DM_SEQ_TIME_DWELL_MASK | DM_SEQ_TIME_LOCK_GOOD_MASK | \
                                 DM_SEQ_TIME_TRAIN_MASK | DM_SEQ_TIME_MLSE_MASK)
 #define BT_SEQ_STATUS_MASK     (DM_SEQ_STATUS_STATE_MASK | DM_SEQ_STATUS_CAUSE_MASK | \
-                                DM_SEQ_STATUS_BIN_MASK)
+                                DM_SEQ_STATUS_BIN_MASK | DM_SEQ_STATUS_PRESET_MASK | \
+                                DM_SEQ_STATUS_LAST_MASK | DM_SEQ_STATUS_LAST_VALID | \
+                                DM_SEQ_STATUS_ORDER_MASK)
 #define BT_ADAPT_TARGET_MASK   (DM_ADAPT_SCALE_MASK | DM_ADAPT_ALPHA_MASK)
 
 // -----------------------------------------------------------------------------
@@ -93,6 +100,10 @@
 #define DITHER_COUNT   4096                  // cycles of a count
 #define DITHER_POSITIONS 32                  // positions counted per vector
 #define SET_AT_FFE     11                    // commit request to its set at the FFE output
+#define PRESETS        4                     // FFE preset list
+#define RANK_LOG2_MIN  4
+#define RANK_LOG2_MAX  10
+#define SCORE_MAX      0xFFFF
 
 // -----------------------------------------------------------------------------
 // Coefficient set
@@ -173,7 +184,7 @@ typedef struct {
   uint32_t out_drops;
   uint32_t coef_status;
   bt_set_t active;
-  bt_set_t preset;
+  bt_set_t preset[PRESETS];
   uint32_t cdr_freq;
   uint32_t cdr_phase;
   uint32_t adapt_target;
@@ -181,6 +192,7 @@ typedef struct {
   uint32_t seq_status;
   uint32_t seq_relocks;
   uint32_t seq_lock_time;
+  uint32_t seq_score[2];            // SEQ_SCORE01 and SEQ_SCORE23
 } bt_img_t;
 
 // -----------------------------------------------------------------------------
@@ -207,6 +219,8 @@ typedef struct {
   uint32_t seq_freq;
   uint32_t seq_time;
   uint32_t seq_limit;
+  uint32_t seq_rank;
+  uint32_t seq_early;
   uint32_t pi_manual;
 } bt_loop_regs_t;
 
@@ -267,6 +281,15 @@ typedef struct {
   int      lock_scale;              // scale and alpha registered for the bounds
   int      lock_alpha;
   int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
+  int      hold;                    // bank hold flag of this cycle
+
+  // preset list
+  int      preset_used;             // last preset the sequencer loaded
+  int      last;                    // preset in use at the last entry into locked
+  int      last_valid;
+  int      order[PRESETS];          // search order, formed at the end of ranking
+  int      order_pos;               // position in the order of the preset searched
+  int      score[PRESETS];
 
   // clock recovery
   int32_t  phase;                   // PH, 7.12 bits
@@ -285,6 +308,7 @@ typedef struct {
   int      pend_ki;
   int      pend_period;
   int      pend_max_step;
+  int      pend_rank;               // ranking step of PH at the next edge, in codes
 
   // adaptation
   int32_t  acc[DM_BT_TAPS];         // CA[k]
@@ -375,7 +399,7 @@ struct dm_bt {
   bt_set_t active;
   bt_set_t shadow;
   bt_set_t staging;
-  bt_set_t preset;
+  bt_set_t preset[PRESETS];
   bt_set_t shadow_start;            // banks as they were when the cycle began
   bt_set_t staging_start;
   int      owner_reg;
@@ -383,6 +407,10 @@ struct dm_bt {
   int      pend[5];                 // pending request per source
   int      req[5];                  // requests of this cycle
   int      publish_req;
+  int      publish_index;           // COEF_CMD.INDEX of the publish
+  int      preset_sel;              // PRESET_SEL.INDEX
+  int      seq_index;               // preset of a sequencer load this cycle
+  int      seq_hold;                // bank hold of this cycle
   int      adapt_enable;            // level in this cycle
   int      last_src;
   int      commit_count;
@@ -479,7 +507,7 @@ int      bt_sext(uint32_t value, int bits);
 void     bt_set_identity(bt_set_t *s);
 void     bt_regs_reset(dm_bt_t *m);
 void     bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg);
-uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg);
+uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int preset_sel, int *volatile_reg);
 int      bt_valid_at(const dm_bt_t *m, int64_t v, int d);
 
 const bt_vec_t *bt_point(const dm_bt_t *m, int d);

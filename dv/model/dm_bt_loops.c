@@ -85,6 +85,8 @@ void bt_loops_regs_reset(dm_bt_t *m) {
   r->seq_freq = DM_SEQ_FREQ_RESET;
   r->seq_time = DM_SEQ_TIME_RESET;
   r->seq_limit = DM_SEQ_LIMIT_RESET;
+  r->seq_rank = DM_SEQ_RANK_RESET;
+  r->seq_early = DM_SEQ_EARLY_RESET;
   r->pi_manual = DM_PI_MANUAL_RESET;
   m->loop.relock_cmd = 0;
 }
@@ -114,6 +116,8 @@ uint32_t bt_loops_read(const dm_bt_t *m, uint32_t addr) {
     case DM_SEQ_FREQ:   return r->seq_freq;
     case DM_SEQ_TIME:   return r->seq_time;
     case DM_SEQ_LIMIT:  return r->seq_limit;
+    case DM_SEQ_RANK:   return r->seq_rank;
+    case DM_SEQ_EARLY:  return r->seq_early;
     default:            return 0;
   }
 }
@@ -132,6 +136,8 @@ int bt_loops_write(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     case DM_SEQ_FREQ:   r->seq_freq = merge(r->seq_freq, wdata, strb, BT_SEQ_FREQ_MASK); break;
     case DM_SEQ_TIME:   r->seq_time = merge(r->seq_time, wdata, strb, BT_SEQ_TIME_MASK); break;
     case DM_SEQ_LIMIT:  r->seq_limit = merge(r->seq_limit, wdata, strb, DM_SEQ_LIMIT_MASK); break;
+    case DM_SEQ_RANK:   r->seq_rank = merge(r->seq_rank, wdata, strb, DM_SEQ_RANK_MASK); break;
+    case DM_SEQ_EARLY:  r->seq_early = merge(r->seq_early, wdata, strb, DM_SEQ_EARLY_MASK); break;
     case DM_SEQ_CMD:
       if (wdata & bytes_of(strb) & DM_SEQ_CMD_RELOCK) m->loop.relock_cmd = 1;
       break;
@@ -147,7 +153,16 @@ void bt_loops_image(const dm_bt_t *m, bt_img_t *im) {
   im->cdr_phase = (uint32_t)l->phase;
   im->adapt_target = (uint32_t)(l->scale_acc >> 8) | (uint32_t)(l->alpha_acc >> 8) << 16;
   im->adapt_updates = l->updates;
-  im->seq_status = (uint32_t)l->state | (uint32_t)l->cause << 4 | (uint32_t)l->bin << 8;
+  uint32_t order = 0;
+  for (int i = 0; i < PRESETS; i++) order |= (uint32_t)l->order[i] << (2 * i);
+  im->seq_status = (uint32_t)l->state | (uint32_t)l->cause << DM_SEQ_STATUS_CAUSE_LSB |
+                   (uint32_t)l->bin << DM_SEQ_STATUS_BIN_LSB |
+                   (uint32_t)l->preset_used << DM_SEQ_STATUS_PRESET_LSB |
+                   (uint32_t)l->last << DM_SEQ_STATUS_LAST_LSB |
+                   (l->last_valid ? DM_SEQ_STATUS_LAST_VALID : 0) |
+                   order << DM_SEQ_STATUS_ORDER_LSB;
+  im->seq_score[0] = (uint32_t)l->score[0] | (uint32_t)l->score[1] << DM_SEQ_SCORE_HI_LSB;
+  im->seq_score[1] = (uint32_t)l->score[2] | (uint32_t)l->score[3] << DM_SEQ_SCORE_HI_LSB;
   im->seq_relocks = l->relocks;
   im->seq_lock_time = l->lock_time;
 }
@@ -187,6 +202,9 @@ void bt_loops_begin(dm_bt_t *m) {
                         : (m->ctrl_seen & DM_CTRL_LANE_EN) && (m->ctrl_seen & DM_CTRL_HOST_LOCK);
   l->allow = state == DM_STATE_DISABLED || state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE ||
              state == DM_STATE_LOCKED;
+  l->hold = state == DM_STATE_WAIT_SIGNAL || state == DM_STATE_RANK || state == DM_STATE_FREQ_SEARCH ||
+            state == DM_STATE_PHASE_LOCK || state == DM_STATE_TRAIN;
+  m->seq_hold = l->hold;
 
   // reload pulse: after a commit not made by the engine, at a hand-over to
   // adaptation ownership and in the first cycle after rst_n
@@ -505,6 +523,40 @@ static void track_edge(dm_bt_t *m, const bt_vec_t *early, int tracking) {
 // -----------------------------------------------------------------------------
 static int at_least_one(int count) { return count ? count : 1; }
 
+static int rank_count(const bt_loop_regs_t *r) {
+  int count = BT_FIELD(r->seq_rank, BT_RANK_COUNT);
+  return count < 1 ? 1 : (count > PRESETS ? PRESETS : count);
+}
+
+static int rank_log2(const bt_loop_regs_t *r) {
+  int log2 = BT_FIELD(r->seq_rank, BT_RANK_LOG2);
+  return log2 < RANK_LOG2_MIN ? RANK_LOG2_MIN : (log2 > RANK_LOG2_MAX ? RANK_LOG2_MAX : log2);
+}
+
+// Ascending score over the ranked presets, ties to the lower index, with the
+// presets left out of the ranking behind them in index order. The preset that
+// last locked goes to the front.
+static void seq_order(bt_loops_t *l, int count) {
+  int order[PRESETS];
+  for (int i = 0; i < PRESETS; i++) order[i] = i;
+  for (int i = 1; i < count; i++) {
+    int j = i;
+    while (j > 0 && l->score[order[j - 1]] > l->score[i]) {
+      order[j] = order[j - 1];
+      j--;
+    }
+    order[j] = i;
+  }
+
+  if (l->last_valid) {
+    int j = 0;
+    while (order[j] != l->last) j++;
+    for (; j > 0; j--) order[j] = order[j - 1];
+    order[0] = l->last;
+  }
+  memcpy(l->order, order, sizeof(order));
+}
+
 static void seq_enter(bt_loops_t *l, int state) {
   l->state = state;
   l->first = 1;
@@ -545,6 +597,10 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock, int acquire) {
   int mlse_windows = at_least_one(BT_FIELD(r->seq_time, BT_SEQ_MLSE_WINDOWS));
   int timeout = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_PHASE_TIMEOUT));
   int lol_count = at_least_one(BT_FIELD(r->seq_limit, BT_SEQ_LOL_COUNT));
+  int presets = rank_count(r);
+  int slot_log2 = rank_log2(r) + 1;
+  int early_thresh = BT_FIELD(r->seq_early, BT_EARLY_THRESH);
+  int early_start = BT_FIELD(r->seq_early, BT_EARLY_START);
 
   if (l->acq_cycles != 0xFFFFFFFFu) l->acq_cycles++;
 
@@ -563,8 +619,21 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock, int acquire) {
     l->bin = 0;
     l->via_mlse = 0;
     l->relock_cmd = 0;
+    l->preset_used = 0;
+    l->last = 0;
+    l->last_valid = 0;
+    l->order_pos = 0;
+    memset(l->order, 0, sizeof(l->order));
+    memset(l->score, 0, sizeof(l->score));
     return;
   }
+
+  // scores, in every cycle of the second half of a ranking slot
+  if (state == DM_STATE_RANK && (l->timer >> (slot_log2 - 1) & 1)) {
+    int *score = &l->score[(l->timer >> slot_log2) & (PRESETS - 1)];
+    *score = *score + l->count > SCORE_MAX ? SCORE_MAX : *score + l->count;
+  }
+
   if (!run) {
     if (state != DM_STATE_DISABLED) seq_enter(l, DM_STATE_DISABLED);
     l->relock_cmd = 0;
@@ -581,25 +650,50 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock, int acquire) {
   } else {
     switch (state) {
       case DM_STATE_WAIT_SIGNAL:
-        if (!los) {
+        if (los) break;
+        if (presets >= 2) {
+          seq_enter(l, DM_STATE_RANK);
+          memset(l->score, 0, sizeof(l->score));
+        } else {
           seq_enter(l, DM_STATE_FREQ_SEARCH);
+          memset(l->order, 0, sizeof(l->order));
+          l->order_pos = 0;
           l->bin = 0;
           l->bin_first = 1;
         }
         break;
-      case DM_STATE_FREQ_SEARCH:
-        if (!window_end || ++l->windows < dwell) break;
-        if (good) {
-          seq_enter(l, DM_STATE_PHASE_LOCK);
-        } else if (l->bin + 1 < bins) {
+      case DM_STATE_RANK:
+        if (l->timer < (presets << slot_log2) - 1) break;
+        seq_order(l, presets);
+        seq_enter(l, DM_STATE_FREQ_SEARCH);
+        l->order_pos = 0;
+        l->bin = 0;
+        l->bin_first = 1;
+        break;
+      case DM_STATE_FREQ_SEARCH: {
+        // An early fail ends the bin like a bad last window
+        int early = early_thresh && l->windows >= early_start && total > early_thresh;
+        if (!early) {
+          if (!window_end || ++l->windows < dwell) break;
+          if (good) {
+            seq_enter(l, DM_STATE_PHASE_LOCK);
+            break;
+          }
+        }
+        if (l->bin + 1 < bins) {
           l->bin++;
-          l->bin_first = 1;
-          l->windows = 0;
-          restart = 1;
+        } else if (l->order_pos + 1 < presets) {
+          l->order_pos++;
+          l->bin = 0;
         } else {
           seq_relock(l, DM_CAUSE_SEARCH);
+          break;
         }
+        l->bin_first = 1;
+        l->windows = 0;
+        restart = 1;
         break;
+      }
       case DM_STATE_PHASE_LOCK:
         if (!window_end) break;
         l->windows++;
@@ -647,8 +741,12 @@ static void seq_edge(dm_bt_t *m, int los, int prbs_lock, int acquire) {
   }
   l->relock_cmd = 0;
 
-  // lock time, loaded as locked is entered so it reads with SEQ_STATUS
-  if (l->first && l->state == DM_STATE_LOCKED) l->lock_time = l->acq_cycles;
+  // lock time and last preset, loaded as locked is entered so they read with SEQ_STATUS
+  if (l->first && l->state == DM_STATE_LOCKED) {
+    l->lock_time = l->acq_cycles;
+    l->last = l->preset_used;
+    l->last_valid = 1;
+  }
 
   if (l->first || restart) {
     l->timer = 0;
@@ -698,6 +796,7 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
     l->update_count = 0;
     l->det_sum = 0;
     l->pend_valid = 0;
+    l->pend_rank = 0;
     memset(l->det, 0, sizeof(l->det));
     memset(&l->carry, 0, sizeof(l->carry));
     return;
@@ -719,6 +818,8 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
     if (state != DM_STATE_DISABLED)
       dm_bt_cdr_update(l->pend_sum, l->pend_kp, l->pend_ki, l->pend_period, l->pend_max_step,
                        &freq, &l->phase);
+  } else if (l->pend_rank && state != DM_STATE_DISABLED) {
+    l->phase = (int32_t)((l->phase + ((int32_t)l->pend_rank << 12)) & 0x7FFFF);
   }
   if (state == DM_STATE_WAIT_SIGNAL && l->first) {
     l->freq = 0;
@@ -734,6 +835,11 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
   l->pend_ki = ki;
   l->pend_period = period;
   l->pend_max_step = max_step;
+
+  // In ranking an update edge makes no update, and the write edge after it
+  // turns PH by whole codes so every preset sees the phases of the UI
+  int rank_step = BT_FIELD(r->seq_rank, BT_RANK_STEP);
+  l->pend_rank = update_edge && state == DM_STATE_RANK ? (rank_step < max_step ? rank_step : max_step) : 0;
   l->update_count = (l->update_count + 1) & 15;
 }
 
@@ -761,10 +867,20 @@ void bt_loops_edge(dm_bt_t *m) {
   l->count_flags = lock_count(m, early, late);
 
   // sequencer requests of this cycle
+  int load = -1;
+  int slot_mask = (2 << rank_log2(&l->seen)) - 1;
+  if (m->rst_n && l->first && l->state == DM_STATE_WAIT_SIGNAL)
+    load = l->last_valid ? l->last : 0;
+  if (m->rst_n && l->state == DM_STATE_RANK && (l->timer & slot_mask) == 0)
+    load = (l->timer >> rank_log2(&l->seen) >> 1) & (PRESETS - 1);
+  if (m->rst_n && l->state == DM_STATE_FREQ_SEARCH && l->bin_first && l->bin == 0)
+    load = l->order[l->order_pos];
+  if (load >= 0) l->preset_used = load;
   if (!l->external) {
     m->adapt_enable = l->allow;
-    if (m->rst_n && l->first && l->state == DM_STATE_WAIT_SIGNAL) {
+    if (load >= 0) {
       m->req[DM_BT_SRC_SEQ_PRESET] = 1;
+      m->seq_index = load;
       m->last_commit_req = m->cycle;
     }
     if (m->rst_n && l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff == 0) {
@@ -784,9 +900,10 @@ void bt_loops_edge(dm_bt_t *m) {
     bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
   if (!m->rst_n) l->host_set = 0;
 
-  // L follows the scale tracker in frequency search and phase lock
+  // L follows the scale tracker in ranking, frequency search and phase lock
   int tracking = m->rst_n && BT_FIELD(l->seen.seq_ctrl, BT_SEQ_TRACK) &&
-                 (l->state == DM_STATE_FREQ_SEARCH || l->state == DM_STATE_PHASE_LOCK);
+                 (l->state == DM_STATE_RANK || l->state == DM_STATE_FREQ_SEARCH ||
+                  l->state == DM_STATE_PHASE_LOCK);
   int track_scale = l->track_acc >> 8;
   track_edge(m, early, tracking);
 
@@ -834,6 +951,16 @@ int dm_bt_seq_bin(const dm_bt_t *m) { return m->loop.bin; }
 uint32_t dm_bt_seq_relocks(const dm_bt_t *m) { return m->loop.relocks; }
 
 uint32_t dm_bt_seq_lock_time(const dm_bt_t *m) { return m->loop.lock_time; }
+
+int dm_bt_seq_hold(const dm_bt_t *m) { return m->loop.hold; }
+
+int dm_bt_seq_preset(const dm_bt_t *m) { return m->loop.preset_used; }
+
+int dm_bt_seq_last(const dm_bt_t *m) { return m->loop.last_valid ? m->loop.last : -1; }
+
+int dm_bt_seq_order(const dm_bt_t *m, int position) { return m->loop.order[position & (PRESETS - 1)]; }
+
+int dm_bt_seq_score(const dm_bt_t *m, int preset) { return m->loop.score[preset & (PRESETS - 1)]; }
 
 int dm_bt_seq_lock_count(const dm_bt_t *m) { return m->loop.count; }
 

@@ -98,6 +98,7 @@ static int kind_of(uint32_t addr) {
     case DM_STAGING_CURSOR: return KIND_RW;
     case DM_ACTIVE_CURSOR:  return KIND_RO;
     case DM_PRESET_CURSOR:  return KIND_RO;
+    case DM_PRESET_SEL:     return KIND_RW;
     case DM_MLSE_CTRL:      return KIND_RW;
     case DM_MLSE_CFG:       return KIND_RW;
     case DM_MLSE_MERGES:    return KIND_RO;
@@ -124,6 +125,10 @@ static int kind_of(uint32_t addr) {
     case DM_SEQ_RELOCKS:    return KIND_RO;
     case DM_SEQ_CMD:        return KIND_WO;
     case DM_SEQ_LOCK_TIME:  return KIND_RO;
+    case DM_SEQ_RANK:       return KIND_RW;
+    case DM_SEQ_EARLY:      return KIND_RW;
+    case DM_SEQ_SCORE01:    return KIND_RO;
+    case DM_SEQ_SCORE23:    return KIND_RO;
     default:                break;
   }
   if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) return KIND_RW;
@@ -152,7 +157,8 @@ static uint32_t set_word(const bt_set_t *s, int index) {
 }
 
 // Registers whose value depends on a latency the specification leaves open
-uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg) {
+uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int preset_sel, int *volatile_reg) {
+  const bt_set_t *preset = &img->preset[preset_sel & (PRESETS - 1)];
   *volatile_reg = 1;
   switch (addr) {
     case DM_STATUS:        return img->status;
@@ -163,7 +169,7 @@ uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg) {
     case DM_OUT_DROPS:     return img->out_drops;
     case DM_COEF_STATUS:   return img->coef_status;
     case DM_ACTIVE_CURSOR: return (uint32_t)img->active.cursor;
-    case DM_PRESET_CURSOR: return (uint32_t)img->preset.cursor;
+    case DM_PRESET_CURSOR: return (uint32_t)preset->cursor;
     case DM_CDR_FREQ:      return img->cdr_freq;
     case DM_CDR_PHASE:     return img->cdr_phase;
     case DM_ADAPT_TARGET:  return img->adapt_target;
@@ -171,10 +177,12 @@ uint32_t bt_img_read(const bt_img_t *img, uint32_t addr, int *volatile_reg) {
     case DM_SEQ_STATUS:    return img->seq_status;
     case DM_SEQ_RELOCKS:   return img->seq_relocks;
     case DM_SEQ_LOCK_TIME: return img->seq_lock_time;
+    case DM_SEQ_SCORE01:   return img->seq_score[0];
+    case DM_SEQ_SCORE23:   return img->seq_score[1];
     default:               break;
   }
   if (addr >= 0x300 && addr < 0x380) return set_word(&img->active, (int)(addr - 0x300) / 4);
-  if (addr >= 0x380 && addr < 0x400) return set_word(&img->preset, (int)(addr - 0x380) / 4);
+  if (addr >= 0x380 && addr < 0x400) return set_word(preset, (int)(addr - 0x380) / 4);
   *volatile_reg = 0;
   return 0;
 }
@@ -201,6 +209,7 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
     case DM_MLSE_VECTORS:   return m->mlse_vectors;
     case DM_LEVEL_CTRL:     return m->level_ctrl;
     case DM_LEVEL_INIT:     return m->level_init;
+    case DM_PRESET_SEL:     return (uint32_t)m->preset_sel;
     default:                break;
   }
   if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES))
@@ -225,6 +234,8 @@ static uint32_t exact_bits(uint32_t addr) {
     case DM_CDR_PHASE:    return 0xFFFFFFFFu;
     case DM_ADAPT_TARGET: return 0xFFFFFFFFu;
     case DM_SEQ_STATUS:   return 0xFFFFFFFFu;
+    case DM_SEQ_SCORE01:  return 0xFFFFFFFFu;
+    case DM_SEQ_SCORE23:  return 0xFFFFFFFFu;
     default:             return 0;
   }
 }
@@ -328,9 +339,14 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
       if (!commit && !publish) return 0;
       if (!m->rst_n) return refuse(m);
       if (commit && !host) return refuse(m);
+      if (commit && m->seq_hold) return refuse(m);
+      m->publish_index = (int)((wdata & DM_COEF_CMD_INDEX_MASK) >> DM_COEF_CMD_INDEX_LSB);
       dm_bt_host_port(m, 0, 0, 0, 0, commit, publish, 0, 0);
       return 0;
     }
+    case DM_PRESET_SEL:
+      m->preset_sel = (int)(merge((uint32_t)m->preset_sel, wdata, strb) & DM_PRESET_SEL_MASK);
+      return 0;
     case DM_SHADOW_CURSOR:
       if (!host) return refuse(m);
       dm_bt_host_port(m, 1, 0, DM_BT_CURSOR_INDEX,
@@ -412,7 +428,7 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
   } else if (!write) {
     int vol;
     const bt_img_t *now = &m->img[m->cycle & IMG_MASK];
-    uint32_t value = bt_img_read(now, addr, &vol);
+    uint32_t value = bt_img_read(now, addr, m->preset_sel, &vol);
     if (!vol) {
       rdata = kind == KIND_WO ? 0 : read_value(m, addr);
     } else {
@@ -420,7 +436,7 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
       for (int i = 1; i <= DM_BT_READ_LAG; i++) {
         const bt_img_t *im = &m->img[(m->cycle - i) & IMG_MASK];
         if (im->cycle != m->cycle - i) break;
-        mask &= ~(bt_img_read(im, addr, &vol) ^ value);
+        mask &= ~(bt_img_read(im, addr, m->preset_sel, &vol) ^ value);
       }
       mask |= exact_bits(addr);
     }
@@ -449,7 +465,7 @@ int dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen) {
   if (kind == KIND_NONE || kind == KIND_UNIT_ABSENT) return seen == 0;
   int vol;
   const bt_img_t *now = &m->img[m->cycle & IMG_MASK];
-  uint32_t value = bt_img_read(now, addr, &vol);
+  uint32_t value = bt_img_read(now, addr, m->preset_sel, &vol);
   if (!vol) return seen == (kind == KIND_WO ? 0 : read_value(m, addr));
 
   // every bit must match the model in some cycle of the window
@@ -457,7 +473,7 @@ int dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen) {
   for (int i = 1; i <= DM_BT_READ_LAG; i++) {
     const bt_img_t *im = &m->img[(m->cycle - i) & IMG_MASK];
     if (im->cycle != m->cycle - i) break;
-    matched |= ~(bt_img_read(im, addr, &vol) ^ seen);
+    matched |= ~(bt_img_read(im, addr, m->preset_sel, &vol) ^ seen);
   }
   return matched == 0xFFFFFFFFu;
 }

@@ -13,6 +13,7 @@
 #include "dm_bt_int.h"
 #include "dm_chan.h"
 #include "dm_dpi.h"
+#include "dm_presets.h"
 
 // -----------------------------------------------------------------------------
 // Bit vector helpers
@@ -381,7 +382,7 @@ static const reg_entry_t regs[] = {
   {"CTRL",           DM_CTRL,             1,         ACC_RW,  DM_CTRL_MASK, DM_CTRL_RESET,          0, 0},
   {"DP_CTRL",        DM_DP_CTRL,          1,         ACC_RW,  DM_DP_CTRL_MASK, DM_DP_CTRL_RESET,    0, 0},
   {"UPDATE",         DM_UPDATE,           1,         ACC_WO,  DM_UPDATE_APPLY, 0,                   0, 0},
-  {"STATUS",         DM_STATUS,           1,         ACC_RO,  0x000000FFu, DM_STATUS_RESET,         0, 0},
+  {"STATUS",         DM_STATUS,           1,         ACC_RO,  0x000001FFu, DM_STATUS_RESET,         0, 0},
   {"IRQ_STATUS",     DM_IRQ_STATUS,       1,         ACC_W1C, DM_IRQ_MASK, DM_IRQ_STATUS_RESET,     0, 0},
   {"IRQ_ENABLE",     DM_IRQ_ENABLE,       1,         ACC_RW,  DM_IRQ_MASK, DM_IRQ_ENABLE_RESET,     0, 0},
   {"LOS_THRESH",     DM_LOS_THRESH,       1,         ACC_RW,
@@ -405,13 +406,15 @@ static const reg_entry_t regs[] = {
   {"OUT_DROPS",      DM_OUT_DROPS,        1,         ACC_RO,  0xFFFFFFFFu, DM_OUT_DROPS_RESET,      0, 0},
   {"OUT_CTRL",       DM_OUT_CTRL,         1,         ACC_WO,  DM_OUT_CTRL_CLEAR, 0,                 0, 0},
   {"PI_MANUAL",      DM_PI_MANUAL,        1,         ACC_RW,  DM_PI_MANUAL_CODE_MASK, DM_PI_MANUAL_RESET, 0, 0},
-  {"COEF_CMD",       DM_COEF_CMD,         1,         ACC_WO,  DM_COEF_CMD_COMMIT | DM_COEF_CMD_PUBLISH, 0, 0, 0},
+  {"COEF_CMD",       DM_COEF_CMD,         1,         ACC_WO,
+   DM_COEF_CMD_COMMIT | DM_COEF_CMD_PUBLISH | DM_COEF_CMD_INDEX_MASK, 0, 0, 0},
   {"COEF_STATUS",    DM_COEF_STATUS,      1,         ACC_RO,
    DM_COEF_STATUS_PENDING | DM_COEF_STATUS_LAST_SOURCE_MASK | DM_COEF_STATUS_COUNT_MASK, DM_COEF_STATUS_RESET, 0, 0},
   {"SHADOW_CURSOR",  DM_SHADOW_CURSOR,    1,         ACC_RW,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
   {"STAGING_CURSOR", DM_STAGING_CURSOR,   1,         ACC_RW,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
   {"ACTIVE_CURSOR",  DM_ACTIVE_CURSOR,    1,         ACC_RO,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
   {"PRESET_CURSOR",  DM_PRESET_CURSOR,    1,         ACC_RO,  DM_CURSOR_MASK, DM_CURSOR_RESET,      0, 0},
+  {"PRESET_SEL",     DM_PRESET_SEL,       1,         ACC_RW,  DM_PRESET_SEL_MASK, DM_PRESET_SEL_RESET, 0, 0},
   {"INGRESS_SLICE",  DM_INGRESS_SLICE(0), DM_SLICES, ACC_RW,  DM_INGRESS_SLICE_MASK, DM_INGRESS_SLICE_RESET,
    DM_INGRESS_SLICE_RESET, 0},
   {"SKEW_TRIM",      DM_SKEW_TRIM(0),     DM_SLICES, ACC_RW,  DM_SKEW_TRIM_MASK, DM_SKEW_TRIM_RESET,
@@ -452,6 +455,10 @@ static const reg_entry_t regs[] = {
   {"SEQ_RELOCKS",    DM_SEQ_RELOCKS,      1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_RELOCKS_RESET,    0, 0},
   {"SEQ_CMD",        DM_SEQ_CMD,          1,         ACC_WO,  DM_SEQ_CMD_RELOCK, 0,                 0, 0},
   {"SEQ_LOCK_TIME",  DM_SEQ_LOCK_TIME,    1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_LOCK_TIME_RESET,  0, 0},
+  {"SEQ_RANK",       DM_SEQ_RANK,         1,         ACC_RW,  DM_SEQ_RANK_MASK, DM_SEQ_RANK_RESET,   0, 0},
+  {"SEQ_EARLY",      DM_SEQ_EARLY,        1,         ACC_RW,  DM_SEQ_EARLY_MASK, DM_SEQ_EARLY_RESET, 0, 0},
+  {"SEQ_SCORE01",    DM_SEQ_SCORE01,      1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_SCORE01_RESET,    0, 0},
+  {"SEQ_SCORE23",    DM_SEQ_SCORE23,      1,         ACC_RO,  0xFFFFFFFFu, DM_SEQ_SCORE23_RESET,    0, 0},
   {"CAL_CTRL",       DM_CAL_CTRL,         1,         ACC_RW,  DM_CAL_CTRL_MASK, DM_CAL_CTRL_RESET,   0, 0},
   {"CAL_SAT",        DM_CAL_SAT,          1,         ACC_RW,  DM_CAL_SAT_MASK, DM_CAL_SAT_RESET,     0, 0},
   {"CAL_STATUS",     DM_CAL_STATUS,       1,         ACC_RO,  DM_CAL_STATUS_LEVEL_MASK, DM_CAL_STATUS_RESET, 0, 0},
@@ -507,6 +514,7 @@ static const field_entry_t fields[] = {
   {"STATUS.COMMIT_PENDING",     DM_STATUS_COMMIT_PENDING},
   {"STATUS.LANE_RESET",         DM_STATUS_LANE_RESET},
   {"STATUS.OUT_ACTIVE",         DM_STATUS_OUT_ACTIVE},
+  {"STATUS.SEQ_BANK",           DM_STATUS_SEQ_BANK},
   {"IRQ.LOS_CHANGE",            DM_IRQ_LOS_CHANGE},
   {"IRQ.PRBS_CHANGE",           DM_IRQ_PRBS_CHANGE},
   {"IRQ.OUT_DROP",              DM_IRQ_OUT_DROP},
@@ -529,6 +537,8 @@ static const field_entry_t fields[] = {
   {"PI_MANUAL.CODE",            DM_PI_MANUAL_CODE_MASK},
   {"COEF_CMD.COMMIT",           DM_COEF_CMD_COMMIT},
   {"COEF_CMD.PUBLISH",          DM_COEF_CMD_PUBLISH},
+  {"COEF_CMD.INDEX",            DM_COEF_CMD_INDEX_MASK},
+  {"PRESET_SEL.INDEX",          DM_PRESET_SEL_INDEX_MASK},
   {"COEF_STATUS.PENDING",       DM_COEF_STATUS_PENDING},
   {"COEF_STATUS.LAST_SOURCE",   DM_COEF_STATUS_LAST_SOURCE_MASK},
   {"COEF_STATUS.COUNT",         DM_COEF_STATUS_COUNT_MASK},
@@ -590,6 +600,17 @@ static const field_entry_t fields[] = {
   {"SEQ_STATUS.STATE",           DM_SEQ_STATUS_STATE_MASK},
   {"SEQ_STATUS.CAUSE",           DM_SEQ_STATUS_CAUSE_MASK},
   {"SEQ_STATUS.BIN",             DM_SEQ_STATUS_BIN_MASK},
+  {"SEQ_STATUS.PRESET",          DM_SEQ_STATUS_PRESET_MASK},
+  {"SEQ_STATUS.LAST",            DM_SEQ_STATUS_LAST_MASK},
+  {"SEQ_STATUS.LAST_VALID",      DM_SEQ_STATUS_LAST_VALID},
+  {"SEQ_STATUS.ORDER",           DM_SEQ_STATUS_ORDER_MASK},
+  {"SEQ_RANK.COUNT",             DM_SEQ_RANK_COUNT_MASK},
+  {"SEQ_RANK.LOG2",              DM_SEQ_RANK_LOG2_MASK},
+  {"SEQ_RANK.STEP",              DM_SEQ_RANK_STEP_MASK},
+  {"SEQ_EARLY.THRESH",           DM_SEQ_EARLY_THRESH_MASK},
+  {"SEQ_EARLY.START",            DM_SEQ_EARLY_START_MASK},
+  {"SEQ_SCORE.LO",               DM_SEQ_SCORE_LO_MASK},
+  {"SEQ_SCORE.HI",               DM_SEQ_SCORE_HI_MASK},
   {"SEQ_RELOCKS.COUNT",          0xFFFFFFFFu},
   {"SEQ_CMD.RELOCK",             DM_SEQ_CMD_RELOCK},
   {"SEQ_LOCK_TIME.CYCLES",       0xFFFFFFFFu},
@@ -642,11 +663,14 @@ int tb_reg_entries(const char *name) {
   return r ? r->entries : 0;
 }
 
-// The level table is the one array whose entries reset to different values
+// The level table and the preset that PRESET_SEL selects at reset are the
+// arrays whose entries reset to different values
 unsigned tb_reg_reset(const char *name, int entry) {
   const reg_entry_t *r = reg_find(name);
   if (!r) return 0;
   if (r->addr == DM_LEVEL_TABLE(0)) return DM_LEVEL_TABLE_RESET(entry);
+  if (r->addr == DM_PRESET_COEF(0)) return (unsigned)dm_preset_reset[0][entry & (DM_TAPS - 1)];
+  if (r->addr == DM_PRESET_CURSOR) return (unsigned)dm_preset_reset[0][DM_TAPS];
   return entry ? r->reset_rest : r->reset;
 }
 

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_bt.h"
 #include "dm_chan.h"
+#include "dm_presets.h"
 #include "../../sw/dm_lane_regs.h"
 
 #include <math.h>
@@ -1155,6 +1156,105 @@ static void test_presetn(void) {
 }
 
 // -----------------------------------------------------------------------------
+// Preset list and bank hold
+// -----------------------------------------------------------------------------
+static void bank_cycle(rig_t *r, uint32_t addr, uint32_t wdata, int commit, int seq_preset,
+                       int seq_index, int hold) {
+  uint32_t prdata, mask;
+  int err, known;
+  dm_bt_begin(r->m, 1, 1);
+  if (addr) dm_bt_apb(r->m, 1, addr, wdata, 0xF, &prdata, &mask, &err, &known);
+  if (commit) dm_bt_host_port(r->m, 0, 0, 0, 0, 1, 0, 0, 0);
+  dm_bt_coef_port(r->m, 0, 0, 0, 0, 0, seq_preset, 0);
+  dm_bt_seq_port(r->m, seq_index, hold);
+  dm_bt_sample(r->m, NULL);
+  dm_bt_end(r->m, 1);
+}
+
+static void test_preset_list(void) {
+  rig_t r;
+  int16_t coef[32];
+  rig_open(&r, 32);
+
+  // reset values, read back through PRESET_SEL from the next access on
+  int ok = 1;
+  for (int i = 0; i < DM_BT_PRESETS; i++) {
+    rig_write(&r, NULL, DM_PRESET_SEL, (uint32_t)i);
+    ok &= rig_read(&r, NULL, DM_PRESET_CURSOR, NULL) == (uint32_t)dm_preset_reset[i][32];
+    for (int k = 0; k < 32; k++)
+      ok &= rig_read(&r, NULL, DM_PRESET_COEF(k), NULL) == (uint32_t)dm_preset_reset[i][k];
+  }
+  CHECK(ok, "preset reset values");
+  rig_write(&r, NULL, DM_PRESET_SEL, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_PRESET_SEL, NULL) == DM_PRESET_SEL_MASK, "PRESET_SEL bits");
+
+  // publish the staging set, identity with tap 5 at 77, to preset 2 only
+  rig_write(&r, NULL, DM_STAGING_COEF(5), 77);
+  rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_PUBLISH | 2u << DM_COEF_CMD_INDEX_LSB);
+  ok = 1;
+  for (int i = 0; i < DM_BT_PRESETS; i++) {
+    dm_bt_bank(r.m, DM_BT_BANK_PRESET(i), coef);
+    ok &= coef[5] == (i == 2 ? 77 : dm_preset_reset[i][5]);
+  }
+  CHECK(ok, "publish to COEF_CMD.INDEX 2");
+  rig_write(&r, NULL, DM_PRESET_SEL, 2);
+  CHECK(rig_read(&r, NULL, DM_PRESET_COEF(5), NULL) == 77, "preset 2 read back");
+  rig_write(&r, NULL, DM_PRESET_SEL, 1);
+  CHECK(rig_read(&r, NULL, DM_PRESET_COEF(5), NULL) == (uint32_t)dm_preset_reset[1][5],
+        "preset 1 read back");
+
+  // a load of preset 2 meets a publish to it and reads it from before
+  rig_write(&r, NULL, DM_STAGING_COEF(5), 99);
+  bank_cycle(&r, DM_COEF_CMD, DM_COEF_CMD_PUBLISH | 2u << DM_COEF_CMD_INDEX_LSB, 0, 1, 2, 1);
+  int cursor = dm_bt_bank(r.m, 0, coef);
+  CHECK(coef[0] == 256 && coef[5] == 77 && cursor == 0 &&
+        dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET, "load of preset 2");
+  dm_bt_bank(r.m, DM_BT_BANK_PRESET(2), coef);
+  CHECK(coef[5] == 99, "publish in the cycle of the load");
+
+  // a host commit strobe is dropped while the hold flag is 1
+  rig_write(&r, NULL, DM_SHADOW_COEF(5), 55);
+  int commits = dm_bt_commit_count(r.m);
+  bank_cycle(&r, 0, 0, 1, 0, 0, 1);
+  rig_idle(&r, NULL, 2);
+  dm_bt_bank(r.m, 0, coef);
+  CHECK(coef[5] == 77 && dm_bt_commit_count(r.m) == commits, "host strobe dropped in hold");
+  bank_cycle(&r, 0, 0, 1, 0, 0, 0);
+  dm_bt_bank(r.m, 0, coef);
+  CHECK(coef[5] == 55 && dm_bt_commit_count(r.m) == commits + 1, "host commit outside hold");
+  dm_bt_free(r.m);
+
+  // Wait for signal holds the bank. A commit is refused with the publish of
+  // its write, under either ownership, and a publish alone is taken.
+  rig_open(&r, 32);
+  rig_write(&r, NULL, DM_SEQ_CTRL, DM_SEQ_CTRL_AUTO);
+  rig_write(&r, NULL, DM_CTRL, DM_CTRL_LANE_EN);
+  rig_idle(&r, NULL, 2);
+  CHECK(dm_bt_seq_state(r.m) == DM_STATE_WAIT_SIGNAL && dm_bt_seq_hold(r.m), "wait holds");
+  CHECK(rig_read(&r, NULL, DM_STATUS, NULL) & DM_STATUS_SEQ_BANK, "STATUS.SEQ_BANK");
+  rig_write(&r, NULL, DM_STAGING_COEF(3), 12);
+  CHECK(rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_COMMIT | DM_COEF_CMD_PUBLISH |
+                                            1u << DM_COEF_CMD_INDEX_LSB),
+        "commit refused in hold");
+  dm_bt_bank(r.m, DM_BT_BANK_PRESET(1), coef);
+  CHECK(coef[3] == dm_preset_reset[1][3], "publish of the refused write not made");
+  CHECK(rig_read(&r, NULL, DM_IRQ_STATUS, NULL) & DM_IRQ_COEF_REFUSE, "COEF_REFUSE");
+  rig_write(&r, NULL, DM_CTRL, DM_CTRL_LANE_EN | DM_CTRL_COEF_OWNER);
+  CHECK(rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_COMMIT), "refused under adaptation ownership");
+  CHECK(!rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_PUBLISH | 1u << DM_COEF_CMD_INDEX_LSB),
+        "publish alone taken in hold");
+  dm_bt_bank(r.m, DM_BT_BANK_PRESET(1), coef);
+  CHECK(coef[3] == 12, "published to preset 1");
+  rig_write(&r, NULL, DM_CTRL, DM_CTRL_LANE_EN);
+  rig_write(&r, NULL, DM_SEQ_CTRL, 0);
+  rig_idle(&r, NULL, 2);
+  CHECK(!dm_bt_seq_hold(r.m) && !(rig_read(&r, NULL, DM_STATUS, NULL) & DM_STATUS_SEQ_BANK),
+        "no hold while disabled");
+  CHECK(!rig_write(&r, NULL, DM_COEF_CMD, DM_COEF_CMD_COMMIT), "commit taken while disabled");
+  dm_bt_free(r.m);
+}
+
+// -----------------------------------------------------------------------------
 // MLSE kernels
 // -----------------------------------------------------------------------------
 static int level_value(int symbol) { return 2 * symbol - 3; }
@@ -1697,6 +1797,12 @@ static uint32_t loop_access(rig_t *r, int write, uint32_t addr, uint32_t wdata) 
 
 static void loop_cycle(rig_t *r, uint32_t addr, uint32_t wdata) { loop_access(r, 1, addr, wdata); }
 
+static int loop_write_err(rig_t *r, uint32_t addr, uint32_t wdata) {
+  int8_t *s = fed[(dm_bt_cycle(r->m) + 1) & 127];
+  for (int p = 0; p < r->lanes; p++) s[p] = clean_sample[rng() & 3];
+  return rig_cycle(r, s, 1, 1, addr, wdata, NULL);
+}
+
 static uint32_t loop_read(rig_t *r, uint32_t addr) { return loop_access(r, 0, addr, 0); }
 
 static void loop_quiet(rig_t *r, uint32_t addr, uint32_t wdata) {
@@ -1716,8 +1822,10 @@ static int loop_until_change(rig_t *r, int limit) {
 }
 
 // 16-cycle lock-test windows with a drift of one code, 4-vector LOS windows,
-// short dwell and training
+// short dwell and training, and one preset, the identity set, without ranking
 static void loop_setup(rig_t *r, uint32_t seq_ctrl) {
+  loop_cycle(r, DM_SEQ_RANK, DM_SEQ_RANK_RESET & ~DM_SEQ_RANK_COUNT_MASK);
+  loop_cycle(r, DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
   loop_cycle(r, DM_LOS_TIME, 0x010102);
   loop_cycle(r, DM_SEQ_LOCK, (100u << 16) | (1u << 8) | 4u);
   loop_cycle(r, DM_SEQ_TIME, (2u << 24) | (3u << 16) | (2u << 8) | 2u);
@@ -1795,7 +1903,7 @@ static void test_seq_acquisition(void) {
   loop_cycle(&r, DM_SEQ_CMD, 1);
   CHECK(dm_bt_seq_state(r.m) == 1, "relock to wait");
   uint32_t status = loop_read(&r, DM_SEQ_STATUS);
-  CHECK(status == (1u | 5u << 4), "SEQ_STATUS 0x%x", status);
+  CHECK(status == (1u | 5u << 4 | DM_SEQ_STATUS_LAST_VALID), "SEQ_STATUS 0x%x", status);
   CHECK(loop_read(&r, DM_SEQ_RELOCKS) == 1, "one relock");
   CHECK(loop_read(&r, DM_IRQ_STATUS) & DM_IRQ_RELOCK, "RELOCK interrupt");
   CHECK(dm_bt_target_alpha(r.m) == 0, "alpha 0 in slicer mode");
@@ -2082,6 +2190,130 @@ static void test_adaptation(void) {
   dm_bt_free(r.m);
 }
 
+// -----------------------------------------------------------------------------
+// Preset ranking, search over the order and early fail
+// -----------------------------------------------------------------------------
+static void publish_main(rig_t *r, int index, int main_tap) {
+  loop_cycle(r, DM_STAGING_COEF(0), (uint32_t)main_tap);
+  loop_cycle(r, DM_COEF_CMD, DM_COEF_CMD_PUBLISH | (uint32_t)index << DM_COEF_CMD_INDEX_LSB);
+}
+
+static uint32_t order_word(const int *order) {
+  return (uint32_t)(order[0] | order[1] << 2 | order[2] << 4 | order[3] << 6);
+}
+
+// Runs a ranking from timer value n to its end. Returns its length, and
+// checks the slot loads and the phase steps of STEP codes at every fourth edge.
+static int run_ranking(rig_t *r, int n, int *steps, int *loads_ok) {
+  *steps = 0;
+  *loads_ok = 1;
+  int phase_ok = 1;
+  for (; n < 1000 && dm_bt_seq_state(r->m) == DM_STATE_RANK; n++) {
+    int phase = dm_bt_cdr_phase(r->m);
+    loop_cycle(r, 0, 0);
+    int moved = (dm_bt_cdr_phase(r->m) - phase) & 0x7FFFF;
+    if (moved) (*steps)++;
+    phase_ok &= (moved == 0 || moved == 3 << 12) && dm_bt_cdr_freq(r->m) == 0;
+    if ((n & 31) == 0)
+      *loads_ok &= dm_bt_seq_preset(r->m) == n / 32 && dm_bt_last_source(r->m) == DM_BT_SRC_SEQ_PRESET;
+  }
+  if (!phase_ok) *steps = -1;
+  return n;
+}
+
+static void test_seq_ranking(void) {
+  rig_t r;
+  int steps, loads_ok;
+  rig_open(&r, 32);
+  loop_setup(&r, DM_SEQ_CTRL_AUTO);
+
+  // Four slots of 32 cycles, STEP 3. Preset 0 gives y = 0, every position
+  // unreliable, 1 and 3 the identity set and 2 a main tap of 200, whose
+  // outer levels leave the bounds.
+  loop_cycle(&r, DM_SEQ_RANK, 4u | 4u << DM_SEQ_RANK_LOG2_LSB | 3u << DM_SEQ_RANK_STEP_LSB);
+  publish_main(&r, 0, 0);
+  publish_main(&r, 1, 256);
+  publish_main(&r, 2, 200);
+  publish_main(&r, 3, 256);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_LANE_EN);
+  for (int i = 0; i < 3000 && dm_bt_seq_state(r.m) != DM_STATE_RANK; i++) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == DM_STATE_RANK && dm_bt_seq_preset(r.m) == 0, "ranking after wait");
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_preset(r.m) == 0 && dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET, "slot 0 load");
+  CHECK((loop_read(&r, DM_SEQ_STATUS) & DM_SEQ_STATUS_STATE_MASK) == DM_STATE_RANK &&
+        (loop_read(&r, DM_STATUS) & DM_STATUS_SEQ_BANK), "STATE 7 and the bank held");
+  CHECK(loop_write_err(&r, DM_COEF_CMD, DM_COEF_CMD_COMMIT), "commit refused in ranking");
+  int n = run_ranking(&r, 4, &steps, &loads_ok);
+  CHECK(n == 128 && dm_bt_seq_state(r.m) == DM_STATE_FREQ_SEARCH, "ranking of 4 slots, %d cycles", n);
+  CHECK(loads_ok, "one preset load per slot");
+  CHECK(steps == 30 || steps == 31, "PH stepped by STEP codes at each write edge, %d steps", steps);
+
+  // scores over the second half of every slot, ascending order
+  int s0 = dm_bt_seq_score(r.m, 0), s1 = dm_bt_seq_score(r.m, 1);
+  int s2 = dm_bt_seq_score(r.m, 2), s3 = dm_bt_seq_score(r.m, 3);
+  CHECK(s0 == 512 && s1 == 0 && s3 == 0 && s2 > 0 && s2 < 512, "scores %d %d %d %d", s0, s1, s2, s3);
+  CHECK(loop_read(&r, DM_SEQ_SCORE01) == 512u && loop_read(&r, DM_SEQ_SCORE23) == (uint32_t)s2,
+        "SEQ_SCORE01 and SEQ_SCORE23");
+  static const int ranked[4] = {1, 3, 2, 0};
+  uint32_t status = loop_read(&r, DM_SEQ_STATUS);
+  CHECK((status & DM_SEQ_STATUS_ORDER_MASK) >> DM_SEQ_STATUS_ORDER_LSB == order_word(ranked),
+        "order 1 3 2 0, SEQ_STATUS 0x%08x", status);
+  CHECK((status & DM_SEQ_STATUS_PRESET_MASK) >> DM_SEQ_STATUS_PRESET_LSB == 1 &&
+        !(status & DM_SEQ_STATUS_LAST_VALID), "search on preset 1, nothing locked yet");
+
+  // lock with preset 1, which becomes the last locked
+  while (dm_bt_seq_state(r.m) != DM_STATE_LOCKED && dm_bt_cycle(r.m) < 20000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_state(r.m) == DM_STATE_LOCKED && dm_bt_seq_last(r.m) == 1, "locked with preset 1");
+  CHECK(!(loop_read(&r, DM_STATUS) & DM_STATUS_SEQ_BANK), "no hold in locked");
+
+  // Preset 1 is made unusable and scores worst, yet goes first as the last
+  // locked, and the first cycle of wait loads it. Its bins fail early once
+  // their first window has ended, and preset 3 locks.
+  publish_main(&r, 1, 0);
+  loop_cycle(&r, DM_SEQ_EARLY, 1u << DM_SEQ_EARLY_START_LSB | 50u);
+  loop_cycle(&r, DM_SEQ_CMD, DM_SEQ_CMD_RELOCK);
+  CHECK(dm_bt_seq_state(r.m) == DM_STATE_WAIT_SIGNAL, "relock");
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_preset(r.m) == 1 && dm_bt_last_source(r.m) == DM_BT_SRC_SEQ_PRESET,
+        "wait loads the last locked preset");
+  for (int i = 0; i < 3000 && dm_bt_seq_state(r.m) != DM_STATE_RANK; i++) loop_cycle(&r, 0, 0);
+  run_ranking(&r, 0, &steps, &loads_ok);
+  CHECK(dm_bt_seq_score(r.m, 1) == 512, "preset 1 scores worst");
+  static const int reordered[4] = {1, 3, 2, 0};
+  int order[4];
+  for (int i = 0; i < 4; i++) order[i] = dm_bt_seq_order(r.m, i);
+  CHECK(order_word(order) == order_word(reordered), "last locked first");
+  n = 0;
+  while (n < 1000 && (n == 0 || dm_bt_seq_preset(r.m) != 3)) {
+    loop_cycle(&r, 0, 0);
+    n++;
+  }
+  CHECK(n == 55 && dm_bt_seq_bin(r.m) == 0, "three bins of 18 cycles, next preset after %d", n);
+  while (dm_bt_seq_state(r.m) != DM_STATE_LOCKED && dm_bt_cycle(r.m) < 30000) loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_seq_last(r.m) == 3 && dm_bt_seq_relocks(r.m) == 1, "locked with preset 3");
+
+  // every preset failing relocks with cause SEARCH
+  publish_main(&r, 0, 0);
+  publish_main(&r, 2, 0);
+  publish_main(&r, 3, 0);
+  loop_cycle(&r, DM_SEQ_CMD, DM_SEQ_CMD_RELOCK);
+  while (dm_bt_seq_relocks(r.m) < 3 && dm_bt_cycle(r.m) < 40000) loop_cycle(&r, 0, 0);
+  static const int tied[4] = {3, 0, 1, 2};
+  for (int i = 0; i < 4; i++) order[i] = dm_bt_seq_order(r.m, i);
+  CHECK(dm_bt_seq_cause(r.m) == DM_CAUSE_SEARCH && dm_bt_seq_preset(r.m) == 2 &&
+        order_word(order) == order_word(tied),
+        "search over 3 0 1 2 failed, cause %d, last preset %d", dm_bt_seq_cause(r.m),
+        dm_bt_seq_preset(r.m));
+
+  // rst_n clears the list state
+  r.rst_n = 0;
+  loop_cycle(&r, 0, 0);
+  r.rst_n = 1;
+  CHECK(dm_bt_seq_last(r.m) < 0 && dm_bt_seq_score(r.m, 1) == 0 && dm_bt_seq_order(r.m, 0) == 0,
+        "rst_n clears LAST, scores and order");
+  dm_bt_free(r.m);
+}
+
 static void test_regs_loops(void) {
   rig_t r;
   int err;
@@ -2096,6 +2328,7 @@ static void test_regs_loops(void) {
     {DM_ADAPT_INIT, 0x00000040u, 0x00FF01FFu}, {DM_SEQ_CTRL, 0x0000000Au, 0x0000000Fu},
     {DM_SEQ_LOCK, 0x04CD1008u, 0xFFFFFF0Fu},   {DM_SEQ_FREQ, 0x000B0DACu, 0x000FFFFFu},
     {DM_SEQ_TIME, 0x04100208u, 0xFFFFFFFFu},   {DM_SEQ_LIMIT, 0x00000410u, 0x0000FFFFu},
+    {DM_SEQ_RANK, DM_SEQ_RANK_RESET, 0x00003FF7u}, {DM_SEQ_EARLY, DM_SEQ_EARLY_RESET, 0x00FFFFFFu},
   };
   for (unsigned i = 0; i < sizeof(rw) / sizeof(rw[0]); i++) {
     CHECK(rig_read(&r, NULL, rw[i].addr, &err) == rw[i].reset && !err, "reset of 0x%03x", rw[i].addr);
@@ -2103,14 +2336,15 @@ static void test_regs_loops(void) {
     CHECK(rig_read(&r, NULL, rw[i].addr, NULL) == rw[i].mask, "bits of 0x%03x", rw[i].addr);
   }
   static const uint32_t ro[] = {DM_CDR_FREQ, DM_CDR_PHASE, DM_ADAPT_TARGET, DM_ADAPT_UPDATES,
-                                DM_SEQ_STATUS, DM_SEQ_RELOCKS, DM_SEQ_LOCK_TIME};
+                                DM_SEQ_STATUS, DM_SEQ_RELOCKS, DM_SEQ_LOCK_TIME,
+                                DM_SEQ_SCORE01, DM_SEQ_SCORE23};
   for (unsigned i = 0; i < sizeof(ro) / sizeof(ro[0]); i++)
     CHECK(rig_write(&r, NULL, ro[i], 1), "0x%03x is read-only", ro[i]);
   CHECK(rig_read(&r, NULL, DM_ADAPT_TARGET, NULL) == 0x40, "ADAPT_TARGET reset");
   CHECK(!rig_write(&r, NULL, DM_SEQ_CMD, 1) && rig_read(&r, NULL, DM_SEQ_CMD, NULL) == 0,
         "relock while disabled is no error and no relock");
   CHECK(dm_bt_seq_relocks(r.m) == 0, "no relock while disabled");
-  static const uint32_t holes[] = {0x414, 0x4FC, 0x510, 0x5FC, 0x624, 0x6FC};
+  static const uint32_t holes[] = {0x414, 0x4FC, 0x510, 0x5FC, 0x634, 0x6FC};
   for (unsigned i = 0; i < sizeof(holes) / sizeof(holes[0]); i++) {
     CHECK(rig_read(&r, NULL, holes[i], &err) == 0 && err, "read 0x%03x errs", holes[i]);
     CHECK(rig_write(&r, NULL, holes[i], 1), "write 0x%03x errs", holes[i]);
@@ -2940,6 +3174,7 @@ int main(void) {
   test_regs();
   test_priority();
   test_presetn();
+  test_preset_list();
   test_mlse_kernels();
   test_mlse_modulo();
   test_mlse_random();
@@ -2954,6 +3189,7 @@ int main(void) {
   test_lock_drift();
   test_cdr_lane();
   test_adaptation();
+  test_seq_ranking();
   test_regs_loops();
   test_regs_units();
   test_cal_update();

@@ -1150,23 +1150,26 @@ $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 
 # Acquisition sweep of the bit-true model in closed loop at full width, one
 # process per profile. Every run starts at a uniform phase and offset, and the
-# ends of the offset range get their own runs. The registers keep their reset
-# values apart from the cold-start settings of the datasheet, which are the
-# same on every profile.
-ACQ_RUNS ?= 200
-ACQ_ENDS ?= 10
-ACQ_SEED ?= 1001
-ACQ_DIR  ?= $(BUILD)/acq
+# ends of the offset range and the small offsets 0, +-1, +-3 and +-10 ppm, at
+# which the phase of an unlocked lane barely turns, get their own runs. The
+# registers keep their reset values apart from the cold-start settings of the
+# datasheet, which are the same on every profile.
+ACQ_RUNS  ?= 200
+ACQ_ENDS  ?= 10
+ACQ_SMALL ?= 3
+ACQ_SEED  ?= 1001
+ACQ_DIR   ?= $(BUILD)/acq
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
 	@pids=""; for profile in 0 1 2; do \
-	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --seed $(ACQ_SEED) \
-	    > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
+	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --small $(ACQ_SMALL) \
+	    --seed $(ACQ_SEED) > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
 	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
-	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %s\n' profile runs missed p50 p90 p99 worst \
-	  seed phase ppm "worst BER"; \
+	echo "R longest ranking, E longest failed preset search, F runs whose first-ranked preset failed"; \
+	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %-9s %5s %5s %4s\n' profile runs missed p50 p90 \
+	  p99 worst seed phase ppm "worst BER" R E F; \
 	for profile in 0 1 2; do \
 	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
 	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \

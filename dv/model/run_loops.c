@@ -9,6 +9,7 @@
 #include "dm_bt.h"
 #include "dm_lane_regs.h"
 #include "dm_chan.h"
+#include "dm_presets.h"
 
 #define LANES_MAX      224
 #define FREQ_STEP_MAX  3500
@@ -24,6 +25,7 @@
 #define SWEEP_BITS     2000000
 #define SWEEP_RUNS_MAX 4096
 #define HIST_BIN       5000
+#define SMALL_OFFSETS  7
 
 // -----------------------------------------------------------------------------
 // Cold-start settings, the same on every profile
@@ -32,10 +34,8 @@
 #define COLD_LOS_LOW   16
 #define COLD_LOS_HIGH  24
 
-static const int cold_preset[DM_BT_TAPS] = {
-  0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
-  0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0,
-};
+// Offsets of the sweep where the phase of an unlocked lane barely turns
+static const double small_ppm[SMALL_OFFSETS] = {0.0, 1.0, -1.0, 3.0, -3.0, 10.0, -10.0};
 
 // -----------------------------------------------------------------------------
 // Settings
@@ -69,6 +69,7 @@ typedef struct {
   uint32_t    timed_value[OVERRIDES_MAX];
   int         sweep;
   int         ends;
+  int         small;
   int         design;
   int         preset_profile;
   int         common_scale;
@@ -86,6 +87,12 @@ typedef struct {
   int64_t  relock_lock;             // lock again, cycles after the event
   double   ber;
   int64_t  bits;
+  int64_t  rank_cycles;             // last ranking before the lock, -1 for none
+  int      order[DM_BT_PRESETS];    // order and scores of that ranking
+  int      score[DM_BT_PRESETS];
+  int      preset;                  // preset in use at the lock
+  int      fails;                   // preset searches failed before the lock
+  int64_t  fail_cost;               // longest of them
 } result_t;
 
 typedef struct {
@@ -104,6 +111,8 @@ static const name_t names[] = {
   {"SEQ_TIME", DM_SEQ_TIME},         {"SEQ_LIMIT", DM_SEQ_LIMIT},
   {"MLSE_CFG", DM_MLSE_CFG},         {"LEVEL_CTRL", DM_LEVEL_CTRL},
   {"LEVEL_INIT", DM_LEVEL_INIT},     {"UPDATE", DM_UPDATE},
+  {"SEQ_RANK", DM_SEQ_RANK},         {"SEQ_EARLY", DM_SEQ_EARLY},
+  {"PRESET_SEL", DM_PRESET_SEL},
 };
 
 static void usage(void) {
@@ -120,7 +129,7 @@ static void usage(void) {
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
           "  --start cold|design  cold-start settings, or the channel's own design (cold)\n"
           "  --preset-profile N design the preset on profile N instead of the channel's own,\n"
-          "                     or instead of the cold-start preset\n"
+          "                     or in place of the preset list, as preset 0 without ranking\n"
           "  --scale N          ADAPT_INIT.SCALE and SLICER_CFG.SCALE with --start design\n"
           "  --margin X|reset   SLICER_CFG.MARGIN as a fraction of the design scale (0.375),\n"
           "                     or its reset value, with --start design\n"
@@ -134,6 +143,7 @@ static void usage(void) {
           "  --trace            state changes and lock-test windows\n"
           "  --sweep N          N runs at a uniform phase and offset, then the ends\n"
           "  --ends N           runs at -150 and at +150 ppm each in a sweep (10)\n"
+          "  --small N          runs at each of 0, +-1, +-3 and +-10 ppm in a sweep (3)\n"
           "  --lanes N          lane width, 224 or a reduced width as the lane tests use (224)\n"
           "  --event N          cycles after lock of a channel event (0, none)\n"
           "  --event-ppm X      clock offset from the event on\n"
@@ -162,6 +172,7 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->margin = 0.375;
   s->points = "dv/tests/cases/snr_points.txt";
   s->ends = 10;
+  s->small = 3;
   s->lanes = LANES_MAX;
   s->preset_profile = -1;
   for (int i = 1; i < argc; i++) {
@@ -184,6 +195,7 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--margin")) s->margin = strcmp(value, "reset") ? atof(value) : MARGIN_RESET;
     else if (!strcmp(key, "--sweep")) s->sweep = atoi(value);
     else if (!strcmp(key, "--ends")) s->ends = atoi(value);
+    else if (!strcmp(key, "--small")) s->small = atoi(value);
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
     else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
     else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
@@ -278,14 +290,23 @@ static void program(const settings_t *s, const int *coef, int scale) {
     margin = COLD_MARGIN;
   }
   uint32_t ctrl = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | (s->adapt_owner ? DM_CTRL_COEF_OWNER : 0);
+  int cursor = CURSOR;
 
-  // the sequencer commits the shadow bank at MLSE enable under host ownership
-  for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_STAGING_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
-  queue(DM_STAGING_CURSOR, CURSOR);
-  queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
+  // A designed preset replaces the list as preset 0 without ranking. The cold
+  // start leaves the list at its reset values, and a host owner commits
+  // preset 0 of the list from the shadow bank.
+  if (s->design || s->preset_profile >= 0) {
+    for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_STAGING_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
+    queue(DM_STAGING_CURSOR, CURSOR);
+    queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
+    queue(DM_SEQ_RANK, DM_SEQ_RANK_RESET & ~DM_SEQ_RANK_COUNT_MASK);
+  } else {
+    coef = dm_preset_reset[0];
+    cursor = dm_preset_reset[0][DM_BT_TAPS];
+  }
   if (!s->adapt_owner) {
     for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
-    queue(DM_SHADOW_CURSOR, CURSOR);
+    queue(DM_SHADOW_CURSOR, (uint32_t)cursor);
   }
   if (s->design) {
     queue(DM_ADAPT_INIT, (uint32_t)scale);
@@ -320,7 +341,7 @@ static void program(const settings_t *s, const int *coef, int scale) {
 // Run
 // -----------------------------------------------------------------------------
 static const char *state_names[] = {"disabled", "wait", "search", "phase", "train", "mlse",
-                                    "locked"};
+                                    "locked", "rank"};
 
 // One run from the lane enable. In a sweep a run ends once the lock limit has
 // passed without a lock, or once the bits after lock are counted.
@@ -351,8 +372,6 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   if (design != chan) dm_chan_free(design);
   if (s.common_scale > 0) scale = s.common_scale;
 
-  // cold start: one preset for every profile
-  if (!s.design && s.preset_profile < 0) memcpy(coef, cold_preset, sizeof(cold_preset));
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
   program(&s, coef, scale);
@@ -369,8 +388,15 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   int64_t worst_count = 0, worst_drift = 0;
   long window_count = 0;
   int64_t event_cycle = -1;
+  int64_t rank_start = -1, preset_start = -1;
+  int last_bin = 0;
+  memset(result, 0, sizeof(*result));
   result->relock = -1;
   result->relock_lock = -1;
+  result->rank_cycles = -1;
+  result->preset = -1;
+  result->fails = 0;
+  result->fail_cost = 0;
 
   for (int64_t cycle = 0; end_cycle < 0 || cycle < end_cycle; cycle++) {
     int reset = cycle < RESET_CYCLES;
@@ -412,7 +438,28 @@ static int run_once(settings_t s, result_t *result, int quiet) {
     if (state == 6 && lock_cycle < 0 && enable_cycle >= 0) {
       lock_cycle = cycle;
       relocks_at_lock = dm_bt_seq_relocks(model);
+      result->preset = dm_bt_seq_last(model);
     }
+
+    // Ranking, then the search of each preset in its order. A search that
+    // returns to bin 0 or relocks has failed its preset.
+    if (lock_cycle < 0 && state == 7 && last_state != 7) rank_start = cycle;
+    if (lock_cycle < 0 && state != 7 && last_state == 7) {
+      result->rank_cycles = cycle - rank_start;
+      for (int i = 0; i < DM_BT_PRESETS; i++) {
+        result->order[i] = dm_bt_seq_order(model, i);
+        result->score[i] = dm_bt_seq_score(model, i);
+      }
+    }
+    if (lock_cycle < 0 && state == 2 && last_state != 2) preset_start = cycle;
+    int search_failed = last_state == 2 && ((state == 2 && dm_bt_seq_bin(model) == 0 && last_bin != 0) ||
+                                            (state == 1 && dm_bt_seq_cause(model) == DM_CAUSE_SEARCH));
+    if (lock_cycle < 0 && search_failed) {
+      result->fails++;
+      if (cycle - preset_start > result->fail_cost) result->fail_cost = cycle - preset_start;
+      preset_start = cycle;
+    }
+    last_bin = dm_bt_seq_bin(model);
     if (s.sweep && lock_cycle < 0 && enable_cycle >= 0 && cycle - enable_cycle >= LOCK_LIMIT)
       end_cycle = cycle + 1;
 
@@ -431,12 +478,13 @@ static int run_once(settings_t s, result_t *result, int quiet) {
       result->relock = cycle - event_cycle;
     if (result->relock >= 0 && result->relock_lock < 0 && state == 6)
       result->relock_lock = cycle - event_cycle;
-    if (s.trace && state != last_state)
-      printf("cycle %7lld  %-8s bin %d cause %d  F %6d  PH %6d  L %3d alpha %3d  updates %u\n",
+    if (s.trace && (state != last_state || search_failed))
+      printf("cycle %7lld  %-8s bin %d cause %d preset %d  F %6d  PH %6d  L %3d alpha %3d  "
+             "updates %u\n",
              (long long)(cycle - (enable_cycle < 0 ? 0 : enable_cycle)), state_names[state & 7],
-             dm_bt_seq_bin(model), dm_bt_seq_cause(model), dm_bt_cdr_freq(model),
-             dm_bt_cdr_phase(model), dm_bt_target_scale(model), dm_bt_target_alpha(model),
-             dm_bt_adapt_updates(model));
+             dm_bt_seq_bin(model), dm_bt_seq_cause(model), dm_bt_seq_preset(model),
+             dm_bt_cdr_freq(model), dm_bt_cdr_phase(model), dm_bt_target_scale(model),
+             dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
     last_state = state;
     if (lock_cycle >= 0 && state == 6) {
       int64_t last_count = dm_bt_seq_window_count(model);
@@ -518,8 +566,15 @@ static int run_once(settings_t s, result_t *result, int quiet) {
          scale, state_names[dm_bt_seq_state(model) & 7], dm_bt_seq_relocks(model),
          dm_bt_seq_cause(model), dm_bt_cdr_freq(model), dm_bt_cdr_phase(model),
          dm_bt_target_scale(model), dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
+  if (result->rank_cycles >= 0)
+    printf("ranking %lld cycles  order %d %d %d %d  scores %d %d %d %d  presets failed %d, "
+           "longest %lld cycles\n",
+           (long long)result->rank_cycles, result->order[0], result->order[1], result->order[2],
+           result->order[3], result->score[0], result->score[1], result->score[2], result->score[3],
+           result->fails, (long long)result->fail_cost);
   if (lock_cycle >= 0) {
-    printf("lock cycle %lld  relocks after lock %u\n", (long long)(lock_cycle - enable_cycle),
+    printf("lock cycle %lld with preset %d  relocks after lock %u\n",
+           (long long)(lock_cycle - enable_cycle), result->preset,
            dm_bt_seq_relocks(model) - relocks_at_lock);
     if (event_cycle >= 0)
       printf("after the event: first relock %lld cycles, locked again %lld cycles\n",
@@ -558,15 +613,17 @@ static int compare_int64(const void *a, const void *b) {
 
 // A run misses when it does not lock within the limit, relocks after the
 // lock or ends with a BER after lock at or above the limit. A run without a
-// lock counts as a lock time above every bin.
+// lock counts as a lock time above every bin. R is the longest ranking and E
+// the longest search of a preset that failed.
 static int sweep(settings_t base) {
-  int total = base.sweep + 2 * base.ends;
+  int total = base.sweep + 2 * base.ends + SMALL_OFFSETS * base.small;
   if (total > SWEEP_RUNS_MAX) total = SWEEP_RUNS_MAX;
   static int64_t lock_sorted[SWEEP_RUNS_MAX];
   int hist[LOCK_LIMIT / HIST_BIN + 1] = {0};
   int missed = 0, worst_run = -1, worst_ber_run = -1;
   double worst_ber = 0.0;
-  int64_t worst_lock = -1;
+  int64_t worst_lock = -1, rank_max = 0, fail_max = 0;
+  int first_fails = 0;
   settings_t worst_settings = base, worst_ber_settings = base;
 
   draw_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)base.seed << 20) ^ (uint64_t)base.profile;
@@ -577,8 +634,10 @@ static int sweep(settings_t base) {
     settings_t s = base;
     s.seed = base.seed + (unsigned)run;
     s.phase_ui = draw_uniform();
+    int extra = run - base.sweep;
     if (run < base.sweep) s.ppm = -150.0 + 300.0 * draw_uniform();
-    else s.ppm = run - base.sweep < base.ends ? -150.0 : 150.0;
+    else if (extra < 2 * base.ends) s.ppm = extra < base.ends ? -150.0 : 150.0;
+    else s.ppm = small_ppm[(extra - 2 * base.ends) % SMALL_OFFSETS];
     s.ppm = floor(s.ppm * 10.0 + 0.5) / 10.0;
     s.phase_ui = floor(s.phase_ui * 1000.0 + 0.5) / 1000.0;
 
@@ -591,9 +650,16 @@ static int sweep(settings_t base) {
     hist[lock > LOCK_LIMIT ? LOCK_LIMIT / HIST_BIN : lock / HIST_BIN]++;
     if (lock > worst_lock) worst_lock = lock, worst_run = run, worst_settings = s;
     if (r.ber > worst_ber) worst_ber = r.ber, worst_ber_run = run, worst_ber_settings = s;
-    printf("run %3d  seed %4u  phase %.3f  ppm %+6.1f  lock %6lld  relocks %u/%u  BER %.2e  %s\n",
+    if (r.rank_cycles > rank_max) rank_max = r.rank_cycles;
+    if (r.fail_cost > fail_max) fail_max = r.fail_cost;
+    int first_fail = r.preset >= 0 && r.rank_cycles >= 0 && r.preset != r.order[0];
+    first_fails += first_fail;
+    printf("run %3d  seed %4u  phase %.3f  ppm %+6.1f  lock %6lld  relocks %u/%u  BER %.2e  "
+           "order %d%d%d%d  scores %5d %5d %5d %5d  preset %2d  fails %d  E %5lld  %s%s\n",
            run, s.seed, s.phase_ui, s.ppm, (long long)r.lock, r.relocks_before, r.relocks_after,
-           r.ber, miss ? "MISS" : "ok");
+           r.ber, r.order[0], r.order[1], r.order[2], r.order[3], r.score[0], r.score[1],
+           r.score[2], r.score[3], r.preset, r.fails, (long long)r.fail_cost, miss ? "MISS" : "ok",
+           first_fail ? "  first-ranked failed" : "");
     fflush(stdout);
   }
 
@@ -603,10 +669,10 @@ static int sweep(settings_t base) {
   int64_t p99 = lock_sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1];
 
   // rows for the make target
-  printf("table %-8s %5d %6d %8lld %8lld %8lld %8lld  %4u %.3f %+6.1f  %.2e\n",
+  printf("table %-8s %5d %6d %8lld %8lld %8lld %8lld  %4u %.3f %+6.1f  %.2e  %5lld %5lld %4d\n",
          dm_chan_profile_name(base.profile), total, missed, (long long)p50, (long long)p90,
          (long long)p99, (long long)worst_lock, worst_settings.seed, worst_settings.phase_ui,
-         worst_settings.ppm, worst_ber);
+         worst_settings.ppm, worst_ber, (long long)rank_max, (long long)fail_max, first_fails);
   printf("hist  %-8s", dm_chan_profile_name(base.profile));
   for (int b = 0; b <= LOCK_LIMIT / HIST_BIN; b++) printf(" %5d", hist[b]);
   printf("\n");

@@ -198,9 +198,11 @@
 #define DM_COEF_CMD_INDEX_LSB       4
 #define DM_COEF_CMD_INDEX_MASK      0x00000030u
 
-/* Preset shown by PRESET_CURSOR and PRESET_COEF */
+/* PRESET_CURSOR and PRESET_COEF read the preset that INDEX selects */
 #define DM_PRESET_SEL_INDEX_LSB     0
 #define DM_PRESET_SEL_INDEX_MASK    0x00000003u
+#define DM_PRESET_SEL_MASK          0x00000003u
+#define DM_PRESET_LIST              4u
 
 #define DM_COEF_STATUS_PENDING           (1u << 0)
 #define DM_COEF_STATUS_LAST_SOURCE_LSB   1
@@ -333,27 +335,32 @@
 #define DM_SEQ_STATUS_LAST_LSB      16
 #define DM_SEQ_STATUS_LAST_MASK     0x00030000u
 #define DM_SEQ_STATUS_LAST_VALID    (1u << 18)
-/* Search order, entry i in bits 25 + 2i to 24 + 2i */
+/* order[i] of the search in bits 25 + 2i : 24 + 2i */
 #define DM_SEQ_STATUS_ORDER_LSB     24
 #define DM_SEQ_STATUS_ORDER_MASK    0xFF000000u
 
+/* COUNT 0 acts as 1 and above 4 as 4, LOG2 is clamped to 4..10 */
 #define DM_SEQ_RANK_COUNT_LSB       0
 #define DM_SEQ_RANK_COUNT_MASK      0x00000007u
 #define DM_SEQ_RANK_LOG2_LSB        4
 #define DM_SEQ_RANK_LOG2_MASK       0x000000F0u
 #define DM_SEQ_RANK_STEP_LSB        8
 #define DM_SEQ_RANK_STEP_MASK       0x00003F00u
+#define DM_SEQ_RANK_MASK            0x00003FF7u
 
+/* THRESH 0 turns the early fail off */
 #define DM_SEQ_EARLY_THRESH_LSB     0
 #define DM_SEQ_EARLY_THRESH_MASK    0x0000FFFFu
 #define DM_SEQ_EARLY_START_LSB      16
 #define DM_SEQ_EARLY_START_MASK     0x00FF0000u
+#define DM_SEQ_EARLY_MASK           0x00FFFFFFu
 
-/* Scores of presets 0 and 1 in SEQ_SCORE01, 2 and 3 in SEQ_SCORE23 */
+/* SEQ_SCORE01 holds presets 0 and 1, SEQ_SCORE23 presets 2 and 3 */
 #define DM_SEQ_SCORE_LO_LSB         0
 #define DM_SEQ_SCORE_LO_MASK        0x0000FFFFu
 #define DM_SEQ_SCORE_HI_LSB         16
 #define DM_SEQ_SCORE_HI_MASK        0xFFFF0000u
+#define DM_SEQ_SCORE_MAX            0xFFFFu
 
 /* Values of SEQ_STATUS.STATE */
 #define DM_STATE_DISABLED           0u
@@ -508,8 +515,6 @@
 #define DM_PRESET_SEL_RESET         0x00000000u
 #define DM_INGRESS_SLICE_RESET      0x02000000u
 #define DM_SKEW_TRIM_RESET          0x00000000u
-/* Shadow, staging and active banks. The presets reset to the preset family
- * (dv/model/dm_presets.h). */
 #define DM_COEF0_RESET              0x00000100u
 #define DM_COEF_RESET               0x00000000u
 #define DM_MLSE_CTRL_RESET          0x00000000u

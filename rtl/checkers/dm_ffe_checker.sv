@@ -69,7 +69,7 @@ module dm_ffe_checker
   assign lane_up        = rst_n && presetn;
   assign owner_host     = (owner == OWNER_HOST);
   assign adapt_allowed  = (owner == OWNER_ADAPT) && adapt_enable;
-  assign host_eligible  = host_commit && owner_host;
+  assign host_eligible  = host_commit && owner_host && !seq_hold;
   assign adapt_eligible = adapt_commit && adapt_allowed;
   assign any_request    = seq_preset || seq_shadow || host_eligible || adapt_eligible;
   assign preset_loaded  = presets[seq_index];

@@ -4,6 +4,7 @@
 #include "svdpi.h"
 
 #include "../../model/dm_bt.h"
+#include "../../model/dm_presets.h"
 
 #include <stdint.h>
 #include <stdio.h>
@@ -17,6 +18,7 @@
 #define PLAN_RING      16
 #define HOST_QUEUE     128
 #define SET_BITS       (5 + 10 * DM_BT_TAPS)
+#define PRESETS        DM_PRESETS
 
 enum { HOST_NONE, HOST_SHADOW, HOST_STAGING, HOST_COMMIT, HOST_PUBLISH, HOST_BOTH };
 
@@ -31,7 +33,13 @@ typedef struct {
   int seq_preset;
   int seq_shadow;
   int host_op;             // HOST_COMMIT or HOST_BOTH placed at a fixed cycle
+  int index;               // preset of a planned load or publish
 } plan_t;
+
+typedef struct {
+  int16_t coef[DM_BT_TAPS];
+  int     cursor;
+} set_t;
 
 // -----------------------------------------------------------------------------
 // State
@@ -59,10 +67,21 @@ static plan_t    plan[PLAN_RING];
 
 static int8_t    vectors[8][DM_BT_LANES_MAX];  // lane vectors by number & 7
 
+// Preset list and bank hold as the testbench predicts them
+static set_t     ref_preset[PRESETS];
+static int       preset_sel;          // select driven in the last cycle
+static int       hold;
+static int64_t   hold_until;
+static int       load_check;          // a preset load was driven in the last cycle
+static set_t     load_expect;
+static int       hold_check;          // a lone host commit was driven under hold
+static int       hold_count;
+
 // counters for the report
 static long      n_compared, n_valid, n_host_commits, n_adapt_commits, n_seq_preset,
                  n_seq_shadow, n_publish, n_owner, n_collide, n_quiet_checks,
-                 n_resets;
+                 n_resets, n_hold_drops, n_hold_cycles, n_sel_changes, n_readback;
+static long      n_publish_to[PRESETS], n_load_of[PRESETS];
 
 // -----------------------------------------------------------------------------
 // Random numbers
@@ -95,6 +114,23 @@ static int sext(uint32_t value, int bits) {
 static void unpack_set(const svBitVecVal *v, int16_t *coef, int *cursor) {
   for (int k = 0; k < DM_BT_TAPS; k++) coef[k] = (int16_t)sext(get_bits(v, 10 * k, 10), 10);
   *cursor = (int)get_bits(v, 10 * DM_BT_TAPS, 5);
+}
+
+// -----------------------------------------------------------------------------
+// Reference of the preset list
+// -----------------------------------------------------------------------------
+static void preset_list_reset(void) {
+  for (int i = 0; i < PRESETS; i++) {
+    for (int k = 0; k < DM_BT_TAPS; k++) ref_preset[i].coef[k] = (int16_t)dm_preset_reset[i][k];
+    ref_preset[i].cursor = dm_preset_reset[i][DM_BT_TAPS] & 31;
+  }
+}
+
+// Returns the first tap that differs, DM_BT_TAPS for the cursor, -1 if equal
+static int set_differs(const set_t *want, const int16_t *coef, int cursor) {
+  for (int k = 0; k < DM_BT_TAPS; k++)
+    if (want->coef[k] != coef[k]) return k;
+  return want->cursor != cursor ? DM_BT_TAPS : -1;
 }
 
 // -----------------------------------------------------------------------------
@@ -156,9 +192,10 @@ static void queue_set(int op) {
 // Scenario choice
 // -----------------------------------------------------------------------------
 // 0 host programs sets and commits, 1 adaptation owns the shadow bank,
-// 2 commit collisions at offsets -2..+2, 3 staging, publish and preset loads
+// 2 commit collisions at offsets -2..+2, 3 staging, publish and preset loads,
+// 4 bank hold with host commits, publishes and preset loads inside it
 static void choose_scenario(void) {
-  scenario = below(4);
+  scenario = below(5);
   scenario_until = cycle + 150 + below(450);
 }
 
@@ -170,6 +207,7 @@ static int in_guard(int64_t t) { return t >= reset_at && t < reset_at + reset_le
 typedef struct {
   int wr_shadow, wr_staging, wr_index, wr_data, commit, publish, owner_wr, owner_req;
   int adapt_wr, adapt_index, adapt_data, adapt_commit, seq_preset, seq_shadow;
+  int publish_index, preset_sel, seq_index, seq_hold;
 } stim_t;
 
 static void decide(stim_t *st, int rst_n, int rtl_pending) {
@@ -198,8 +236,10 @@ static void decide(stim_t *st, int rst_n, int rtl_pending) {
     if (now->host_op && owner == 0) {
       st->commit = 1;
       st->publish = now->host_op == HOST_BOTH;
+      st->publish_index = now->index;
     }
     st->seq_preset = now->seq_preset;
+    st->seq_index = now->index;
     st->seq_shadow = now->seq_shadow;
     st->adapt_commit = now->adapt_commit;
   }
@@ -220,6 +260,10 @@ static void decide(stim_t *st, int rst_n, int rtl_pending) {
       st->wr_data = h->data;
       st->commit = h->op == HOST_COMMIT || h->op == HOST_BOTH;
       st->publish = h->op == HOST_PUBLISH || h->op == HOST_BOTH;
+      if (st->publish) {
+        st->wr_index = 0;
+        st->publish_index = h->index;
+      }
       host_head = (host_head + 1) % HOST_QUEUE;
       host_count--;
     }
@@ -241,7 +285,7 @@ static void decide(stim_t *st, int rst_n, int rtl_pending) {
       case 1:
         if (chance(3)) {
           queue_set(HOST_STAGING);
-          host_push(HOST_PUBLISH, 0, 0);
+          host_push(HOST_PUBLISH, below(PRESETS), 0);
         } else if (chance(6)) {
           // adaptation commit against a sequencer request at offsets -2..+2
           int base = 3 + below(4);
@@ -260,24 +304,42 @@ static void decide(stim_t *st, int rst_n, int rtl_pending) {
           plan_t *a = &plan[(cycle + base) % PLAN_RING];
           plan_t *b = &plan[(cycle + base + offset) % PLAN_RING];
           a->host_op = below(4) ? HOST_COMMIT : HOST_BOTH;
+          a->index = below(PRESETS);
           switch (below(3)) {
-            case 0: b->seq_preset = 1; break;
+            case 0:
+              b->seq_preset = 1;
+              b->index = below(PRESETS);
+              break;
             case 1: b->seq_shadow = 1; break;
             default: b->adapt_commit = 1; break;
           }
-          if (below(3) == 0) plan[(cycle + base + below(5) - 2) % PLAN_RING].seq_preset = 1;
+          if (below(3) == 0) {
+            plan_t *c = &plan[(cycle + base + below(5) - 2) % PLAN_RING];
+            c->seq_preset = 1;
+            c->index = below(PRESETS);
+          }
           n_collide++;
           int index = below(DM_BT_TAPS + 1);
           host_push(HOST_SHADOW, index, coef_word(index, 0, below(32)));
         }
         break;
-      default:
+      case 3:
         if (chance(4)) {
           queue_set(HOST_STAGING);
-          host_push(below(2) ? HOST_PUBLISH : HOST_BOTH, 0, 0);
+          host_push(below(2) ? HOST_PUBLISH : HOST_BOTH, below(PRESETS), 0);
         } else if (chance(10)) {
           int index = below(DM_BT_TAPS + 1);
           host_push(below(2) ? HOST_STAGING : HOST_SHADOW, index, coef_word(index, 3, below(32)));
+        }
+        break;
+      default:
+        if (chance(5)) {
+          queue_set(below(2) ? HOST_SHADOW : HOST_STAGING);
+          host_push(below(3) ? HOST_COMMIT : HOST_BOTH, below(PRESETS), 0);
+        } else if (chance(6)) {
+          host_push(HOST_COMMIT, 0, 0);
+        } else if (chance(4)) {
+          host_push(HOST_PUBLISH, below(PRESETS), 0);
         }
         break;
     }
@@ -294,10 +356,27 @@ static void decide(stim_t *st, int rst_n, int rtl_pending) {
     if (!guard && chance(scenario == 1 ? 6 : 1)) st->adapt_commit = 1;
   }
   if (!guard && scenario != 2) {
-    if (chance(scenario == 3 || scenario == 1 ? 2 : 0)) st->seq_preset = 1;
+    if (chance(scenario == 3 || scenario == 1 ? 2 : scenario == 4 && hold ? 3 : 0)) {
+      st->seq_preset = 1;
+      st->seq_index = below(PRESETS);
+    }
     if (chance(scenario == 1 ? 2 : 0)) st->seq_shadow = 1;
   }
   if (guard) st->adapt_commit = st->seq_preset = st->seq_shadow = 0;
+
+  // bank hold, in long stretches in scenario 4 and in short ones elsewhere
+  if (cycle >= hold_until) {
+    hold = scenario == 4 ? !hold : chance(1);
+    hold_until = cycle + (scenario == 4 ? 20 + below(200) : 1 + below(8));
+  }
+  st->seq_hold = hold;
+
+  // readback select, changed now and then
+  st->preset_sel = preset_sel;
+  if (chance(3)) {
+    st->preset_sel = below(PRESETS);
+    n_sel_changes += st->preset_sel != preset_sel;
+  }
 
   // the loops are held in reset with the lane, so their ports stay quiet
   if (!rst_n) st->adapt_wr = 0;
@@ -319,6 +398,7 @@ int ffe_dpi_init(int seed, int width, int total, int options) {
   if (!model) return -1;
   dm_bt_set_options(model, DM_BT_OPT_BYPASS_INGRESS | (uint32_t)options);
   choose_scenario();
+  preset_list_reset();
   reset_len = 2;
   trace = getenv("FFE_DPI_TRACE") != NULL;
   return 0;
@@ -334,6 +414,12 @@ void ffe_dpi_report(void) {
          (long long)cycle + 1, n_valid, n_compared, n_host_commits, n_adapt_commits,
          n_seq_preset, n_seq_shadow, n_publish, n_owner, n_collide, n_quiet_checks,
          n_resets);
+  printf("ffe: publishes to presets 0..3: %ld %ld %ld %ld, loads of presets 0..3: "
+         "%ld %ld %ld %ld, %ld select changes, %ld readback checks, %ld hold cycles, "
+         "%ld host commits dropped under hold\n",
+         n_publish_to[0], n_publish_to[1], n_publish_to[2], n_publish_to[3], n_load_of[0],
+         n_load_of[1], n_load_of[2], n_load_of[3], n_sel_changes, n_readback, n_hold_cycles,
+         n_hold_drops);
 }
 
 static int fail(void) { return -1; }
@@ -395,6 +481,37 @@ static int compare(int out_valid, const svBitVecVal *out_y, int owner, int pendi
     last_rtl = commit_count & 0xFFFF;
   }
 
+  // preset readback, the set a preset load copied, and a dropped host commit
+  {
+    int16_t got[DM_BT_TAPS];
+    int got_cursor, k;
+    unpack_set(preset, got, &got_cursor);
+    n_readback++;
+    if ((k = set_differs(&ref_preset[preset_sel], got, got_cursor)) >= 0) {
+      snprintf(message, sizeof(message),
+               "cycle %lld: readback of preset %d, %s %d expected %d seen %d", (long long)cycle,
+               preset_sel, k < DM_BT_TAPS ? "tap" : "cursor", k,
+               k < DM_BT_TAPS ? ref_preset[preset_sel].coef[k] : ref_preset[preset_sel].cursor,
+               k < DM_BT_TAPS ? got[k] : got_cursor);
+      return fail();
+    }
+    unpack_set(active, got, &got_cursor);
+    if (load_check && (k = set_differs(&load_expect, got, got_cursor)) >= 0) {
+      snprintf(message, sizeof(message),
+               "cycle %lld: active after a preset load, %s %d expected %d seen %d",
+               (long long)cycle, k < DM_BT_TAPS ? "tap" : "cursor", k,
+               k < DM_BT_TAPS ? load_expect.coef[k] : load_expect.cursor,
+               k < DM_BT_TAPS ? got[k] : got_cursor);
+      return fail();
+    }
+    if (hold_check && (pending || (commit_count & 0xFFFF) != hold_count)) {
+      snprintf(message, sizeof(message),
+               "cycle %lld: host commit under hold took effect, commits %d to %d, pending %d",
+               (long long)cycle, hold_count, commit_count & 0xFFFF, pending);
+      return fail();
+    }
+  }
+
   if (owner != dm_bt_owner(model)) {
     snprintf(message, sizeof(message), "cycle %lld: owner expected %d seen %d",
              (long long)cycle, dm_bt_owner(model), owner);
@@ -411,6 +528,17 @@ static int compare(int out_valid, const svBitVecVal *out_y, int owner, int pendi
     static const char *names[4] = {"active", "shadow", "staging", "preset"};
     const svBitVecVal *banks[4] = {active, shadow, staging, preset};
     n_quiet_checks++;
+    for (int i = 0; i < PRESETS; i++) {
+      int16_t want[DM_BT_TAPS];
+      int want_cursor = dm_bt_bank(model, DM_BT_BANK_PRESET(i), want);
+      int k = set_differs(&ref_preset[i], want, want_cursor);
+      if (k >= 0) {
+        snprintf(message, sizeof(message),
+                 "cycle %lld: preset %d of the model and of the testbench differ at %s %d",
+                 (long long)cycle, i, k < DM_BT_TAPS ? "tap" : "cursor", k);
+        return fail();
+      }
+    }
     for (int b = 0; b < 4; b++) {
       int16_t want[DM_BT_TAPS], got[DM_BT_TAPS];
       int want_cursor = dm_bt_bank(model, b, want);
@@ -450,10 +578,21 @@ int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit 
                   int *wr_data, svBit *commit, svBit *publish, svBit *owner_wr,
                   svBit *owner_req, svBit *adapt_wr, int *adapt_index, int *adapt_data,
                   svBit *adapt_commit, svBit *adapt_en, svBit *seq_preset,
-                  svBit *seq_shadow) {
+                  svBit *seq_shadow, int *publish_index, int *preset_select, int *seq_index,
+                  svBit *seq_hold) {
   cycle++;
   if (cycle >= cycles_total) {
     ffe_dpi_report();
+    for (int i = 0; i < PRESETS; i++)
+      if (!n_publish_to[i] || !n_load_of[i]) {
+        snprintf(message, sizeof(message), "no publish to or no load of preset %d in %lld cycles",
+                 i, (long long)cycle);
+        return fail();
+      }
+    if (!n_sel_changes || !n_hold_drops) {
+      snprintf(message, sizeof(message), "no readback select change or no commit under hold");
+      return fail();
+    }
     return 1;
   }
 
@@ -481,6 +620,29 @@ int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit 
   stim_t st;
   decide(&st, r, pending);
   if (!pr) memset(&st, 0, sizeof(st));
+
+  // reference of the preset list, up to the edge ending this cycle
+  int16_t staging_now[DM_BT_TAPS];
+  int staging_cursor = dm_bt_bank(model, 2, staging_now);
+  load_check = st.seq_preset && r;
+  load_expect = ref_preset[st.seq_index];
+  hold_check = st.seq_hold && st.commit && !pending && !st.seq_preset && !st.seq_shadow &&
+               !st.adapt_commit && r;
+  hold_count = commit_count & 0xFFFF;
+  if (!pr) {
+    preset_list_reset();
+  } else if (st.publish && r) {
+    memcpy(ref_preset[st.publish_index].coef, staging_now, sizeof(staging_now));
+    ref_preset[st.publish_index].cursor = staging_cursor;
+    n_publish_to[st.publish_index]++;
+  }
+  preset_sel = st.preset_sel;
+  if (load_check) n_load_of[st.seq_index]++;
+  n_hold_cycles += st.seq_hold;
+  n_hold_drops += st.seq_hold && st.commit && r;
+
+  dm_bt_host_index(model, st.publish_index, st.preset_sel);
+  dm_bt_seq_port(model, st.seq_index, st.seq_hold);
   dm_bt_host_port(model, st.wr_shadow, st.wr_staging, st.wr_index, st.wr_data, st.commit,
                   st.publish, st.owner_wr, st.owner_req);
   dm_bt_coef_port(model, st.adapt_wr, st.adapt_index, st.adapt_data, st.adapt_commit,
@@ -491,11 +653,12 @@ int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit 
   if (trace && (st.wr_shadow || st.wr_staging || st.commit || st.publish || st.owner_wr ||
                 st.adapt_wr || st.adapt_commit || st.seq_preset || st.seq_shadow || !r || !pr))
     printf("t %lld rst %d pre %d own %d pend %d/%d | host sh %d st %d i %d d %d c %d p %d ow %d/%d | "
-           "ad wr %d i %d d %d c %d en %d | seq pre %d sh %d\n",
+           "ad wr %d i %d d %d c %d en %d | seq pre %d/%d sh %d hold %d | pub %d sel %d\n",
            (long long)cycle, r, pr, dm_bt_owner(model), dm_bt_pending(model), pending,
            st.wr_shadow, st.wr_staging, st.wr_index, st.wr_data, st.commit, st.publish,
            st.owner_wr, st.owner_req, st.adapt_wr, st.adapt_index, st.adapt_data,
-           st.adapt_commit, adapt_enable, st.seq_preset, st.seq_shadow);
+           st.adapt_commit, adapt_enable, st.seq_preset, st.seq_index, st.seq_shadow,
+           st.seq_hold, st.publish_index, st.preset_sel);
   n_host_commits += st.commit;
   n_publish += st.publish;
   n_adapt_commits += st.adapt_commit;
@@ -534,6 +697,10 @@ int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit 
   *adapt_en = (svBit)adapt_enable;
   *seq_preset = (svBit)st.seq_preset;
   *seq_shadow = (svBit)st.seq_shadow;
+  *publish_index = st.publish_index;
+  *preset_select = st.preset_sel;
+  *seq_index = st.seq_index;
+  *seq_hold = (svBit)st.seq_hold;
   return 0;
 }
 

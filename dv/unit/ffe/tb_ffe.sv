@@ -48,7 +48,11 @@ module tb_ffe;
     output bit                      adapt_commit,
     output bit                      adapt_enable,
     output bit                      seq_preset,
-    output bit                      seq_shadow
+    output bit                      seq_shadow,
+    output int                      publish_index,
+    output int                      preset_sel,
+    output int                      seq_index,
+    output bit                      seq_hold
   );
 
   import "DPI-C" function string ffe_dpi_message();
@@ -107,6 +111,10 @@ module tb_ffe;
   bit                      d_adapt_enable;
   bit                      d_seq_preset;
   bit                      d_seq_shadow;
+  int                      d_publish_index;
+  int                      d_preset_sel;
+  int                      d_seq_index;
+  bit                      d_seq_hold;
 
   initial begin
     void'($value$plusargs("cycles=%d", cycles));
@@ -147,7 +155,11 @@ module tb_ffe;
       d_adapt_commit,
       d_adapt_enable,
       d_seq_preset,
-      d_seq_shadow
+      d_seq_shadow,
+      d_publish_index,
+      d_preset_sel,
+      d_seq_index,
+      d_seq_hold
     );
     if (status < 0) $fatal(1, "tb_ffe mismatch: %s", ffe_dpi_message());
     if (status > 0) begin
@@ -174,10 +186,10 @@ module tb_ffe;
     loops.adapt_enable <= d_adapt_enable;
     loops.seq_preset   <= d_seq_preset;
     loops.seq_shadow   <= d_seq_shadow;
-    loops.seq_index    <= '0;
-    loops.seq_hold     <= 1'b0;
-    host.publish_index <= '0;
-    host.preset_sel    <= '0;
+    loops.seq_index    <= d_seq_index[PRESET_INDEX_W-1:0];
+    loops.seq_hold     <= d_seq_hold;
+    host.publish_index <= d_publish_index[PRESET_INDEX_W-1:0];
+    host.preset_sel    <= d_preset_sel[PRESET_INDEX_W-1:0];
     cycle              <= cycle + 1;
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// dm_cdr.sv : Mueller-Muller clock recovery with a PI loop
+// dm_cdr.sv : level-table Mueller-Muller clock recovery with a PI loop
 // =============================================================================
 
 module dm_cdr
@@ -22,70 +22,53 @@ module dm_cdr
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
-  localparam int LEVEL_W = 3;  // symbol value -3 to +3, 0 for a cleared carry
-  localparam int WEIGHT_W = LEVEL_W + 1;  // difference of two symbol values
-  localparam int TRIPLE_W = Y_W + 2;
-  localparam int TERM_W = Y_W + 3;  // y times at most 6
+  localparam int EXPECT_W = SCALE_W + 3;  // signed, up to 3 L
+  localparam int DIFF_W = EXPECT_W + 1;
+  localparam int MULTIPLE_W = DIFF_W + 1;  // twice the difference
+  localparam int DIGITS = Y_W / 2;  // radix-4 Booth digits of y
   localparam int TERMS = LANES + 1;  // every position and the carried y
-  localparam int REGISTER_STAGES = CDR_DET_LATENCY - 1;
-  localparam int TREE_STAGES = REGISTER_STAGES - 1;
-  localparam int TREE_W = TERM_W + 2 * TREE_STAGES;
-  localparam int ALPHA_FRAC = 8;
-  localparam int DET_W = (TREE_W > CDR_OFFSET_W ? TREE_W : CDR_OFFSET_W) + 2;
+  localparam int ROWS = (DIGITS + 1) * TERMS;
+  localparam int PRODUCT_W = Y_W + DIFF_W - 1;
+  localparam int TREE_W = MULTIPLE_W + Y_W - 1 + $clog2(TERMS);
+  localparam int TREE_STAGES = CDR_DET_LATENCY - 3;
+  localparam int QUOTIENT_W = PRODUCT_W + $clog2(TERMS) - CDR_DET_SHIFT;
+  localparam int DET_W = (QUOTIENT_W > CDR_OFFSET_W ? QUOTIENT_W : CDR_OFFSET_W) + 1;
   localparam int SUM_W = DET_W + CDR_LOG2_MAX;
-  localparam int WIDE_W = SUM_W + ALPHA_FRAC;
   localparam int STEP_W = (SUM_W > FREQ_W + CDR_LOG2_MAX ? SUM_W : FREQ_W + CDR_LOG2_MAX) + 1;
+
+  // Every partial product row is stored with its sign bit inverted, which adds
+  // 2**(MULTIPLE_W-1) at its weight. BIAS is the sum of those offsets over all
+  // rows, in units of the detector LSB.
+  localparam longint ROW_OFFSETS = ((64'sd1 << (2 * DIGITS)) - 1) / 3;
+  localparam longint BIAS = (TERMS * ROW_OFFSETS) << (MULTIPLE_W - 1 - CDR_DET_SHIFT);
 
   localparam int FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
   localparam int FREQ_MIN = -(1 << (FREQ_W - 1));
   localparam int PROP_MAX = (1 << (CDR_PROP_W - 1)) - 1;
   localparam int PROP_MIN = -(1 << (CDR_PROP_W - 1));
 
-  typedef logic signed [LEVEL_W-1:0] level_t;
-  typedef logic signed [WEIGHT_W-1:0] weight_t;
-  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [EXPECT_W-1:0] expect_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [MULTIPLE_W-1:0] multiple_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [FREQ_W-1:0] freq_t;
   typedef logic signed [STEP_W-1:0] step_t;
-
-  logic unused_level;
-  assign unused_level = ^{levels.table_y, seq.rank};
 
   if (LANES < 3) begin : g_lanes_check
     $error("dm_cdr needs at least three positions per vector");
   end
 
-  if ($clog2(TERMS) > 2 * TREE_STAGES) begin : g_tree_check
-    $error("dm_cdr detector tree is too deep for its latency");
+  if (EXPECT_W < Y_W || Y_W % 2 != 0) begin : g_width_check
+    $error("dm_cdr expects an even y width no wider than the expected values");
+  end
+
+  if (TREE_STAGES < 1 || MULTIPLE_W - 1 < CDR_DET_SHIFT) begin : g_latency_check
+    $error("dm_cdr detector latency or shift is too small for its pipeline");
   end
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
   // ---------------------------------------------------------------------------
-  function automatic level_t symbol_level(input logic [SYM_W-1:0] symbol);
-    return level_t'({~symbol[1], symbol[0], 1'b1});
-  endfunction
-
-  // y times a weight from -6 to +6 by selecting a multiple
-  function automatic term_t scaled(input logic [Y_W-1:0] y, input logic [TRIPLE_W-1:0] triple,
-                                   input weight_t weight);
-    term_t   single;
-    term_t   multiple;
-    weight_t magnitude;
-
-    single    = TERM_W'(signed'(y));
-    magnitude = weight[WEIGHT_W-1] ? -weight : weight;
-    case (magnitude)
-      weight_t'(1): multiple = single;
-      weight_t'(2): multiple = single <<< 1;
-      weight_t'(3): multiple = TERM_W'(signed'(triple));
-      weight_t'(4): multiple = single <<< 2;
-      weight_t'(6): multiple = TERM_W'(signed'(triple)) <<< 1;
-      default:      multiple = '0;
-    endcase
-    return weight[WEIGHT_W-1] ? -multiple : multiple;
-  endfunction
-
   function automatic sum_t round_shift(input sum_t value, input logic [CDR_GAIN_W-1:0] shift);
     logic signed [SUM_W:0] halved;
     halved = $signed({value, 1'b0}) >>> shift;
@@ -93,144 +76,225 @@ module dm_cdr
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Tap select and carried values
+  // Input stage
+  // ---------------------------------------------------------------------------
+  // The expected value table is indexed by 4 a[p] + a[p-1] on both taps. On
+  // the early tap only the current symbol matters and the entry is L level(a).
+  logic                                   tap_valid;
+  logic    [        LANES-1:0][  Y_W-1:0] tap_y;
+  logic    [        LANES-1:0][SYM_W-1:0] tap_sym;
+  logic    [     EXPECT_W-1:0]            scale;
+  logic    [     EXPECT_W-1:0]            scale_triple;
+  expect_t [LEVEL_ENTRIES-1:0]            expect_table;
+  logic                                   input_valid_q;
+  logic    [        LANES-1:0][  Y_W-1:0] input_y_q;
+  logic    [        LANES-1:0][SYM_W-1:0] input_sym_q;
+  expect_t [LEVEL_ENTRIES-1:0]            expect_q;
+
+  assign tap_valid    = seq.cdr_late ? late_tap.valid : early_tap.valid;
+  assign tap_y        = seq.cdr_late ? late_tap.y : early_tap.y;
+  assign tap_sym      = seq.cdr_late ? late_tap.sym : early_tap.sym;
+  assign scale        = EXPECT_W'(target.scale);
+  assign scale_triple = scale + (scale << 1);
+
+  for (genvar e = 0; e < LEVEL_ENTRIES; e++) begin : g_expect
+    localparam sym_t CURRENT = sym_t'(e / 4);
+
+    if (CURRENT == SYM_M3) begin : g_minus_three
+      assign expect_table[e] = seq.cdr_late ? EXPECT_W'(signed'(levels.table_y[e])) : -scale_triple;
+    end else if (CURRENT == SYM_M1) begin : g_minus_one
+      assign expect_table[e] = seq.cdr_late ? EXPECT_W'(signed'(levels.table_y[e])) : -scale;
+    end else if (CURRENT == SYM_P1) begin : g_plus_one
+      assign expect_table[e] = seq.cdr_late ? EXPECT_W'(signed'(levels.table_y[e])) : scale;
+    end else begin : g_plus_three
+      assign expect_table[e] = seq.cdr_late ? EXPECT_W'(signed'(levels.table_y[e])) : scale_triple;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_valid_q <= 1'b0;
+    end else begin
+      input_valid_q <= tap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    input_y_q   <= tap_y;
+    input_sym_q <= tap_sym;
+    expect_q    <= expect_table;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected values and differences
   // ---------------------------------------------------------------------------
   // One carried set serves both taps, so the first late vector meets the end
-  // of the last early vector.
-  logic                          tap_valid;
-  logic   [LANES-1:0][  Y_W-1:0] tap_y;
-  logic   [LANES-1:0][SYM_W-1:0] tap_sym;
-  logic   [  Y_W-1:0]            carry_y_q;
-  level_t                        carry_last_q;
-  level_t                        carry_before_q;
+  // of the last early vector. The carried d keeps the table of its own vector.
+  expect_t [LANES-1:0]          expect_value;
+  expect_t [TERMS-1:0]          left;
+  expect_t [TERMS-1:0]          right;
+  logic    [  Y_W-1:0]          carry_y_q;
+  sym_t                         carry_sym_q;
+  expect_t                      carry_expect_q;
+  logic    [TERMS-1:0][Y_W-1:0] term_y_q;
+  diff_t   [TERMS-1:0]          term_diff_q;
 
-  assign tap_valid = seq.cdr_late ? late_tap.valid : early_tap.valid;
-  assign tap_y     = seq.cdr_late ? late_tap.y : early_tap.y;
-  assign tap_sym   = seq.cdr_late ? late_tap.sym : early_tap.sym;
+  for (genvar p = 0; p < LANES; p++) begin : g_lookup
+    sym_t previous;
+
+    if (p == 0) begin : g_carried
+      assign previous = carry_sym_q;
+    end else begin : g_vector
+      assign previous = input_sym_q[p-1];
+    end
+
+    assign expect_value[p] = expect_q[{input_sym_q[p], previous}];
+  end
+
+  // Regrouped by sample, y[p] meets d[p-1] - d[p+1]. The last position and
+  // the carried y take the single expected value left at each end.
+  assign left[0]        = carry_expect_q;
+  assign left[TERMS-1]  = '0;
+  assign right[LANES-1] = '0;
+  assign right[TERMS-1] = expect_value[0];
+
+  for (genvar p = 1; p < LANES; p++) begin : g_left
+    assign left[p] = expect_value[p-1];
+  end
+
+  for (genvar p = 0; p < LANES - 1; p++) begin : g_right
+    assign right[p] = expect_value[p+1];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       carry_y_q      <= '0;
-      carry_last_q   <= '0;
-      carry_before_q <= '0;
-    end else if (tap_valid) begin
-      carry_y_q      <= tap_y[LANES-1];
-      carry_last_q   <= symbol_level(tap_sym[LANES-1]);
-      carry_before_q <= symbol_level(tap_sym[LANES-2]);
+      carry_sym_q    <= '0;
+      carry_expect_q <= '0;
+    end else if (input_valid_q) begin
+      carry_y_q      <= input_y_q[LANES-1];
+      carry_sym_q    <= input_sym_q[LANES-1];
+      carry_expect_q <= expect_value[LANES-1];
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Detector terms
-  // ---------------------------------------------------------------------------
-  // A and B are regrouped by sample, so every y meets one weight per sum:
-  // a[p-1] - a[p+1] for A and a[p-2] - a[p] for B. The last position and the
-  // carried y take the single symbol left at each end of the vector.
-  level_t  [LANES+1:0]             level;
-  logic    [TERMS-1:0][   Y_W-1:0] term_y;
-  logic    [TERMS-1:0][TERM_W-1:0] term_a;
-  logic    [TERMS-1:0][TERM_W-1:0] term_b;
-  weight_t [TERMS-1:0]             weight_a;
-  weight_t [TERMS-1:0]             weight_b;
-
-  // level[i] holds a[i - 2]
-  assign level[0] = carry_before_q;
-  assign level[1] = carry_last_q;
-
-  for (genvar p = 0; p < LANES; p++) begin : g_level
-    assign level[p+2] = symbol_level(tap_sym[p]);
-    assign term_y[p]  = tap_y[p];
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < TERMS; j++) begin
+      term_diff_q[j] <= DIFF_W'(left[j]) - DIFF_W'(right[j]);
+    end
+    term_y_q <= {carry_y_q, input_y_q};
   end
 
-  assign term_y[LANES] = carry_y_q;
+  // ---------------------------------------------------------------------------
+  // Partial products
+  // ---------------------------------------------------------------------------
+  // Radix-4 Booth digits of y select 0, 1 or 2 times the difference. A
+  // negative digit takes the complement and adds its 1 in a separate row.
+  logic [ROWS-1:0][TREE_W-1:0] rows;
 
-  for (genvar p = 0; p < LANES - 1; p++) begin : g_weight
-    assign weight_a[p] = weight_t'(level[p+1]) - weight_t'(level[p+3]);
-    assign weight_b[p] = weight_t'(level[p]) - weight_t'(level[p+2]);
-  end
+  for (genvar j = 0; j < TERMS; j++) begin : g_term
+    logic      [     Y_W:0] extended;
+    logic      [DIGITS-1:0] negative;
+    logic      [TREE_W-1:0] corrections;
+    multiple_t              single;
 
-  assign weight_a[LANES-1] = weight_t'(level[LANES]);
-  assign weight_b[LANES-1] = weight_t'(level[LANES-1]);
-  assign weight_a[LANES]   = -weight_t'(level[2]);
-  assign weight_b[LANES]   = -weight_t'(level[1]);
+    assign extended = {term_y_q[j], 1'b0};
+    assign single   = MULTIPLE_W'(term_diff_q[j]);
 
-  for (genvar p = 0; p < TERMS; p++) begin : g_term
-    logic [TRIPLE_W-1:0] triple;
+    for (genvar i = 0; i < DIGITS; i++) begin : g_digit
+      logic      [2:0] triplet;
+      logic            one;
+      logic            two;
+      multiple_t       multiple;
+      multiple_t       row;
 
-    assign triple    = TRIPLE_W'(signed'(term_y[p])) + (TRIPLE_W'(signed'(term_y[p])) <<< 1);
-    assign term_a[p] = scaled(term_y[p], triple, weight_a[p]);
-    assign term_b[p] = scaled(term_y[p], triple, weight_b[p]);
+      assign triplet         = extended[2*i+:3];
+      assign one             = triplet[1] ^ triplet[0];
+      assign two             = (triplet == 3'b011) || (triplet == 3'b100);
+      assign negative[i]     = triplet[2];
+      assign multiple        = one ? single : (two ? single <<< 1 : '0);
+      assign row             = negative[i] ? ~multiple : multiple;
+
+      assign rows[i*TERMS+j] = TREE_W'({~row[MULTIPLE_W-1], row[MULTIPLE_W-2:0]}) << (2 * i);
+    end
+
+    for (genvar b = 0; b < TREE_W; b++) begin : g_correction
+      if (b % 2 == 0 && b / 2 < DIGITS) begin : g_digit_bit
+        assign corrections[b] = negative[b/2];
+      end else begin : g_zero
+        assign corrections[b] = 1'b0;
+      end
+    end
+
+    assign rows[DIGITS*TERMS+j] = corrections;
   end
 
   // ---------------------------------------------------------------------------
   // Detector pipeline
   // ---------------------------------------------------------------------------
-  // live marks a stage filled since rst_n. The sums themselves are not reset.
-  logic [          TERMS-1:0][      TERM_W-1:0] term_a_q;
-  logic [          TERMS-1:0][      TERM_W-1:0] term_b_q;
-  logic [REGISTER_STAGES-1:0]                   live_q;
-  logic [REGISTER_STAGES-1:0]                   valid_q;
-  logic [REGISTER_STAGES-1:0][     ALPHA_W-1:0] alpha_q;
-  logic [REGISTER_STAGES-1:0][CDR_OFFSET_W-1:0] offset_q;
-  logic [         TREE_W-1:0]                   sum_a;
-  logic [         TREE_W-1:0]                   sum_b;
+  // live marks a stage filled since rst_n outside the hold, valid one that
+  // also holds a vector. The data registers are not reset.
+  localparam int FLAG_STAGES = CDR_DET_LATENCY - 1;
 
-  always_ff @(posedge clk) begin
-    term_a_q <= term_a;
-    term_b_q <= term_b;
-  end
+  logic [FLAG_STAGES-1:0]                   live_q;
+  logic [FLAG_STAGES-1:0]                   valid_q;
+  logic [FLAG_STAGES-1:0][CDR_OFFSET_W-1:0] offset_q;
+  logic [            1:0][      TREE_W-1:0] tree_sum;
+  sum_t                                     extra_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q  <= '0;
       valid_q <= '0;
     end else begin
-      live_q  <= {live_q[REGISTER_STAGES-2:0], !seq.cdr_hold};
-      valid_q <= {valid_q[REGISTER_STAGES-2:0], tap_valid && !seq.cdr_hold};
+      live_q  <= {live_q[FLAG_STAGES-2:0], !seq.cdr_hold};
+      valid_q <= {valid_q[FLAG_STAGES-2:0], tap_valid && !seq.cdr_hold};
     end
   end
 
   always_ff @(posedge clk) begin
-    alpha_q  <= {alpha_q[REGISTER_STAGES-2:0], target.alpha};
-    offset_q <= {offset_q[REGISTER_STAGES-2:0], loop_csr.cdr_cfg.offset};
+    offset_q <= {offset_q[FLAG_STAGES-2:0], loop_csr.cdr_cfg.offset};
   end
 
   dm_cdr_tree #(
-      .TERMS (TERMS),
-      .IN_W  (TERM_W),
+      .ROWS  (ROWS),
+      .WIDTH (TREE_W),
       .STAGES(TREE_STAGES)
-  ) u_tree_a (
-      .clk  (clk),
-      .terms(term_a_q),
-      .sum  (sum_a)
+  ) u_tree (
+      .clk (clk),
+      .rows(rows),
+      .sum (tree_sum)
   );
 
-  dm_cdr_tree #(
-      .TERMS (TERMS),
-      .IN_W  (TERM_W),
-      .STAGES(TREE_STAGES)
-  ) u_tree_b (
-      .clk  (clk),
-      .terms(term_b_q),
-      .sum  (sum_b)
-  );
+  // Offset and row bias joined one stage ahead of the sum. The register is
+  // reset with the flags, so nothing from before rst_n reaches the sum.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      extra_q <= '0;
+    end else begin
+      extra_q <= (live_q[FLAG_STAGES-2] ? sum_t'(signed'(offset_q[FLAG_STAGES-2])) : '0) -
+          (valid_q[FLAG_STAGES-2] ? sum_t'(BIAS) : '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Update counter
   // ---------------------------------------------------------------------------
-  logic [CDR_UCOUNT_W-1:0] update_count_q;
-  logic [  CDR_LOG2_W-1:0] update_log2;
-  logic [  CDR_STEP_W-1:0] max_step;
-  logic [CDR_UCOUNT_W-1:0] update_mask;
-  logic                    update_edge;
+  logic [   CDR_UCOUNT_W-1:0] update_count_q;
+  logic [     CDR_LOG2_W-1:0] update_log2;
+  logic [     CDR_STEP_W-1:0] max_step;
+  logic [SEQ_RANK_STEP_W-1:0] rank_step;
+  logic [   CDR_UCOUNT_W-1:0] update_mask;
+  logic                       update_edge;
 
-  // UPDATE_LOG2 and MAX_STEP are taken one cycle ahead, so the update edge
-  // and the detector sum decode from flops rather than from the register file.
-  // Settings above 4 act as 4, the reach of the counter.
+  // UPDATE_LOG2, MAX_STEP and the ranking step are taken one cycle ahead, so
+  // the update edge and the detector sum decode from flops rather than from
+  // the register file. Settings above 4 act as 4, the reach of the counter.
   always_ff @(posedge clk) begin
     update_log2 <= loop_csr.cdr_cfg.update_log2 > CDR_LOG2_W'(CDR_LOG2_MAX) ?
         CDR_LOG2_W'(CDR_LOG2_MAX) : loop_csr.cdr_cfg.update_log2;
     max_step    <= loop_csr.cdr_cfg.max_step;
+    rank_step   <= loop_csr.seq_cfg.rank_step;
   end
 
   assign update_mask = CDR_UCOUNT_W'((1 << update_log2) - 1);
@@ -248,28 +312,28 @@ module dm_cdr
   // Detector sum
   // ---------------------------------------------------------------------------
   // sum_q already holds det(c - 6) of the current cycle c, so the loop reads S
-  // from a register. The rounding of alpha * B is folded into one wide sum:
-  // adding 256 times the integer part leaves the floor of the quotient exact.
-  sum_t                     sum_q;
-  sum_t                     sum_base;
-  logic signed [WIDE_W-1:0] detector_a;
-  logic signed [WIDE_W-1:0] product;
-  logic signed [WIDE_W-1:0] offset;
-  logic signed [WIDE_W-1:0] sum_wide;
+  // from a register. The two tree rows are shifted apart and the carry of
+  // their low bits with the rounding half is added back, which gives the
+  // rounded quotient without a carry-propagate add ahead of the sum.
+  localparam int LOW_W = CDR_DET_SHIFT + 1;
+
+  sum_t             sum_q;
+  sum_t             sum_base;
+  sum_t             detector;
+  logic [LOW_W-1:0] low_sum;
 
   assign sum_base = update_edge ? '0 : sum_q;
-  assign detector_a = valid_q[REGISTER_STAGES-1] ? WIDE_W'(signed'(sum_a)) : '0;
-  assign product    = valid_q[REGISTER_STAGES-1] ?
-      WIDE_W'(signed'({1'b0, alpha_q[REGISTER_STAGES-1]})) * WIDE_W'(signed'(sum_b)) : '0;
-  assign offset = live_q[REGISTER_STAGES-1] ? WIDE_W'(signed'(offset_q[REGISTER_STAGES-1])) : '0;
-  assign sum_wide   = ((WIDE_W'(sum_base) + detector_a + offset) <<< ALPHA_FRAC) + product +
-      WIDE_W'(1 << (ALPHA_FRAC - 1));
+  assign low_sum  = LOW_W'(tree_sum[0][CDR_DET_SHIFT-1:0]) +
+      LOW_W'(tree_sum[1][CDR_DET_SHIFT-1:0]) + LOW_W'(1 << (CDR_DET_SHIFT - 1));
+  assign detector = valid_q[FLAG_STAGES-1] ?
+      sum_t'(tree_sum[0][TREE_W-1:CDR_DET_SHIFT]) + sum_t'(tree_sum[1][TREE_W-1:CDR_DET_SHIFT]) +
+      sum_t'(low_sum[CDR_DET_SHIFT]) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else begin
-      sum_q <= sum_t'(sum_wide >>> ALPHA_FRAC);
+      sum_q <= sum_base + detector + extra_q;
     end
   end
 
@@ -350,14 +414,28 @@ module dm_cdr
   logic [     PHASE_W-1:0] limit_low_q;
   logic [  CDR_LOG2_W-1:0] log2_q;
   logic [  CDR_PROP_W-1:0] prop_q;
+  logic                    rank_move;
+  logic                    rank_pending_q;
+  logic [     PHASE_W-1:0] rank_advance_q;
 
-  assign update = update_edge && seq.cdr_run && !loop_csr.cdr_cfg.freeze && !seq.freq_preset;
+  assign update    = update_edge && seq.cdr_run && !loop_csr.cdr_cfg.freeze && !seq.freq_preset &&
+      !seq.rank;
+  assign rank_move = update_edge && seq.rank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= 1'b0;
+      pending_q      <= 1'b0;
+      rank_pending_q <= 1'b0;
     end else begin
-      pending_q <= update;
+      pending_q      <= update;
+      rank_pending_q <= rank_move;
+    end
+  end
+
+  // Ranking turns the phase by whole codes and leaves F alone
+  always_ff @(posedge clk) begin
+    if (update_edge) begin
+      rank_advance_q <= {rank_step < max_step ? PI_W'(rank_step) : PI_W'(max_step), PHASE_FRAC'(0)};
     end
   end
 
@@ -442,10 +520,12 @@ module dm_cdr
   // and PH still takes the step formed from F before it.
   logic               freq_clear;
   logic               write;
+  logic               rank_write;
   logic [PHASE_W-1:0] phase_q;
 
   assign freq_clear = !rst_n || !seq.active || seq.acq_start;
   assign write      = rst_n && pending_q;
+  assign rank_write = rst_n && rank_pending_q;
 
   always_ff @(posedge clk) begin
     if (freq_clear) begin
@@ -464,6 +544,8 @@ module dm_cdr
       phase_q <= {loop_csr.pi_manual, PHASE_FRAC'(0)};
     end else if (write) begin
       phase_q <= phase_q + step;
+    end else if (rank_write) begin
+      phase_q <= phase_q + rank_advance_q;
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// dm_cdr_checker.sv : clock recovery step, counter and loop checks
+// dm_cdr_checker.sv : clock recovery detector, step and loop checks
 // =============================================================================
 
 module dm_cdr_checker
@@ -13,29 +13,35 @@ module dm_cdr_checker
     input logic presetn,
 
     // Taps and target
-    input logic                          early_valid,
-    input logic [  LANES-1:0][  Y_W-1:0] early_y,
-    input logic [  LANES-1:0][SYM_W-1:0] early_sym,
-    input logic                          late_valid,
-    input logic [  LANES-1:0][  Y_W-1:0] late_y,
-    input logic [  LANES-1:0][SYM_W-1:0] late_sym,
-    input logic [ALPHA_W-1:0]            alpha,
+    input logic                                early_valid,
+    input logic [        LANES-1:0][  Y_W-1:0] early_y,
+    input logic [        LANES-1:0][SYM_W-1:0] early_sym,
+    input logic                                late_valid,
+    input logic [        LANES-1:0][  Y_W-1:0] late_y,
+    input logic [        LANES-1:0][SYM_W-1:0] late_sym,
+    input logic [      SCALE_W-1:0]            scale,
+    input logic [LEVEL_ENTRIES-1:0][  Y_W-1:0] table_y,
 
     // Sequencer and settings
-    input logic                  seq_active,
-    input logic                  seq_acq_start,
-    input logic                  seq_cdr_run,
-    input logic                  seq_cdr_late,
-    input logic                  seq_cdr_hold,
-    input logic                  seq_track_gains,
-    input logic                  seq_freq_preset,
-    input logic     [FREQ_W-1:0] seq_freq_bin,
-    input cdr_cfg_t              cdr_cfg,
-    input logic     [  PI_W-1:0] pi_manual,
-    input logic                  auto_en,
+    input logic                           seq_active,
+    input logic                           seq_acq_start,
+    input logic                           seq_cdr_run,
+    input logic                           seq_cdr_late,
+    input logic                           seq_cdr_hold,
+    input logic                           seq_track_gains,
+    input logic                           seq_freq_preset,
+    input logic     [         FREQ_W-1:0] seq_freq_bin,
+    input logic                           seq_rank,
+    input cdr_cfg_t                       cdr_cfg,
+    input logic     [SEQ_RANK_STEP_W-1:0] rank_step,
+    input logic     [           PI_W-1:0] pi_manual,
+    input logic                           auto_en,
 
     // Loop state and outputs
     input logic [CDR_UCOUNT_W-1:0] update_count,
+    input logic [         Y_W-1:0] carry_y,
+    input logic [       SYM_W-1:0] carry_sym,
+    input logic [     SCALE_W+2:0] carry_expect,
     input logic [       SUM_W-1:0] sum,
     input logic [      FREQ_W-1:0] freq,
     input logic [     PHASE_W-1:0] phase,
@@ -45,7 +51,6 @@ module dm_cdr_checker
     input logic [  CDR_PROP_W-1:0] prop
 );
 
-  localparam int ALPHA_FRAC = 8;
   localparam longint FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
   localparam longint FREQ_MIN = -(1 << (FREQ_W - 1));
   localparam longint PROP_MAX = (1 << (CDR_PROP_W - 1)) - 1;
@@ -57,6 +62,13 @@ module dm_cdr_checker
   // ---------------------------------------------------------------------------
   function automatic int level_of(input logic [SYM_W-1:0] symbol);
     return 2 * int'(symbol) - 3;
+  endfunction
+
+  // Expected value of a symbol after a previous symbol on either tap
+  function automatic int expected(input logic late, input logic [SYM_W-1:0] symbol,
+                                  input logic [SYM_W-1:0] previous);
+    if (late) return int'(signed'(table_y[4*int'(symbol)+int'(previous)]));
+    return int'(scale) * level_of(symbol);
   endfunction
 
   function automatic longint round_shift(input longint value, input int shift);
@@ -103,39 +115,40 @@ module dm_cdr_checker
   // ---------------------------------------------------------------------------
   // Reference detector
   // ---------------------------------------------------------------------------
-  // Written straight from the sums over p, without the regrouping of the RTL.
+  // Written straight from the sum over p, without the regrouping of the RTL.
   logic   tap_valid;
-  int     carry_y;
-  int     carry_last;
-  int     carry_before;
+  int     carry_y_ref;
+  int     carry_expect_ref;
+  int     carry_sym_ref;
+  int     last_expect;
   longint detector;
 
   assign tap_valid = seq_cdr_late ? late_valid : early_valid;
 
   always_comb begin
     int     y     [-1:LANES-1];
-    int     a     [-2:LANES-1];
-    longint sum_a;
-    longint sum_b;
+    int     d     [-1:LANES-1];
+    int     symbol[-1:LANES-1];
+    longint total;
 
-    y[-1] = carry_y;
-    a[-1] = carry_last;
-    a[-2] = carry_before;
+    y[-1]      = carry_y_ref;
+    d[-1]      = carry_expect_ref;
+    symbol[-1] = carry_sym_ref;
     for (int p = 0; p < LANES; p++) begin
-      y[p] = int'(signed'(seq_cdr_late ? late_y[p] : early_y[p]));
-      a[p] = level_of(seq_cdr_late ? late_sym[p] : early_sym[p]);
+      y[p]      = int'(signed'(seq_cdr_late ? late_y[p] : early_y[p]));
+      symbol[p] = seq_cdr_late ? int'(late_sym[p]) : int'(early_sym[p]);
+      d[p]      = expected(seq_cdr_late, SYM_W'(symbol[p]), SYM_W'(symbol[p-1]));
     end
 
-    sum_a = 0;
-    sum_b = 0;
+    total = 0;
     for (int p = 0; p < LANES; p++) begin
-      sum_a += longint'(y[p] * a[p-1] - y[p-1] * a[p]);
-      sum_b += longint'(y[p] * a[p-2] - y[p-1] * a[p-1]);
+      total += longint'(y[p]) * d[p-1] - longint'(y[p-1]) * d[p];
     end
+    last_expect = d[LANES-1];
 
     detector = longint'(signed'(cdr_cfg.offset));
     if (tap_valid) begin
-      detector += sum_a + ((longint'(alpha) * sum_b + (1 << (ALPHA_FRAC - 1))) >>> ALPHA_FRAC);
+      detector += round_shift(total, CDR_DET_SHIFT);
     end
     if (seq_cdr_hold) begin
       detector = 0;
@@ -144,13 +157,13 @@ module dm_cdr_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      carry_y      <= 0;
-      carry_last   <= 0;
-      carry_before <= 0;
+      carry_y_ref      <= 0;
+      carry_expect_ref <= 0;
+      carry_sym_ref    <= 0;
     end else if (tap_valid) begin
-      carry_y      <= int'(signed'(seq_cdr_late ? late_y[LANES-1] : early_y[LANES-1]));
-      carry_last   <= level_of(seq_cdr_late ? late_sym[LANES-1] : early_sym[LANES-1]);
-      carry_before <= level_of(seq_cdr_late ? late_sym[LANES-2] : early_sym[LANES-2]);
+      carry_y_ref      <= int'(signed'(seq_cdr_late ? late_y[LANES-1] : early_y[LANES-1]));
+      carry_expect_ref <= last_expect;
+      carry_sym_ref    <= seq_cdr_late ? int'(late_sym[LANES-1]) : int'(early_sym[LANES-1]);
     end
   end
 
@@ -171,6 +184,13 @@ module dm_cdr_checker
     period   <= 1 << (int'(cdr_cfg.update_log2) > CDR_LOG2_MAX ?
                       CDR_LOG2_MAX : int'(cdr_cfg.update_log2));
     max_step <= int'(cdr_cfg.max_step);
+  end
+
+  // Ranking step of the cycle before
+  int rank_step_before;
+
+  always_ff @(posedge clk) begin
+    rank_step_before <= int'(rank_step);
   end
 
   assign edge_ref = count_ref % period == period - 1;
@@ -207,13 +227,18 @@ module dm_cdr_checker
   longint phase_next;
   logic   update_ref;
   logic   pending_ref;
+  logic   rank_ref;
+  logic   rank_pending_ref;
+  int     rank_codes;
   longint pending_sum;
   int     pending_kp;
   int     pending_ki;
   int     pending_period;
   longint pending_limit;
 
-  assign update_ref = rst_n && edge_ref && seq_cdr_run && !cdr_cfg.freeze && !seq_freq_preset;
+  assign update_ref = rst_n && edge_ref && seq_cdr_run && !cdr_cfg.freeze && !seq_freq_preset &&
+      !seq_rank;
+  assign rank_ref = rst_n && edge_ref && seq_rank;
 
   // Gains of the cycle before the update edge
   int kp;
@@ -231,6 +256,12 @@ module dm_cdr_checker
     pending_ki     <= ki;
     pending_period <= period;
     pending_limit  <= longint'(max_step) << PHASE_FRAC;
+  end
+
+  // Ranking moves PH by whole codes at the write edge and leaves F
+  always_ff @(posedge clk) begin
+    rank_pending_ref <= rank_ref;
+    rank_codes       <= rank_step_before < max_step ? rank_step_before : max_step;
   end
 
   always_comb begin
@@ -256,6 +287,8 @@ module dm_cdr_checker
       phase_ref <= longint'(pi_manual) << PHASE_FRAC;
     end else if (rst_n && pending_ref) begin
       phase_ref <= phase_next;
+    end else if (rst_n && rank_pending_ref) begin
+      phase_ref <= (phase_ref + (longint'(rank_codes) << PHASE_FRAC)) % PHASE_MOD;
     end
   end
 
@@ -273,6 +306,14 @@ module dm_cdr_checker
   assign code_step     = signed'(phase_code - code_q);
   assign code_distance = code_step < 0 ? -int'(code_step) : int'(code_step);
 
+  // PH moves only at a write edge, so the bound is the MAX_STEP that the
+  // update edge before it took, in ranking as in an update.
+  int written_limit;
+
+  always_ff @(posedge clk) begin
+    written_limit <= int'(pending_limit >> PHASE_FRAC);
+  end
+
   a_step_bound :
   assert property (disable iff (!started || !presetn) phase_enable && seq_active && $past(
       phase_enable
@@ -280,10 +321,29 @@ module dm_cdr_checker
       seq_active
   ) && $past(
       presetn
-  ) |-> code_distance <= int'($past(
-      cdr_cfg.max_step
-  )))
-  else $error("phase code stepped %0d, more than MAX_STEP %0d", code_step, $past(cdr_cfg.max_step));
+  ) |-> code_distance <= written_limit)
+  else $error("phase code stepped %0d, more than MAX_STEP %0d", code_step, written_limit);
+
+  // Ranking steps
+  logic   rank_written;
+  int     rank_written_codes;
+  longint rank_freq_before;
+
+  always_ff @(posedge clk) begin
+    rank_written       <= rst_n && presetn && rank_pending_ref && seq_active && !seq_acq_start &&
+        !seq_freq_preset;
+    rank_written_codes <= rank_codes;
+    rank_freq_before   <= longint'(signed'(freq));
+  end
+
+  a_rank_step :
+  assert property (disable iff (!started || !presetn) rank_written |-> int'(code_step) ==
+                   rank_written_codes && rank_written_codes <= written_limit &&
+                   longint'(signed'(freq)) == rank_freq_before)
+  else $error("ranking step of %0d codes, expected %0d", code_step, rank_written_codes);
+
+  a_rank_no_update :
+  assert property (disable iff (!lane_started) seq_rank && edge_ref |=> !prop_valid);
 
   a_code_integer :
   assert property (disable iff (!started) phase_code == phase[PHASE_W-1:PHASE_FRAC]);
@@ -305,6 +365,35 @@ module dm_cdr_checker
 
   a_count_follows :
   assert property (disable iff (!lane_started) int'(update_count) == count_ref);
+
+  // The RTL takes the carried values one stage after the tap
+  logic carry_compare;
+  int   carry_y_delayed;
+  int   carry_sym_delayed;
+  int   carry_expect_delayed;
+
+  always_ff @(posedge clk) begin
+    carry_compare        <= rst_n;
+    carry_y_delayed      <= carry_y_ref;
+    carry_sym_delayed    <= carry_sym_ref;
+    carry_expect_delayed <= carry_expect_ref;
+  end
+
+  a_carry_follows :
+  assert property (disable iff (!lane_started || !rst_n) carry_compare |->
+                   int'(signed'(carry_y)) == carry_y_delayed &&
+                   int'(carry_sym) == carry_sym_delayed &&
+                   int'(signed'(carry_expect)) == carry_expect_delayed)
+  else
+    $error(
+        "carried y, symbol and d %0d %0d %0d, expected %0d %0d %0d",
+        signed'(carry_y),
+        carry_sym,
+        signed'(carry_expect),
+        carry_y_delayed,
+        carry_sym_delayed,
+        carry_expect_delayed
+    );
 
   a_sum_follows :
   assert property (disable iff (!lane_started || !rst_n) longint'(signed'(sum)) == sum_now)
@@ -354,6 +443,15 @@ module dm_cdr_checker
 
   c_preset_on_update_edge :
   cover property (disable iff (!started) rst_n && edge_ref && seq_cdr_run && seq_freq_preset);
+
+  c_rank_step :
+  cover property (disable iff (!started) rank_written && rank_written_codes != 0);
+
+  c_rank_step_clamped :
+  cover property (disable iff (!started) rank_ref && rank_step_before > max_step);
+
+  c_late_carry :
+  cover property (disable iff (!started) seq_cdr_late && late_valid && carry_sym_ref != 0);
 
   // ---------------------------------------------------------------------------
   // Cover points

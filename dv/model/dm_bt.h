@@ -297,13 +297,15 @@ void     dm_bt_mlse_block(const int16_t y[64], const int16_t table[16], int shif
                           int *merge_event);
 int      dm_bt_mlse_deficit(const int16_t y[64], const int16_t table[16], int shift);
 
-// Loops. round_shift is round(z / 2**k). The detector takes carry as y[-1],
-// a[-1] and a[-2] (symbol values -3..3) and leaves the vector's own there.
-// cdr_update applies one update edge to F and PH. The adaptation kernels give
-// the target t, one tap accumulator step and the coefficient written.
+// Loops. round_shift is round(z / 2**k). The detector forms d = L level(a)
+// with table NULL (early tap) and d = table[4 a[p] + a[p-1]] otherwise (late
+// tap). It takes carry as y[-1], d[-1] and the symbol a[-1] (0..3) and leaves
+// the vector's own there. cdr_update applies one update edge to F and PH. The
+// adaptation kernels give the target t, one tap accumulator step and the
+// coefficient written.
 int64_t  dm_bt_round_shift(int64_t value, int shift);
-int64_t  dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes, int carry[3],
-                          int alpha, int offset);
+int64_t  dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes,
+                          const int16_t *table, int scale, int carry[3], int offset);
 void     dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step,
                           int *freq, int32_t *phase);
 int      dm_bt_freq_preset(int bin, int step);

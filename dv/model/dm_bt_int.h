@@ -82,9 +82,10 @@
 
 #define LOOP_RING      128                   // held adaptation windows
 #define LOOP_MASK      (LOOP_RING - 1)
-#define DET_RING       32                    // delay plus the longest update period
+#define DET_RING       32                    // latency plus the longest update period
 #define DET_MASK       (DET_RING - 1)
-#define DET_DELAY      6                     // det(c) joins the sum at edge c + 6
+#define CDR_DET_LATENCY 6                    // det(c) joins the sum at edge c + 6, as dm_pkg
+#define CDR_DET_SHIFT  6                     // y times d back to y units, as dm_pkg
 #define DRIFT_LIMIT    (1 << 19)             // P is limited to +-2**19 for the lock test
 #define ADAPT_HOLD     64                    // cycles without updates after a reload
 #define MLSE_FILL      64                    // cycles from MLSE on to the path move
@@ -212,8 +213,8 @@ typedef struct {
 
 typedef struct {
   int      y;                       // last FFE output of the previous vector
-  int      a1;                      // its last symbol value, a[-1]
-  int      a2;                      // the one before, a[-2]
+  int      d;                       // its expected value
+  int      sym;                     // its symbol, 0..3
 } bt_carry_t;
 
 typedef struct {

@@ -22,22 +22,21 @@ int64_t dm_bt_round_shift(int64_t value, int shift) {
   return (value + ((int64_t)1 << (shift - 1))) >> shift;
 }
 
-int64_t dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes, int carry[3],
-                         int alpha, int offset) {
-  int64_t a_sum = 0, b_sum = 0;
-  int y_prev = carry[0], a1 = carry[1], a2 = carry[2];
+int64_t dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes,
+                         const int16_t *table, int scale, int carry[3], int offset) {
+  int64_t sum = 0;
+  int y_prev = carry[0], d_prev = carry[1], sym_prev = carry[2];
   for (int p = 0; p < lanes; p++) {
-    int a = level_of(sym[p]);
-    a_sum += (int64_t)y[p] * a1 - (int64_t)y_prev * a;
-    b_sum += (int64_t)y[p] * a2 - (int64_t)y_prev * a1;
-    a2 = a1;
-    a1 = a;
+    int d = table ? table[4 * (sym[p] & 3) + sym_prev] : scale * level_of(sym[p]);
+    sum += (int64_t)y[p] * d_prev - (int64_t)y_prev * d;
     y_prev = y[p];
+    d_prev = d;
+    sym_prev = sym[p] & 3;
   }
   carry[0] = y_prev;
-  carry[1] = a1;
-  carry[2] = a2;
-  return a_sum + dm_bt_round_shift((int64_t)alpha * b_sum, 8) + offset;
+  carry[1] = d_prev;
+  carry[2] = sym_prev;
+  return dm_bt_round_shift(sum, CDR_DET_SHIFT) + offset;
 }
 
 void dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step, int *freq,
@@ -216,18 +215,19 @@ static int bt_cdr_hold(const bt_loops_t *l) {
   return l->state == DM_STATE_MLSE_ENABLE && (!l->moved || l->timer < 64);
 }
 
-static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late, int alpha) {
+static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late, int scale) {
   bt_loops_t *l = &m->loop;
   int offset = bt_sext(l->seen.cdr_offset, 16);
   const bt_vec_t *e = l->late ? late : early;
   if (!e) return bt_cdr_hold(l) ? 0 : offset;
 
   const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
-  int carry[3] = {l->carry.y, l->carry.a1, l->carry.a2};
-  int64_t det = dm_bt_cdr_detect(e->y, sym, m->lanes, carry, alpha, offset);
+  const int16_t *table = l->late ? m->table_hist[m->cycle & HIST_MASK] : NULL;
+  int carry[3] = {l->carry.y, l->carry.d, l->carry.sym};
+  int64_t det = dm_bt_cdr_detect(e->y, sym, m->lanes, table, scale, carry, offset);
   l->carry.y = carry[0];
-  l->carry.a1 = carry[1];
-  l->carry.a2 = carry[2];
+  l->carry.d = carry[1];
+  l->carry.sym = carry[2];
   return bt_cdr_hold(l) ? 0 : det;
 }
 
@@ -708,7 +708,7 @@ static void cdr_edge(dm_bt_t *m, int64_t det) {
   // clear or preset of F in that cycle wins over its write, and PH still takes
   // the step formed from F before it. The sum restarts at every update edge.
   int update_edge = (l->update_count & (period - 1)) == period - 1;
-  int64_t sum = l->det_sum + l->det[(m->cycle - DET_DELAY) & DET_MASK];
+  int64_t sum = l->det_sum + l->det[(m->cycle - CDR_DET_LATENCY) & DET_MASK];
   l->det_sum = update_edge ? 0 : sum;
   int acquiring = state == DM_STATE_FREQ_SEARCH || state == DM_STATE_PHASE_LOCK;
   int tracking = state == DM_STATE_TRAIN || state == DM_STATE_MLSE_ENABLE || state == DM_STATE_LOCKED;
@@ -755,7 +755,7 @@ void bt_loops_edge(dm_bt_t *m) {
     l->relock_irq = 0;
   }
 
-  int64_t det = detector(m, early, late, alpha);
+  int64_t det = detector(m, early, late, scale);
   l->count = l->count_next;
   l->count_next = m->rst_n ? l->count_flags : 0;
   l->count_flags = lock_count(m, early, late);

@@ -1626,15 +1626,35 @@ static void test_loop_arithmetic(void) {
   CHECK(dm_bt_round_shift(-7, 2) == -2, "-1.75 to -2");
   CHECK(dm_bt_round_shift(-7, 0) == -7, "k = 0 keeps z");
 
-  // detector on a hand-made vector, A = 85 and B = -345
+  // early tap on a hand-made vector, L 70: sum 4250, 66.4 rounds to 66
   static const int16_t y[4] = {10, -30, 50, 20};
   static const uint8_t sym[4] = {2, 0, 3, 1};
-  int carry[3] = {-5, 3, -1};
-  int64_t det = dm_bt_cdr_detect(y, sym, 4, carry, 64, 3);
-  CHECK(det == 85 - 86 + 3, "detector %lld", (long long)det);
-  CHECK(carry[0] == 20 && carry[1] == -1 && carry[2] == 3, "carried values");
+  int carry[3] = {-5, 40, 3};
+  int64_t det = dm_bt_cdr_detect(y, sym, 4, NULL, 70, carry, 3);
+  CHECK(det == 66 + 3, "early-tap detector %lld", (long long)det);
+  CHECK(carry[0] == 20 && carry[1] == -70 && carry[2] == 1, "early-tap carried values");
+
+  // late tap, d from entries 11, 2, 12 and 7: sum 2100, 32.8 rounds to 33
+  static const int16_t table[16] = {-200, -190, -170, -160, -80, -70, -60, -50,
+                                    50,   60,   70,   80,   160, 170, 190, 200};
+  int late_carry[3] = {-5, 40, 3};
+  det = dm_bt_cdr_detect(y, sym, 4, table, 70, late_carry, -2);
+  CHECK(det == 33 - 2, "late-tap detector %lld", (long long)det);
+  CHECK(late_carry[0] == 20 && late_carry[1] == -50 && late_carry[2] == 1,
+        "late-tap carried values");
+
+  // after rst_n, sum -96 is -1.5 and rounds up to -1
+  static const int16_t y_tie[2] = {0, -32};
+  static const uint8_t sym_tie[2] = {3, 2};
   int zero[3] = {0, 0, 0};
-  CHECK(dm_bt_cdr_detect(y, sym, 4, zero, 0, 0) == 50, "detector after rst_n");
+  CHECK(dm_bt_cdr_detect(y_tie, sym_tie, 2, NULL, 1, zero, 0) == -1, "tie rounds up");
+
+  // late tap after rst_n, entries 4 and 1, sum 32 * 190
+  static const int16_t y_first[2] = {32, 0};
+  static const uint8_t sym_first[2] = {1, 0};
+  int cleared[3] = {0, 0, 0};
+  det = dm_bt_cdr_detect(y_first, sym_first, 2, table, 0, cleared, 0);
+  CHECK(det == 95, "late tap after rst_n %lld", (long long)det);
 
   // update edge: clamp, no clamp, wrap both ways, frequency saturation
   int freq = 0;

@@ -503,31 +503,37 @@ and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 Clock recovery
 --------------
 
-Clock recovery is a Mueller-Muller detector on the target levels, summed
-over every position of a vector, followed by a proportional-integral loop
-with a frequency integrator. It reads the early tap until the sequencer
+Clock recovery is a Mueller-Muller detector on the expected FFE outputs,
+summed over every position of a vector, followed by a proportional-integral
+loop with a frequency integrator. It reads the early tap until the sequencer
 moves the path select to the MLSE, and the late tap from then on.
 
 For a valid vector in cycle ``c`` on the selected tap, with ``y[p]`` its FFE
-outputs and ``a[p]`` its symbol values::
+outputs and ``a[p]`` its symbols, every position has an expected value
+``d[p]``. On the early tap it is ``L lev(a[p])``, with ``L`` the target scale
+of cycle ``c`` and ``lev`` the level -3, -1, +1 or +3 of symbols 0 to 3. On
+the late tap it is the level table entry ``T[4 a[p] + a[p-1]]`` of cycle
+``c``, the rounded value the MLSE uses. The detector is::
 
-    A = sum over p of  y[p] a[p-1] - y[p-1] a[p]
-    B = sum over p of  y[p] a[p-2] - y[p-1] a[p-1]
-    det(c) = A + round(alpha * B / 256) + CDR_OFFSET
+    det(c) = round( (sum over p of  y[p] d[p-1] - y[p-1] d[p]) / 64 ) + CDR_OFFSET
 
-Indices below 0 take the carried values, one set for both taps, which every
-valid vector on the selected tap replaces with its last values. They are 0
-after ``rst_n``. Since ``a`` is odd and small, ``A``
-and ``B`` need no multiplier, and the target detector
-``y[n] t[n-1] - y[n-1] t[n]`` equals ``L (A + alpha B / 256)``. The scale
-``L`` is left in the loop gain. ``alpha`` and ``CDR_OFFSET`` are taken in
-cycle ``c``, and
-``det(c)`` is 0 for a cycle without a valid vector. ``CDR_OFFSET`` moves the
-lock point and is added also in cycles without a valid vector. In the hold
-of MLSE enable, from its first cycle to cycle 63 after the path move,
-``det(c)`` is 0 with no offset, so the loop follows its frequency integrator
-while the FFE output moves to the MLSE target and the late tap fills with
-MLSE decisions. The carried values still follow the tap.
+The sum is exact, and the shift of 6 is ``CDR_DET_SHIFT``. Index -1 takes the
+carried values, which are the ``y``, the ``d`` and the symbol of the last
+position of the previous valid vector on the selected tap. One set serves
+both taps, so the first vector after a tap switch continues from the last
+vector of the other tap, and the carried ``d`` keeps the value its own
+vector formed. On the late tap ``d[0]`` uses the carried symbol as
+``a[-1]``. ``rst_n`` clears the carried ``y``, ``d`` and symbol to 0. The
+detector does not use ``alpha``, because the table already holds the first
+post-cursor.
+
+``CDR_OFFSET`` is taken in cycle ``c``, and ``det(c)`` is 0 for a cycle
+without a valid vector. ``CDR_OFFSET`` moves the lock point and is added also
+in cycles without a valid vector. In the hold of MLSE enable, from its first
+cycle to cycle 63 after the path move, ``det(c)`` is 0 with no offset, so the
+loop follows its frequency integrator while the FFE output moves to the MLSE
+target and the late tap fills with MLSE decisions. The carried values still
+follow the tap.
 
 The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
@@ -548,21 +554,30 @@ the cycle between the two edges::
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
 signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are the ones the
-update edge takes. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
-when the sequencer was in frequency search, phase lock, wait for signal or
-disabled in the cycle before the update edge, and the tracking gains
-otherwise. The code is the integer part of ``PH``, so a step never moves it
-by more than ``MAX_STEP``, and a wrap across the UI boundary is an ordinary
-step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the
-integer part of ``PH`` after the edge ending cycle ``c``. An update edge
-ending cycle ``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The
-sequencer's lock test sees ``P``, limited to the range ``-2**19`` to
-``2**19 - 1``, in the cycle of the write edge of every update made.
+update edge takes. ``KP`` and ``KI`` are the tracking gains of ``CDR_GAIN``
+when the sequencer was in FFE training, MLSE enable or locked in the cycle
+before the update edge, and the acquisition gains otherwise. The code is the
+integer part of ``PH``, so a step never moves it by more than ``MAX_STEP``,
+and a wrap across the UI boundary is an ordinary step. While
+``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the integer part
+of ``PH`` after the edge ending cycle ``c``. An update edge ending cycle
+``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The sequencer's lock
+test sees ``P``, limited to the range ``-2**19`` to ``2**19 - 1``, in the
+cycle of the write edge of every update made.
 
 Updates are made at update edges in frequency search, phase lock, FFE
 training, MLSE enable and locked, while ``CDR_CTRL.FREEZE`` is 0. At an
 update edge without an update, ``F`` and ``PH`` hold at the write edge that
-follows, and the sum restarts. The other loads of the loop state follow.
+follows, and the sum restarts. Preset ranking is the exception. No update is
+made in it. At every update edge ending a cycle in ranking, whatever
+``FREEZE``, the write edge that follows turns the phase by whole codes::
+
+    PH = (PH + 4096 min(STEP, MAX_STEP)) mod 2**19
+
+``STEP`` is ``SEQ_RANK.STEP`` of the cycle before the update edge, like
+``MAX_STEP``. ``F`` is kept, the sum restarts, and the lock test sees no
+``P``. The phase thus passes a whole UI within ``128 / min(STEP, MAX_STEP)``
+updates at any frequency offset. The other loads of the loop state follow.
 
 - At the edge ending the first cycle of every bin of the frequency search,
   ``F`` takes the bin's preset. When that edge is an update edge, the preset
@@ -576,8 +591,8 @@ follows, and the sum restarts. The other loads of the loop state follow.
   is cleared. A write at that edge is dropped.
 
 ``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline, the carried
-values and an update not yet written. ``PH`` is kept, and ``presetn`` clears
-it.
+values and an update or ranking step not yet written. ``PH`` is kept, and
+``presetn`` clears it.
 
 Adaptation
 ----------

@@ -73,11 +73,13 @@ The following units are built and tested in this release.
   all-zero stream.
 - An AXI4-Stream output FIFO with the sink contract, drop counting and gap
   marking.
-- Clock recovery: a Mueller-Muller detector on the target levels summed
-  over every position through pipelined adder trees, a proportional-integral
-  loop with a frequency integrator whose update is spread over two edges, a
-  19-bit phase accumulator, a phase-code step clamped to `MAX_STEP` and
-  computed modulo 128, and the manual code.
+- Clock recovery: a Mueller-Muller detector on the expected FFE outputs
+  (the scaled levels on the early tap, the learned level table on the late
+  tap) with exact Booth products of every position summed in a pipelined
+  carry-save tree, a proportional-integral loop with a frequency integrator
+  whose update is spread over two edges, a 19-bit phase accumulator, a
+  phase-code step clamped to `MAX_STEP` and computed modulo 128, a phase
+  turn of whole codes in preset ranking, and the manual code.
 - An adaptation engine: delayed sign-error LMS on one rotating position per
   vector, with windows captured at the FFE input and held in a RAM until
   their decisions arrive, the main and first precursor taps held, the target

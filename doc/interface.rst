@@ -979,12 +979,10 @@ ranked follow in index order. When ``SEQ_STATUS.LAST_VALID`` is 1, preset
 search. The edge from wait for signal into frequency search and ``rst_n``
 clear the order, so a search entered without a ranking runs preset 0 alone.
 
-In ranking, clock recovery makes no loop update. At every update edge the
-phase moves by ``min(SEQ_RANK.STEP, MAX_STEP)`` whole codes and ``F`` holds
-at the 0 of the acquisition start, so the phase turns a whole UI within
-``128 / STEP`` updates and every preset is scored over all sampling phases
-(section 4.2). The scale tracker runs, and ``L`` follows it, as in frequency
-search and phase lock.
+In ranking, clock recovery makes no loop update and turns the phase by whole
+codes at every update edge (section 4.2), so every preset is scored over all
+sampling phases. The scale tracker runs, and ``L`` follows it, as in
+frequency search and phase lock.
 
 Search over the ranked order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1022,18 +1020,11 @@ when ``LAST_VALID`` is 1 and preset 0 otherwise, and the ranking moves
 Bank hold
 ~~~~~~~~~
 
-The sequencer holds the active bank while it acquires. The hold flag is 1
-in exactly the cycles whose state is wait for signal, preset ranking,
-frequency search, phase lock or FFE training, and 0 in disabled, MLSE enable
-and locked. ``STATUS.SEQ_BANK`` reads it. A ``COEF_CMD.COMMIT`` write in a
-cycle with the flag at 1 is refused with ``PSLVERR`` under either ownership
-and changes nothing, a ``PUBLISH`` in the same write included. The FFE also
-drops a host commit strobe while the flag is 1. Shadow and staging writes,
-publishes in writes without a commit and ownership changes are not affected.
-Under host ownership the host's shadow set still reaches the active bank
-through the sequencer's shadow commit in the first cycle of MLSE enable.
-Every preset load falls in a cycle with the flag at 1, so a host commit never
-meets one.
+The sequencer holds the active bank while it acquires. Its hold flag is a
+register output that is 1 in exactly the cycles whose state is wait for
+signal, preset ranking, frequency search, phase lock or FFE training, and 0
+in disabled, MLSE enable and locked. ``STATUS.SEQ_BANK`` reads it, and the
+commits that it refuses are given in section 3.3.
 
 Actions
 ~~~~~~~

@@ -157,22 +157,26 @@ reaches into the vectors before and after it. The FFE latency is 5 cycles.
 Coefficient banks and commits
 -----------------------------
 
-A coefficient set is 32 coefficients and a cursor. The FFE holds the four
+A coefficient set is 32 coefficients and a cursor. The FFE holds the seven
 sets listed below.
 
-========  ====================================================================
-Bank      Role
-========  ====================================================================
-Active    Drives the filter
-Shadow    Written by the owner, copied to active by a commit
-Staging   Written by the host, copied to preset by a publish
-Preset    Loaded into active by the sequencer at acquisition start
-========  ====================================================================
+==============  ==============================================================
+Bank            Role
+==============  ==============================================================
+Active          Drives the filter
+Shadow          Written by the owner, copied to active by a commit
+Staging         Written by the host, copied to one preset by a publish
+Preset 0 to 3   The preset list, loaded into active by the sequencer
+==============  ==============================================================
 
-Every bank is reset by ``presetn`` to the identity set (cursor 0,
-``coef[0] = 256``, other taps 0) and is kept through ``rst_n``.
+Active, shadow and staging are reset by ``presetn`` to the identity set
+(cursor 0, ``coef[0] = 256``, other taps 0). Preset ``i`` is reset by
+``presetn`` to set ``i`` of the preset family (``PRESET_RESET[i]`` of
+``dm_preset_pkg``, the same values as ``dm_preset_reset`` of the model header
+``dm_presets.h``). Every bank is kept through ``rst_n``.
 
-A commit copies shadow (or, for a preset load, preset) into active. Every FFE
+A commit copies shadow into active, and a preset load copies the preset whose
+index the sequencer gives with the request. Every FFE
 output of a vector is computed with exactly one set. A host commit made in
 the access phase of cycle ``t`` applies to every symbol of vector ``t + 2`` and
 later, unless a higher-priority commit displaces it. At most one commit takes
@@ -184,8 +188,13 @@ commit requested in the same cycle or pending. Another losing commit stays
 pending and competes again in the next cycle, so only a commit that lost
 shows as pending, and a host commit alone never does. Requests from the
 sequencer and the adaptation engine in cycle ``t`` also apply to vector
-``t + 2``. A publish copies staging into preset at the same boundary. A
-preset load in that cycle reads the preset as it was before the publish.
+``t + 2``. A publish copies staging into preset ``COEF_CMD.INDEX`` at the
+same boundary. A preset load in that cycle reads the preset as it was before
+the publish, also when both name the same preset.
+
+``PRESET_CURSOR`` and ``PRESET_COEF`` read the preset that
+``PRESET_SEL.INDEX`` selects. A write to ``PRESET_SEL`` applies to every read
+from the next access on.
 
 The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
 
@@ -197,6 +206,18 @@ The shadow bank has one owner, set by ``CTRL.COEF_OWNER``.
   permission ends.
 - An ownership change is refused while a commit is pending. Otherwise the new
   owner takes effect in the cycle after the access.
+
+The sequencer holds the active bank in every cycle in which its state is wait
+for signal, preset ranking, frequency search, phase lock or FFE training, and
+``STATUS.SEQ_BANK`` reads 1 in those cycles. A ``COEF_CMD`` write with
+``COMMIT`` in the access phase of such a cycle is refused under either
+ownership. The whole write is refused, so a ``PUBLISH`` in it is lost too,
+and ``COEF_REFUSE`` is set. The FFE also drops a host commit that reaches it
+during the hold, whereas a commit already pending is kept. Every preset load
+falls within the hold. Shadow and staging writes, publishes in writes without
+``COMMIT`` and ownership changes go on as usual. Under host ownership the
+shadow set reaches active through the sequencer's shadow commit in the first
+cycle of MLSE enable.
 
 Slicer
 ------
@@ -503,31 +524,37 @@ and ``alpha = AA >> 8``, where 256 is an ``alpha`` of 1.0.
 Clock recovery
 --------------
 
-Clock recovery is a Mueller-Muller detector on the target levels, summed
-over every position of a vector, followed by a proportional-integral loop
-with a frequency integrator. It reads the early tap until the sequencer
+Clock recovery is a Mueller-Muller detector on the expected FFE outputs,
+summed over every position of a vector, followed by a proportional-integral
+loop with a frequency integrator. It reads the early tap until the sequencer
 moves the path select to the MLSE, and the late tap from then on.
 
 For a valid vector in cycle ``c`` on the selected tap, with ``y[p]`` its FFE
-outputs and ``a[p]`` its symbol values::
+outputs and ``a[p]`` its symbols, every position has an expected value
+``d[p]``. On the early tap it is ``L lev(a[p])``, with ``L`` the target scale
+of cycle ``c`` and ``lev`` the level -3, -1, +1 or +3 of symbols 0 to 3. On
+the late tap it is the level table entry ``T[4 a[p] + a[p-1]]`` of cycle
+``c``, the rounded value the MLSE uses. The detector is::
 
-    A = sum over p of  y[p] a[p-1] - y[p-1] a[p]
-    B = sum over p of  y[p] a[p-2] - y[p-1] a[p-1]
-    det(c) = A + round(alpha * B / 256) + CDR_OFFSET
+    det(c) = round( (sum over p of  y[p] d[p-1] - y[p-1] d[p]) / 64 ) + CDR_OFFSET
 
-Indices below 0 take the carried values, one set for both taps, which every
-valid vector on the selected tap replaces with its last values. They are 0
-after ``rst_n``. Since ``a`` is odd and small, ``A``
-and ``B`` need no multiplier, and the target detector
-``y[n] t[n-1] - y[n-1] t[n]`` equals ``L (A + alpha B / 256)``. The scale
-``L`` is left in the loop gain. ``alpha`` and ``CDR_OFFSET`` are taken in
-cycle ``c``, and
-``det(c)`` is 0 for a cycle without a valid vector. ``CDR_OFFSET`` moves the
-lock point and is added also in cycles without a valid vector. In the hold
-of MLSE enable, from its first cycle to cycle 63 after the path move,
-``det(c)`` is 0 with no offset, so the loop follows its frequency integrator
-while the FFE output moves to the MLSE target and the late tap fills with
-MLSE decisions. The carried values still follow the tap.
+The sum is exact, and the shift of 6 is ``CDR_DET_SHIFT``. Index -1 takes the
+carried values, which are the ``y``, the ``d`` and the symbol of the last
+position of the previous valid vector on the selected tap. One set serves
+both taps, so the first vector after a tap switch continues from the last
+vector of the other tap, and the carried ``d`` keeps the value its own
+vector formed. On the late tap ``d[0]`` uses the carried symbol as
+``a[-1]``. ``rst_n`` clears the carried ``y``, ``d`` and symbol to 0. The
+detector does not use ``alpha``, because the table already holds the first
+post-cursor.
+
+``CDR_OFFSET`` is taken in cycle ``c``, and ``det(c)`` is 0 for a cycle
+without a valid vector. ``CDR_OFFSET`` moves the lock point and is added also
+in cycles without a valid vector. In the hold of MLSE enable, from its first
+cycle to cycle 63 after the path move, ``det(c)`` is 0 with no offset, so the
+loop follows its frequency integrator while the FFE output moves to the MLSE
+target and the late tap fills with MLSE decisions. The carried values still
+follow the tap.
 
 The loop state is a phase ``PH`` of 7 integer and 12 fraction bits, kept
 modulo ``2**19``, and a signed 16-bit frequency ``F`` in units of
@@ -548,21 +575,30 @@ the cycle between the two edges::
 
 where ``clamp(z, m)`` limits ``z`` to ``-m`` to ``m`` and ``sat16`` to the
 signed 16-bit range. ``N``, ``MAX_STEP``, ``KP`` and ``KI`` are the ones the
-update edge takes. ``KP`` and ``KI`` are the acquisition gains of ``CDR_GAIN``
-when the sequencer was in frequency search, phase lock, wait for signal or
-disabled in the cycle before the update edge, and the tracking gains
-otherwise. The code is the integer part of ``PH``, so a step never moves it
-by more than ``MAX_STEP``, and a wrap across the UI boundary is an ordinary
-step. While ``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the
-integer part of ``PH`` after the edge ending cycle ``c``. An update edge
-ending cycle ``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The
-sequencer's lock test sees ``P``, limited to the range ``-2**19`` to
-``2**19 - 1``, in the cycle of the write edge of every update made.
+update edge takes. ``KP`` and ``KI`` are the tracking gains of ``CDR_GAIN``
+when the sequencer was in FFE training, MLSE enable or locked in the cycle
+before the update edge, and the acquisition gains otherwise. The code is the
+integer part of ``PH``, so a step never moves it by more than ``MAX_STEP``,
+and a wrap across the UI boundary is an ordinary step. While
+``SEQ_CTRL.AUTO`` is 1, ``pi_code`` in cycle ``c + 2`` is the integer part
+of ``PH`` after the edge ending cycle ``c``. An update edge ending cycle
+``c`` therefore moves ``pi_code`` in cycle ``c + 3``. The sequencer's lock
+test sees ``P``, limited to the range ``-2**19`` to ``2**19 - 1``, in the
+cycle of the write edge of every update made.
 
 Updates are made at update edges in frequency search, phase lock, FFE
 training, MLSE enable and locked, while ``CDR_CTRL.FREEZE`` is 0. At an
 update edge without an update, ``F`` and ``PH`` hold at the write edge that
-follows, and the sum restarts. The other loads of the loop state follow.
+follows, and the sum restarts. Preset ranking is the exception. No update is
+made in it. At every update edge ending a cycle in ranking, whatever
+``FREEZE``, the write edge that follows turns the phase by whole codes::
+
+    PH = (PH + 4096 min(STEP, MAX_STEP)) mod 2**19
+
+``STEP`` is ``SEQ_RANK.STEP`` of the cycle before the update edge, like
+``MAX_STEP``. ``F`` is kept, the sum restarts, and the lock test sees no
+``P``. The phase thus passes a whole UI within ``128 / min(STEP, MAX_STEP)``
+updates at any frequency offset. The other loads of the loop state follow.
 
 - At the edge ending the first cycle of every bin of the frequency search,
   ``F`` takes the bin's preset. When that edge is an update edge, the preset
@@ -576,8 +612,8 @@ follows, and the sum restarts. The other loads of the loop state follow.
   is cleared. A write at that edge is dropped.
 
 ``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline, the carried
-values and an update not yet written. ``PH`` is kept, and ``presetn`` clears
-it.
+values and an update or ranking step not yet written. ``PH`` is kept, and
+``presetn`` clears it.
 
 Adaptation
 ----------
@@ -782,19 +818,28 @@ counter, the held windows and the position.
 Link sequencer
 --------------
 
-The sequencer states follow.
+The sequencer acquires the link with a list of four FFE presets. It scores
+each preset with the lock test while clock recovery turns the sampling phase,
+runs the frequency search with the presets in the order of their scores, and
+trains and locks on the first preset whose search succeeds. The states are
+given in the following table with the number that ``SEQ_STATUS.STATE`` reads.
 
 ===  =================  ==============================================================
 #    State              Activity
 ===  =================  ==============================================================
 0    Disabled           Loops idle, manual mode
 1    Wait for signal    Acquisition start, waits while ``STATUS.LOS`` is 1
-2    Frequency search   Frequency integrator preset bin by bin, acquisition gains
+7    Preset ranking     Presets scored in turn, phase stepped, no loop update
+2    Frequency search   Frequency integrator preset bin by bin for each preset in
+                        the ranked order, acquisition gains
 3    Phase lock         Acquisition gains, waits for good windows
 4    FFE training       Tracking gains, adaptation allowed, slicer mode
 5    MLSE enable        MLSE on, level table initialised, path moved to the MLSE
 6    Locked             ``STATUS.LOCKED`` set, loss-of-lock watch
 ===  =================  ==============================================================
+
+Lock test
+~~~~~~~~~
 
 The lock test counts, in every cycle ``c``, the unreliable positions among
 positions 0 to 31 of a valid vector in cycle ``c - 2`` on the tap that clock
@@ -843,33 +888,39 @@ reset ``WIN_LOG2``. At the BER point of the long profile the bit-true model
 counts about 12 % of the early-tap positions of a lane at the right
 frequency, and more than 23 % in a wrong search bin.
 
-For a channel the host programs the FFE preset through the staging bank,
-``ADAPT_INIT.SCALE``, ``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED``, and
-``LOS_THRESH``, and then sets ``SEQ_CTRL.AUTO``. ``SLICER_CFG.SCALE`` is the
-level scale of the preset's output, and it is used only with
-``SLICER_CFG.FOLLOW`` at 0. With ``FOLLOW`` and ``SEQ_CTRL.TRACK`` at their
-reset values the slicer takes ``L``, which follows the scale tracker, so
-neither ``SLICER_CFG.SCALE`` nor ``ADAPT_INIT.SCALE`` depends on the
-channel. Under host ownership the host also
+With ``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values the
+slicer takes ``L``, which follows the scale tracker, so no scale setting
+depends on the channel. A host that does not use them programs
+``SLICER_CFG.SCALE`` with ``DP_CTRL.THR_DERIVED`` to the level scale of the
+presets' output and ``ADAPT_INIT.SCALE``. Under host ownership the host also
 loads the shadow bank, which the sequencer commits at MLSE enable. The
 other loop registers can keep their reset values at ``LANE_WIDTH`` 224. At a
 smaller width, ``SEQ_FREQ.STEP`` is scaled by ``LANE_WIDTH / 224`` to keep
 30 ppm per bin, and every shift of ``CDR_GAIN`` is lowered by
 ``log2(224 / LANE_WIDTH)`` rounded, which keeps the loop bandwidth.
 
-The transitions are taken at the edge ending the cycle named.
+Transitions
+~~~~~~~~~~~
+
+The transitions are taken at the edge ending the cycle named. ``COUNT`` below
+is the effective ``SEQ_RANK.COUNT``, where 0 acts as 1 and a value above 4
+acts as 4.
 
 - Any state goes to disabled in the cycle after ``AUTO``, ``LANE_EN`` or
   ``rst_n`` is low. Disabled goes to wait for signal when all three are high.
-- Wait for signal goes to frequency search, bin 0, in a cycle with
-  ``STATUS.LOS`` at 0.
+- Wait for signal goes to preset ranking in a cycle with ``STATUS.LOS`` at 0
+  when ``COUNT`` is 2 or more, and to frequency search otherwise.
+- Preset ranking goes to frequency search after its last slot.
 - Frequency search tries bins ``k = 0`` to ``BINS - 1`` with the presets
   0, +STEP, -STEP, +2 STEP, -2 STEP and so on, that is
   ``ceil(k/2) STEP`` with the sign + for odd ``k``. ``STEP`` is unsigned,
   and a preset beyond the signed 16-bit range of ``F`` saturates to that
-  range. A bin ends with its ``DWELL``-th window. A good last window goes to
-  phase lock. Otherwise the next bin starts, and after the last one a relock
-  follows.
+  range. The bins are tried with FFE preset ``order[0]``, then with
+  ``order[1]`` and so on up to ``order[COUNT - 1]``. A bin ends with its
+  ``DWELL``-th window or with an early fail. A good last window goes to
+  phase lock. Otherwise the next bin starts, after the last bin of an FFE
+  preset the search starts again at bin 0 with the next one, and after the
+  last bin of the last FFE preset a relock follows.
 - Phase lock goes to FFE training at the end of the ``LOCK_GOOD``-th good
   window in a row, and relocks at the end of window ``PHASE_TIMEOUT`` when
   it has not.
@@ -884,7 +935,7 @@ The transitions are taken at the edge ending the cycle named.
 - Locked relocks at the end of the ``LOL_COUNT``-th bad window in a row. With
   ``SEQ_CTRL.PRBS_LOL`` at 1, a window that ends while ``STATUS.PRBS_LOCK`` is
   0 counts as bad.
-- Every state from frequency search to locked relocks in a cycle with
+- Every state from preset ranking to locked relocks in a cycle with
   ``STATUS.LOS`` at 1. Every state except disabled relocks in a cycle with a
   ``SEQ_CMD.RELOCK`` write.
 
@@ -896,24 +947,107 @@ the cause of the one that acted.
 A relock enters wait for signal, counts in ``SEQ_RELOCKS``, records its
 cause and sets ``IRQ_STATUS.RELOCK``. Wait for signal entered from disabled
 is an acquisition start too, with no count. Disabled and locked have no
-timeout, and wait for signal waits as long as loss of signal lasts, so every
-other state leaves within a bound set by the registers.
+timeout, and wait for signal waits as long as loss of signal lasts. Every
+other state leaves within a bound set by the registers. Preset ranking lasts
+``COUNT * 2**(LOG2 + 1)`` cycles unless it relocks, and frequency search at
+most ``COUNT * BINS * DWELL * 2**WIN_LOG2`` cycles, each with the effective
+field values.
 
-The sequencer acts as follows.
+Preset ranking
+~~~~~~~~~~~~~~
 
-==============================================  ==========================================================
-Cycle                                           Action
-==============================================  ==========================================================
-First cycle of wait for signal                  Preset load request, ``F`` cleared, early tap, slicer path
-First cycle of every frequency search bin       ``F`` preset to the bin
-First cycle of MLSE enable                      MLSE on. Under adaptation ownership level table
-                                                ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
-                                                host ownership shadow commit request, ``LA`` loaded
-                                                with ``256 * ADAPT_INIT.SCALE``
-Cycle 11 of MLSE enable, under host ownership   Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
-Cycle 64 of MLSE enable, and later              Path select on the MLSE, clock recovery on the late tap
-Locked                                          ``STATUS.LOCKED``, the ``tuser`` lock bit
-==============================================  ==========================================================
+Ranking has ``COUNT`` slots of ``2**(LOG2 + 1)`` cycles, where ``LOG2`` is
+``SEQ_RANK.LOG2`` limited to 4 to 10. The timer restarts at ranking entry,
+and slot ``i`` covers the timer values ``i * 2**(LOG2 + 1)`` to
+``(i + 1) * 2**(LOG2 + 1) - 1``. In the first cycle of slot ``i`` the
+sequencer requests a preset load of preset ``i``. In every cycle ``c`` of
+the second half of the slot, where timer bit ``LOG2`` is 1, it adds the
+lock-test count of cycle ``c`` to the score of preset ``i``. The first half
+covers the time the loaded set takes to reach the lock test. A score
+saturates at 65,535. The edge entering ranking and ``rst_n`` clear the
+scores, and ``SEQ_SCORE01`` and ``SEQ_SCORE23`` read them at any time. Ranking
+ends at the edge ending the cycle whose timer is the last of slot
+``COUNT - 1``. The end compare is an inequality, so a smaller ``COUNT`` or
+``LOG2`` written during ranking ends it in the next cycle.
+
+The search order is formed at that edge from the scores that include the
+count of the last cycle. The ranked presets 0 to ``COUNT - 1`` come first in
+ascending score, with ties to the lower index, and the presets that were not
+ranked follow in index order. When ``SEQ_STATUS.LAST_VALID`` is 1, preset
+``LAST`` moves to the front and the others keep their order.
+``SEQ_STATUS.ORDER`` reads the order from the first cycle of frequency
+search. The edge from wait for signal into frequency search and ``rst_n``
+clear the order, so a search entered without a ranking runs preset 0 alone.
+
+In ranking, clock recovery makes no loop update and turns the phase by whole
+codes at every update edge (section 4.2), so every preset is scored over all
+sampling phases. The scale tracker runs, and ``L`` follows it, as in
+frequency search and phase lock.
+
+Search over the ranked order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the first cycle of bin 0 of each FFE preset in the search, the sequencer
+requests a preset load of that preset, ``order[k]`` for the ``k``-th. The
+first one is loaded in the first cycle of frequency search, also when
+``COUNT`` is 1. ``F`` takes the bin-0 preset as at every bin start.
+``SEQ_STATUS.PRESET`` is the preset of the last preset load request, from
+the cycle after the request. ``rst_n`` clears it.
+
+Early fail
+~~~~~~~~~~
+
+A wrong preset or bin often shows a high count long before the bin ends.
+While ``SEQ_EARLY.THRESH`` is above 0 and at least ``SEQ_EARLY.START``
+windows of the current bin have ended, a bin of the frequency search fails
+in the first cycle whose running window count exceeds ``THRESH``. The
+running count is the count of the current window so far, including this
+cycle's contribution, that is, the value the window end compares with
+``SEQ_LOCK.THRESH``. That cycle acts as the end of a bad last window, even
+when it also ends a good one. It starts the next bin or the next FFE
+preset, or it relocks with cause search, and the timer and the window count
+restart. A ``THRESH`` of 0 turns early fail off.
+
+Last locked preset
+~~~~~~~~~~~~~~~~~~
+
+At the edge entering locked, the preset in use (``SEQ_STATUS.PRESET``) is
+recorded as ``SEQ_STATUS.LAST``, and ``LAST_VALID`` is set. ``rst_n`` clears
+both. The preset load in the first cycle of wait for signal loads ``LAST``
+when ``LAST_VALID`` is 1 and preset 0 otherwise, and the ranking moves
+``LAST`` to the front of the order.
+
+Bank hold
+~~~~~~~~~
+
+The sequencer holds the active bank while it acquires. Its hold flag is a
+register output that is 1 in exactly the cycles whose state is wait for
+signal, preset ranking, frequency search, phase lock or FFE training, and 0
+in disabled, MLSE enable and locked. ``STATUS.SEQ_BANK`` reads it, and the
+commits that it refuses are given in section 3.3.
+
+Actions
+~~~~~~~
+
+The sequencer acts as given in the following table.
+
+================================================  ==========================================================
+Cycle                                             Action
+================================================  ==========================================================
+First cycle of wait for signal                    Preset load request of ``LAST`` or preset 0, ``F``
+                                                  cleared, early tap, slicer path
+First cycle of ranking slot ``i``                 Preset load request of preset ``i``
+Second half of ranking slot ``i``                 Lock-test count added to score ``i``
+First cycle of bin 0 of FFE preset ``order[k]``   Preset load request of ``order[k]``
+First cycle of every frequency search bin         ``F`` preset to the bin
+First cycle of MLSE enable                        MLSE on. Under adaptation ownership level table
+                                                  ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``. Under
+                                                  host ownership shadow commit request, ``LA`` loaded
+                                                  with ``256 * ADAPT_INIT.SCALE``
+Cycle 11 of MLSE enable, under host ownership     Level table ``INIT`` from ``L`` and ``ADAPT_INIT.ALPHA``
+Cycle 64 of MLSE enable, and later                Path select on the MLSE, clock recovery on the late tap
+Locked                                            ``STATUS.LOCKED``, the ``tuser`` lock bit
+================================================  ==========================================================
 
 A request of the sequencer in cycle ``c`` is decided in cycle ``c`` like a
 host request (section 3.3), so a preset load applies to vector ``c + 2`` and
@@ -931,20 +1065,17 @@ Cold start
 ----------
 
 A host that does not know which channel is connected brings the lane up with
-the settings below, which are the same for every channel profile. Every
+the settings below, which are the same for every channel profile. The reset
+sets of the preset list are the cold-start presets, so the host writes no
+preset, and the sequencer ranks the four sets at every acquisition. Every
 other register keeps its reset value, and the host writes ``UPDATE.APPLY``
 after the shadowed fields and before the lane enable. With
 ``SLICER_CFG.FOLLOW`` and ``SEQ_CTRL.TRACK`` at their reset values of 1 the
-slicer and ``L`` follow the scale tracker, so no scale is programmed. The
-preset has a main tap of 150, so the FFE output of the short and jittery
-profiles sits near a level scale of 64 to 72, where the branch metric of the
-MLSE is not clipped.
+slicer and ``L`` follow the scale tracker, so no scale is programmed.
 
 ==================================  ==================================================
 Setting                             Value
 ==================================  ==================================================
-Preset (staging bank, then          Taps 6 to 11 at 2, -18, 150, -22, 3 and -1, every
-``COEF_CMD.PUBLISH``)               other tap 0, cursor 8
 ``SLICER_CFG.MARGIN``               25
 ``DP_CTRL.THR_DERIVED``             1
 ``LOS_THRESH.LOW``                  16
@@ -1413,18 +1544,19 @@ Offset       Name                 Type    Description
 0x054        OUT_DROPS            RO      Vectors dropped at a full FIFO
 0x058        OUT_CTRL             WO      Drop counter clear
 0x060        PI_MANUAL            RW      Phase interpolator code
-0x070        COEF_CMD             WO      Commit and publish
+0x070        COEF_CMD             WO      Commit and publish to a preset
 0x074        COEF_STATUS          RO      Commit state
 0x078        SHADOW_CURSOR        RW      Shadow bank cursor
 0x07C        STAGING_CURSOR       RW      Staging bank cursor
 0x080        ACTIVE_CURSOR        RO      Active bank cursor
-0x084        PRESET_CURSOR        RO      Preset bank cursor
+0x084        PRESET_CURSOR        RO      Cursor of the selected preset
+0x088        PRESET_SEL           RW      Preset selected for readback
 0x100-0x17C  INGRESS_SLICE[32]    RW      Per-slice correction, shadowed
 0x180-0x1FC  SKEW_TRIM[32]        RW      Per-slice skew trim
 0x200-0x27C  SHADOW_COEF[32]      RW      Shadow bank taps
 0x280-0x2FC  STAGING_COEF[32]     RW      Staging bank taps
 0x300-0x37C  ACTIVE_COEF[32]      RO      Active bank taps
-0x380-0x3FC  PRESET_COEF[32]      RO      Preset bank taps
+0x380-0x3FC  PRESET_COEF[32]      RO      Taps of the selected preset
 0x400        CDR_CTRL             RW      Clock recovery control
 0x404        CDR_GAIN             RW      Loop gains
 0x408        CDR_OFFSET           RW      Detector offset
@@ -1439,10 +1571,14 @@ Offset       Name                 Type    Description
 0x608        SEQ_FREQ             RW      Frequency search grid
 0x60C        SEQ_TIME             RW      Dwell, training and MLSE windows
 0x610        SEQ_LIMIT            RW      Phase lock timeout and loss of lock
-0x614        SEQ_STATUS           RO      State, last relock cause and bin
+0x614        SEQ_STATUS           RO      State, relock cause, bin and presets
 0x618        SEQ_RELOCKS          RO      Relocks
 0x61C        SEQ_CMD              WO      Relock command
 0x620        SEQ_LOCK_TIME        RO      Cycles of the last acquisition
+0x624        SEQ_RANK             RW      Preset ranking
+0x628        SEQ_EARLY            RW      Early end of a search bin
+0x62C        SEQ_SCORE01          RO      Ranking scores of presets 0 and 1
+0x630        SEQ_SCORE23          RO      Ranking scores of presets 2 and 3
 0x700        MLSE_CTRL            RW      MLSE enable
 0x704        MLSE_CFG             RW      Margin and metric shift, shadowed
 0x708        MLSE_MERGES          RO      Merge-check events
@@ -1514,6 +1650,7 @@ STATUS             4        OWNER            RO      0           Effective shado
 STATUS             5        COMMIT_PENDING   RO      0           A commit waits for its boundary
 STATUS             6        LANE_RESET       RO      --          ``rst_n`` is low
 STATUS             7        OUT_ACTIVE       RO      0           Beats are being written
+STATUS             8        SEQ_BANK         RO      0           Sequencer holds the active bank
 IRQ_STATUS         0        LOS_CHANGE       W1C     0           ``STATUS.LOS`` changed
 IRQ_STATUS         1        PRBS_CHANGE      W1C     0           ``STATUS.PRBS_LOCK`` changed
 IRQ_STATUS         2        OUT_DROP         W1C     0           A vector was dropped at a full FIFO
@@ -1542,14 +1679,16 @@ OUT_DROPS          31:0     COUNT            RO      0           Saturating
 OUT_CTRL           0        CLEAR            WO      0           Clear ``OUT_DROPS``
 PI_MANUAL          6:0      CODE             RW      0           Drives ``pi_code``
 COEF_CMD           0        COMMIT           WO      0           Commit shadow to active
-COEF_CMD           1        PUBLISH          WO      0           Publish staging to preset
+COEF_CMD           1        PUBLISH          WO      0           Publish staging to preset ``INDEX``
+COEF_CMD           5:4      INDEX            WO      0           Preset written by ``PUBLISH``
 COEF_STATUS        0        PENDING          RO      0           Same as ``STATUS.COMMIT_PENDING``
 COEF_STATUS        3:1      LAST_SOURCE      RO      0           Source of the last commit (below)
 COEF_STATUS        31:16    COUNT            RO      0           Commits taken, wraps at 2**16
 SHADOW_CURSOR      4:0      CURSOR           RW      0           Refused under adaptation ownership
 STAGING_CURSOR     4:0      CURSOR           RW      0
 ACTIVE_CURSOR      4:0      CURSOR           RO      0
-PRESET_CURSOR      4:0      CURSOR           RO      0
+PRESET_CURSOR      4:0      CURSOR           RO      see below   Preset ``PRESET_SEL.INDEX``
+PRESET_SEL         1:0      INDEX            RW      0           Preset read by ``PRESET_CURSOR`` and ``PRESET_COEF``
 INGRESS_SLICE      7:0      OFFSET           RW      0           Signed, half-LSB units, shadowed
 INGRESS_SLICE      25:16    GAIN             RW      512         Unsigned, 512 is unity, shadowed
 INGRESS_SLICE      31       ALIGN            RW      0           Delay this slice one cycle, shadowed
@@ -1557,7 +1696,7 @@ SKEW_TRIM          5:0      TRIM             RW      0           Signed, drives 
 SHADOW_COEF        9:0      COEF             RW      0x100/0     Tap ``i``, refused under adaptation ownership
 STAGING_COEF       9:0      COEF             RW      0x100/0     Tap ``i``
 ACTIVE_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
-PRESET_COEF        9:0      COEF             RO      0x100/0     Tap ``i``
+PRESET_COEF        9:0      COEF             RO      see below   Tap ``i`` of preset ``PRESET_SEL.INDEX``
 CDR_CTRL           0        FREEZE           RW      0           Loop updates stopped
 CDR_CTRL           6:4      UPDATE_LOG2      RW      2           Update every ``2**UPDATE_LOG2`` cycles, 0 to 4
 CDR_CTRL           13:8     MAX_STEP         RW      32          Largest code step per update
@@ -1600,9 +1739,22 @@ SEQ_LIMIT          15:8     LOL_COUNT        RW      4           Bad windows in 
 SEQ_STATUS         2:0      STATE            RO      0           Sequencer state, section 4.4
 SEQ_STATUS         6:4      CAUSE            RO      0           Cause of the last relock (below)
 SEQ_STATUS         11:8     BIN              RO      0           Bin of the search, the last one tried
+SEQ_STATUS         13:12    PRESET           RO      0           Preset last loaded by the sequencer
+SEQ_STATUS         17:16    LAST             RO      0           Preset that last reached locked
+SEQ_STATUS         18       LAST_VALID       RO      0           ``LAST`` holds a preset
+SEQ_STATUS         31:24    ORDER            RO      0           Search order, ``order[i]`` in bits ``25+2i:24+2i``
 SEQ_RELOCKS        31:0     COUNT            RO      0           Saturating
 SEQ_CMD            0        RELOCK           WO      0           Start a relock
 SEQ_LOCK_TIME      31:0     CYCLES           RO      0           Saturating
+SEQ_RANK           2:0      COUNT            RW      4           Presets ranked and searched, 1 to 4
+SEQ_RANK           7:4      LOG2             RW      7           Ranking slot of ``2**(LOG2 + 1)`` cycles, 4 to 10
+SEQ_RANK           13:8     STEP             RW      32          Phase step per update in ranking, in codes
+SEQ_EARLY          15:0     THRESH           RW      0           Window count that ends a bin early, 0 never
+SEQ_EARLY          23:16    START            RW      1           Windows of a bin before it can end early
+SEQ_SCORE01        15:0     SCORE0           RO      0           Ranking score of preset 0, saturating
+SEQ_SCORE01        31:16    SCORE1           RO      0           Ranking score of preset 1, saturating
+SEQ_SCORE23        15:0     SCORE2           RO      0           Ranking score of preset 2, saturating
+SEQ_SCORE23        31:16    SCORE3           RO      0           Ranking score of preset 3, saturating
 MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
 MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
 MLSE_CFG           18:16    SHIFT            RW      3           Branch metric right shift, shadowed
@@ -1665,7 +1817,10 @@ SNR_RESULT         15:0     DB               RO      0           Signed, 1/256 d
 SNR_RESULT         31:16    WINDOWS          RO      0           Windows completed, wraps at 2**16
 =================  =======  ===============  ======  ==========  ==================================================
 
-Coefficient taps reset to 0x100 for tap 0 and 0 for the others. Coefficient
+Coefficient taps of the shadow, staging and active banks reset to 0x100
+for tap 0 and 0 for the others, and their cursors to 0. ``PRESET_CURSOR``
+and ``PRESET_COEF`` reset to the set of the preset family that
+``PRESET_SEL.INDEX`` selects (section 3.3). Coefficient
 registers read back sign-extended to 32 bits, as do the slicer thresholds and
 the ingress offset within its byte. ``CDR_OFFSET``, ``CDR_FREQ`` and
 ``HIST_CFG.BASE`` read back without extension.
@@ -1673,8 +1828,10 @@ the ingress offset within its byte. ``CDR_OFFSET``, ``CDR_FREQ`` and
 A written value outside the range given in a field's description acts as the
 nearest end of that range. ``UPDATE_LOG2`` above 4 acts as 4, ``MU_TARGET``
 above 8 as 8, ``COMMIT_LOG2`` below 6 as 6, the ``WIN_LOG2`` of
-``SEQ_LOCK`` and of ``CAL_CTRL`` below 4 as 4, and ``SNR_CFG.LOG2`` below 4
-as 4 and above 24 as 24. The register reads back the value written.
+``SEQ_LOCK`` and of ``CAL_CTRL`` below 4 as 4, ``SEQ_RANK.COUNT`` 0 as 1
+and above 4 as 4, ``SEQ_RANK.LOG2`` below 4 as 4 and above 10 as 10, and
+``SNR_CFG.LOG2`` below 4 as 4 and above 24 as 24. The register reads back the
+value written.
 
 ``COEF_STATUS.LAST_SOURCE`` takes the following values.
 
@@ -1703,8 +1860,10 @@ Value  Cause of the last relock
 
 ``STATUS.LOCKED`` is ``LANE_EN`` and ``HOST_LOCK`` while the sequencer is
 disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
-``ADAPT_UPDATES``, ``ADAPT_TARGET`` and ``CDR_FREQ`` are reset by
-``rst_n``. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
+``SEQ_SCORE01``, ``SEQ_SCORE23``, ``ADAPT_UPDATES``, ``ADAPT_TARGET`` and
+``CDR_FREQ`` are reset by ``rst_n``. ``SEQ_RANK`` and ``SEQ_EARLY`` are not
+shadowed and act in the cycle after the write, like the other sequencer
+settings. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.
@@ -1748,8 +1907,12 @@ Host commit under adaptation ownership             ``PSLVERR``, nothing changes,
 Host shadow write under adaptation ownership       ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 Owner change while a commit is pending             ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 Host commit or publish while ``rst_n`` is low      ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
+Host commit while ``STATUS.SEQ_BANK`` is 1         ``PSLVERR``, nothing changes, ``COEF_REFUSE`` set
 ``COMMIT`` and ``PUBLISH`` in one write            Both act at the same boundary
 Publish in the cycle of a preset load              The load uses the preset from before the publish
+Publish and preset load of one preset, one cycle   The load takes the old set, the publish then writes it
+``PRESET_SEL`` write and a preset readback         Every read from the next access on shows the new preset
+Host commit and a preset load, one cycle           ``PSLVERR`` for the commit, since every load is in the hold
 Two commits in one cycle                           The higher-priority one takes effect, section 3.3
 Preset load with a pending or same-cycle commit    The preset loads, every other commit is cancelled
 Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
@@ -1769,7 +1932,7 @@ Output enable set while the FIFO drains            Writing starts once the FIFO 
 ``presetn`` with ``m_axis_tready`` low             ``OUT_EN`` clears, the FIFO drains as the sink accepts
 Sequencer preset load and a commit, one cycle      The preset loads, every other commit is cancelled
 Adaptation commit while the sequencer forbids it   Dropped, ``adapt_cancel``, nothing changes
-Host commit in the cycle a relock starts           Host ownership: cancelled by the preset load
+Host commit in the cycle a relock starts           ``PSLVERR``, the preset load falls in the hold
 Host owner change during acquisition               Refused only while a commit is pending
 ``SEQ_CMD.RELOCK`` while disabled                  No effect
 ``SEQ_CMD.RELOCK`` and loss of signal, one cycle   One relock, cause loss of signal

@@ -64,15 +64,17 @@ module dm_ffe_checker
   logic                                    adapt_eligible;
   logic                                    any_request;
   coef_set_t                               preset_loaded;
+  coef_set_t                               preset_selected;
   logic      [  TAPS-1:0][3:0][MULT_W-1:0] multiple_expect;
 
-  assign lane_up        = rst_n && presetn;
-  assign owner_host     = (owner == OWNER_HOST);
-  assign adapt_allowed  = (owner == OWNER_ADAPT) && adapt_enable;
-  assign host_eligible  = host_commit && owner_host && !seq_hold;
-  assign adapt_eligible = adapt_commit && adapt_allowed;
-  assign any_request    = seq_preset || seq_shadow || host_eligible || adapt_eligible;
-  assign preset_loaded  = presets[seq_index];
+  assign lane_up         = rst_n && presetn;
+  assign owner_host      = (owner == OWNER_HOST);
+  assign adapt_allowed   = (owner == OWNER_ADAPT) && adapt_enable;
+  assign host_eligible   = host_commit && owner_host && !seq_hold;
+  assign adapt_eligible  = adapt_commit && adapt_allowed;
+  assign any_request     = seq_preset || seq_shadow || host_eligible || adapt_eligible;
+  assign preset_loaded   = presets[seq_index];
+  assign preset_selected = presets[preset_sel];
 
   // ---------------------------------------------------------------------------
   // Refused host requests never reach the unit
@@ -170,7 +172,7 @@ module dm_ffe_checker
   end
 
   a_readback_select :
-  assert property (@(posedge clk) preset == presets[preset_sel]);
+  assert property (@(posedge clk) presetn |=> preset == $past(preset_selected));
 
   // ---------------------------------------------------------------------------
   // Bank hold

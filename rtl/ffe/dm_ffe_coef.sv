@@ -43,6 +43,7 @@ module dm_ffe_coef
   coef_set_t                        shadow_q;
   coef_set_t                        staging_q;
   coef_set_t   [       PRESETS-1:0] preset_q;
+  coef_set_t                        readback_q;
   coef_owner_e                      owner_q;
   commit_src_e                      last_src_q;
   logic        [COMMIT_COUNT_W-1:0] count_q;
@@ -185,6 +186,17 @@ module dm_ffe_coef
     end
   end
 
+  // The selected preset is registered for the register file, so its read
+  // path starts at a flip-flop. It trails a publish or a select change by one
+  // cycle, which no APB access can see.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      readback_q <= dm_preset_pkg::PRESET_RESET[0];
+    end else begin
+      readback_q <= preset_q[host.preset_sel];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Owner and commit record
   // ---------------------------------------------------------------------------
@@ -217,7 +229,7 @@ module dm_ffe_coef
   assign host.active        = active_q;
   assign host.shadow        = shadow_q;
   assign host.staging       = staging_q;
-  assign host.preset        = preset_q[host.preset_sel];
+  assign host.preset        = readback_q;
 
   assign loops.owner        = owner_q;
   assign loops.commit_done  = done_q;

@@ -70,6 +70,7 @@ static int8_t    vectors[8][DM_BT_LANES_MAX];  // lane vectors by number & 7
 // Preset list and bank hold as the testbench predicts them
 static set_t     ref_preset[PRESETS];
 static int       preset_sel;          // select driven in the last cycle
+static set_t     readback_expect;     // registered readback of that select
 static int       hold;
 static int64_t   hold_until;
 static int       load_check;          // a preset load was driven in the last cycle
@@ -399,6 +400,7 @@ int ffe_dpi_init(int seed, int width, int total, int options) {
   dm_bt_set_options(model, DM_BT_OPT_BYPASS_INGRESS | (uint32_t)options);
   choose_scenario();
   preset_list_reset();
+  readback_expect = ref_preset[0];
   reset_len = 2;
   trace = getenv("FFE_DPI_TRACE") != NULL;
   return 0;
@@ -487,11 +489,11 @@ static int compare(int out_valid, const svBitVecVal *out_y, int owner, int pendi
     int got_cursor, k;
     unpack_set(preset, got, &got_cursor);
     n_readback++;
-    if ((k = set_differs(&ref_preset[preset_sel], got, got_cursor)) >= 0) {
+    if ((k = set_differs(&readback_expect, got, got_cursor)) >= 0) {
       snprintf(message, sizeof(message),
                "cycle %lld: readback of preset %d, %s %d expected %d seen %d", (long long)cycle,
                preset_sel, k < DM_BT_TAPS ? "tap" : "cursor", k,
-               k < DM_BT_TAPS ? ref_preset[preset_sel].coef[k] : ref_preset[preset_sel].cursor,
+               k < DM_BT_TAPS ? readback_expect.coef[k] : readback_expect.cursor,
                k < DM_BT_TAPS ? got[k] : got_cursor);
       return fail();
     }
@@ -539,7 +541,8 @@ static int compare(int out_valid, const svBitVecVal *out_y, int owner, int pendi
         return fail();
       }
     }
-    for (int b = 0; b < 4; b++) {
+    // the selected preset is checked above, one cycle behind the model's view
+    for (int b = 0; b < 3; b++) {
       int16_t want[DM_BT_TAPS], got[DM_BT_TAPS];
       int want_cursor = dm_bt_bank(model, b, want);
       int got_cursor;
@@ -626,11 +629,13 @@ int ffe_dpi_cycle(svBit out_valid, const svBitVecVal *out_y, svBit owner, svBit 
   int staging_cursor = dm_bt_bank(model, 2, staging_now);
   load_check = st.seq_preset && r;
   load_expect = ref_preset[st.seq_index];
+  readback_expect = ref_preset[st.preset_sel];
   hold_check = st.seq_hold && st.commit && !pending && !st.seq_preset && !st.seq_shadow &&
                !st.adapt_commit && r;
   hold_count = commit_count & 0xFFFF;
   if (!pr) {
     preset_list_reset();
+    readback_expect = ref_preset[0];
   } else if (st.publish && r) {
     memcpy(ref_preset[st.publish_index].coef, staging_now, sizeof(staging_now));
     ref_preset[st.publish_index].cursor = staging_cursor;

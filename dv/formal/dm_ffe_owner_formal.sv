@@ -5,24 +5,28 @@
 module dm_ffe_owner_formal
   import dm_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              presetn,
-    input logic              host_wr_shadow,
-    input logic              host_wr_staging,
-    input logic [CURSOR_W:0] host_wr_index,
-    input logic [COEF_W-1:0] host_wr_data,
-    input logic              host_commit,
-    input logic              host_publish,
-    input logic              host_owner_wr,
-    input coef_owner_e       host_owner_req,
-    input logic              adapt_wr,
-    input logic [CURSOR_W:0] adapt_index,
-    input logic [COEF_W-1:0] adapt_data,
-    input logic              adapt_commit,
-    input logic              adapt_enable,
-    input logic              seq_preset,
-    input logic              seq_shadow
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             presetn,
+    input logic                             host_wr_shadow,
+    input logic                             host_wr_staging,
+    input logic        [        CURSOR_W:0] host_wr_index,
+    input logic        [        COEF_W-1:0] host_wr_data,
+    input logic                             host_commit,
+    input logic                             host_publish,
+    input logic        [PRESET_INDEX_W-1:0] publish_index,
+    input logic        [PRESET_INDEX_W-1:0] preset_sel,
+    input logic                             host_owner_wr,
+    input coef_owner_e                      host_owner_req,
+    input logic                             adapt_wr,
+    input logic        [        CURSOR_W:0] adapt_index,
+    input logic        [        COEF_W-1:0] adapt_data,
+    input logic                             adapt_commit,
+    input logic                             adapt_enable,
+    input logic                             seq_preset,
+    input logic                             seq_shadow,
+    input logic        [PRESET_INDEX_W-1:0] seq_index,
+    input logic                             seq_hold
 );
 
   // ---------------------------------------------------------------------------
@@ -56,10 +60,10 @@ module dm_ffe_owner_formal
   assign loops.adapt_enable = adapt_enable;
   assign loops.seq_preset   = seq_preset;
   assign loops.seq_shadow   = seq_shadow;
-  assign loops.seq_index = '0;
-  assign loops.seq_hold = 1'b0;
-  assign host.publish_index = '0;
-  assign host.preset_sel = '0;
+  assign loops.seq_index    = seq_index;
+  assign loops.seq_hold     = seq_hold;
+  assign host.publish_index = publish_index;
+  assign host.preset_sel    = preset_sel;
 
   // ---------------------------------------------------------------------------
   // Start in reset
@@ -84,7 +88,8 @@ module dm_ffe_owner_formal
   // Host strobes come from APB access phases, which are never in two
   // consecutive cycles, and one access names one register (COMMIT and
   // PUBLISH share COEF_CMD). The sequencer asks for a shadow commit only
-  // under host ownership.
+  // under host ownership. Host commits under hold are left free, because the
+  // unit must drop them itself.
   logic host_access;
   logic host_access_q;
 
@@ -120,10 +125,10 @@ module dm_ffe_owner_formal
     return result;
   endfunction
 
-  logic        lane_up;
-  logic        owner_host;
-  logic        owner_adapt;
-  logic        adapt_allowed;
+  logic lane_up;
+  logic owner_host;
+  logic owner_adapt;
+  logic adapt_allowed;
 
   assign lane_up       = rst_n && presetn;
   assign owner_host    = (host.owner == OWNER_HOST);
@@ -140,6 +145,7 @@ module dm_ffe_owner_formal
   logic        preset_load_q;
   logic        adapt_pending_q;
   logic        host_only_q;
+  logic        hold_quiet_q;
   logic        quiet_after_load_q;
 
   always_ff @(posedge clk) begin
@@ -155,26 +161,58 @@ module dm_ffe_owner_formal
       shadow_expect_q <= host.shadow;
     end
 
-    // Commits each source may make in this cycle
-    host_commit_q  <= lane_up && owner_host && (host_commit || host.pending);
+    // Commits each source may make in this cycle, with a host strobe under
+    // hold counting for nothing
+    host_commit_q <= lane_up && owner_host && ((host_commit && !seq_hold) || host.pending);
     adapt_commit_q <= lane_up && adapt_allowed && (adapt_commit || host.pending);
-    request_q      <= lane_up && (seq_preset || seq_shadow || (owner_host && host_commit) ||
+    request_q      <= lane_up && (seq_preset || seq_shadow ||
+                                  (owner_host && host_commit && !seq_hold) ||
                                   (adapt_allowed && adapt_commit) || host.pending);
 
     owner_change_q <= presetn && host_owner_wr && !host.pending &&
                       (host_owner_req inside {OWNER_HOST, OWNER_ADAPT});
 
-    preset_load_q      <= lane_up && seq_preset;
-    adapt_pending_q    <= lane_up && adapt_allowed && (adapt_commit || u_unit.pend_adapt_q);
+    preset_load_q <= lane_up && seq_preset;
+    adapt_pending_q <= lane_up && adapt_allowed && (adapt_commit || u_unit.pend_adapt_q);
     host_only_q        <= lane_up && owner_host && host_commit && !host.pending &&
                           !seq_preset && !seq_shadow;
     quiet_after_load_q <= preset_load_q && lane_up && !seq_preset && !seq_shadow &&
                           !host_commit && !adapt_commit;
+    hold_quiet_q       <= lane_up && seq_hold && !host.pending && !seq_preset && !seq_shadow &&
+                          !(adapt_allowed && adapt_commit);
+  end
+
+  // Preset list as presetn and publishes leave it, and the set a preset load
+  // copies from it
+  coef_set_t [PRESETS-1:0] preset_expect_q;
+  coef_set_t               loaded_q;
+  coef_set_t               readback_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      for (int i = 0; i < PRESETS; i++) begin
+        preset_expect_q[i] <= dm_preset_pkg::PRESET_RESET[i];
+      end
+    end else if (rst_n && host_publish) begin
+      preset_expect_q[publish_index] <= host.staging;
+    end
+    loaded_q   <= preset_expect_q[seq_index];
+    readback_q <= !presetn ? dm_preset_pkg::PRESET_RESET[0] : preset_expect_q[preset_sel];
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  always_comb begin
+    if (up_q) begin
+
+      // A publish writes exactly the preset its index names, and the readback
+      // shows the selected one a cycle later
+      assert (u_unit.preset_q == preset_expect_q);
+      assert (host.preset == readback_q);
+    end
+  end
+
   always_comb begin
     if (up_q && presetn_q) begin
 
@@ -201,6 +239,7 @@ module dm_ffe_owner_formal
       if (preset_load_q) begin
         assert (host.commit_done && loops.commit_src == COMMIT_SEQ_PRESET);
         assert (!host.pending);
+        assert (host.active == loaded_q);
       end
       if (preset_load_q && adapt_pending_q) begin
         assert (loops.adapt_cancel);
@@ -211,6 +250,12 @@ module dm_ffe_owner_formal
 
       // A host commit alone is never left pending
       if (host_only_q) begin
+        assert (!host.pending);
+      end
+
+      // Under hold with nothing pending a host strobe changes nothing
+      if (hold_quiet_q) begin
+        assert (!host.commit_done);
         assert (!host.pending);
       end
     end

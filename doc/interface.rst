@@ -176,21 +176,21 @@ Active, shadow and staging are reset by ``presetn`` to the identity set
 ``dm_presets.h``). Every bank is kept through ``rst_n``.
 
 A commit copies shadow into active, and a preset load copies the preset whose
-index the sequencer gives with the request. Every FFE
-output of a vector is computed with exactly one set. A host commit made in
-the access phase of cycle ``t`` applies to every symbol of vector ``t + 2`` and
-later, unless a higher-priority commit displaces it. At most one commit takes
-effect per vector. The sources, highest priority first, are the sequencer's
-preset load, the sequencer's shadow commit, the host and the adaptation
-engine. A commit is decided in the cycle of its request and copies the bank
-as it stood at the start of that cycle. A preset load cancels every other
-commit requested in the same cycle or pending. Another losing commit stays
-pending and competes again in the next cycle, so only a commit that lost
-shows as pending, and a host commit alone never does. Requests from the
-sequencer and the adaptation engine in cycle ``t`` also apply to vector
-``t + 2``. A publish copies staging into preset ``COEF_CMD.INDEX`` at the
-same boundary. A preset load in that cycle reads the preset as it was before
-the publish, also when both name the same preset.
+index the sequencer gives with the request. Every FFE output of a vector is
+computed with exactly one set. A host commit made in the access phase of cycle
+``t`` applies to every symbol of vector ``t + 2`` and later, unless a
+higher-priority commit displaces it. At most one commit takes effect per
+vector. The sources, highest priority first, are the sequencer's preset load,
+the sequencer's shadow commit, the host and the adaptation engine. A commit is
+decided in the cycle of its request and copies the bank as it stood at the
+start of that cycle. A preset load cancels every other commit requested in the
+same cycle or pending. Another losing commit stays pending and competes again
+in the next cycle, so only a commit that lost shows as pending, and a host
+commit alone never does. Requests from the sequencer and the adaptation engine
+in cycle ``t`` also apply to vector ``t + 2``. A publish copies staging into
+preset ``COEF_CMD.INDEX`` at the same boundary. A preset load in that cycle
+reads the preset as it was before the publish, also when both name the same
+preset.
 
 ``PRESET_CURSOR`` and ``PRESET_COEF`` read the preset that
 ``PRESET_SEL.INDEX`` selects. A write to ``PRESET_SEL`` applies to every read

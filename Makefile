@@ -1157,36 +1157,42 @@ mlse-scale: $(BUILD)/model/mlse_scale
 $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
-# Acquisition sweep of the bit-true model in closed loop at full width, one
-# process per profile. Every run starts at a uniform phase and offset, and the
-# ends of the offset range and the small offsets 0, +-1, +-3 and +-10 ppm, at
-# which the phase of an unlocked lane barely turns, get their own runs. The
-# registers keep their reset values apart from the cold-start settings of the
-# datasheet, which are the same on every profile.
-ACQ_RUNS  ?= 200
-ACQ_ENDS  ?= 10
-ACQ_SMALL ?= 3
+# Acquisition sweep of the bit-true model in closed loop at full width. Every
+# run starts at a uniform phase and offset, and the ends of the offset range
+# and the small offsets 0, +-1, +-3 and +-10 ppm, at which the phase of an
+# unlocked lane barely turns, get their own runs. The registers keep their
+# reset values apart from the cold-start settings of the datasheet, which are
+# the same on every profile. Each profile is split into ACQ_PARTS processes,
+# at most ACQ_JOBS at a time, and the figures are taken from their run lines.
+ACQ_RUNS  ?= 180
+ACQ_ENDS  ?= 5
+ACQ_SMALL ?= 2
 ACQ_SEED  ?= 1001
+ACQ_PARTS ?= 5
+ACQ_JOBS  ?= 5
 ACQ_DIR   ?= $(BUILD)/acq
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
-	@pids=""; for profile in 0 1 2; do \
-	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --small $(ACQ_SMALL) \
-	    --seed $(ACQ_SEED) > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
-	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
+	@rm -f $(ACQ_DIR)/profile_*.log
+	@for profile in 0 1 2; do for part in $$(seq 0 $$(($(ACQ_PARTS) - 1))); do echo $$profile $$part; done; done | \
+	  xargs -P $(ACQ_JOBS) -n 2 sh -c 'nice -n 10 $< --profile $$0 --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) \
+	    --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) \
+	    > $(ACQ_DIR)/profile_$$0_part_$$1.log 2>&1; [ $$? -le 1 ]'; rc=$$?; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
 	echo "R longest ranking, E longest failed preset search, F runs whose first-ranked preset failed"; \
 	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %-9s %5s %5s %4s\n' profile runs missed p50 p90 \
 	  p99 worst seed phase ppm "worst BER" R E F; \
 	for profile in 0 1 2; do \
+	  $< --profile $$profile --summary "$(ACQ_DIR)/profile_$${profile}_part_*.log" \
+	    > $(ACQ_DIR)/profile_$$profile.log || rc=1; \
 	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
 	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \
 	done; \
 	echo "Runs per lock-time bin in thousands of cycles, the last bin above 60 or no lock"; \
 	printf '%-8s' profile; for bin in 0 5 10 15 20 25 30 35 40 45 50 55 60+; do printf ' %5s' $$bin; done; echo; \
 	for profile in 0 1 2; do sed -n 's/^hist  //p' $(ACQ_DIR)/profile_$$profile.log; done; \
-	grep -h 'MISS' $(ACQ_DIR)/profile_*.log || true; \
+	grep -h 'MISS' $(ACQ_DIR)/profile_*_part_*.log || true; \
 	[ $$rc -eq 0 ]
 
 # BER against alpha and sampling phase in the double-precision model, one

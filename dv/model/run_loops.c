@@ -1,6 +1,7 @@
 // =============================================================================
 // run_loops.c : closed-loop acquisition of the bit-true lane model
 // =============================================================================
+#include <glob.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -70,8 +71,12 @@ typedef struct {
   int         sweep;
   int         ends;
   int         small;
+  int         part;
+  int         parts;
+  const char *summary;
   int         design;
   int         preset_profile;
+  int         only;
   int         common_scale;
   long        event_after;
   double      event_ppm;
@@ -130,6 +135,7 @@ static void usage(void) {
           "  --start cold|design  cold-start settings, or the channel's own design (cold)\n"
           "  --preset-profile N design the preset on profile N instead of the channel's own,\n"
           "                     or in place of the preset list, as preset 0 without ranking\n"
+          "  --only K           search preset K of the list alone, without ranking\n"
           "  --scale N          ADAPT_INIT.SCALE and SLICER_CFG.SCALE with --start design\n"
           "  --margin X|reset   SLICER_CFG.MARGIN as a fraction of the design scale (0.375),\n"
           "                     or its reset value, with --start design\n"
@@ -144,6 +150,8 @@ static void usage(void) {
           "  --sweep N          N runs at a uniform phase and offset, then the ends\n"
           "  --ends N           runs at -150 and at +150 ppm each in a sweep (10)\n"
           "  --small N          runs at each of 0, +-1, +-3 and +-10 ppm in a sweep (3)\n"
+          "  --part K/N         only the runs of a sweep whose number is K modulo N\n"
+          "  --summary PATTERN  figures of the sweep logs that PATTERN names, from their run lines\n"
           "  --lanes N          lane width, 224 or a reduced width as the lane tests use (224)\n"
           "  --event N          cycles after lock of a channel event (0, none)\n"
           "  --event-ppm X      clock offset from the event on\n"
@@ -173,8 +181,10 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->points = "dv/tests/cases/snr_points.txt";
   s->ends = 10;
   s->small = 3;
+  s->parts = 1;
   s->lanes = LANES_MAX;
   s->preset_profile = -1;
+  s->only = -1;
   for (int i = 1; i < argc; i++) {
     const char *key = argv[i];
     if (!strcmp(key, "--trace")) {
@@ -196,9 +206,16 @@ static void parse(settings_t *s, int argc, char **argv) {
     else if (!strcmp(key, "--sweep")) s->sweep = atoi(value);
     else if (!strcmp(key, "--ends")) s->ends = atoi(value);
     else if (!strcmp(key, "--small")) s->small = atoi(value);
+    else if (!strcmp(key, "--summary")) s->summary = value;
+    else if (!strcmp(key, "--part")) {
+      if (sscanf(value, "%d/%d", &s->part, &s->parts) != 2 || s->parts < 1 || s->part < 0 ||
+          s->part >= s->parts)
+        usage();
+    }
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
     else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
     else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
+    else if (!strcmp(key, "--only")) s->only = atoi(value) & (DM_BT_PRESETS - 1);
     else if (!strcmp(key, "--scale")) s->common_scale = atoi(value);
     else if (!strcmp(key, "--event")) s->event_after = atol(value);
     else if (!strcmp(key, "--event-ppm")) s->event_ppm = atof(value), s->event_ppm_given = 1;
@@ -301,8 +318,15 @@ static void program(const settings_t *s, const int *coef, int scale) {
     queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
     queue(DM_SEQ_RANK, DM_SEQ_RANK_RESET & ~DM_SEQ_RANK_COUNT_MASK);
   } else {
-    coef = dm_preset_reset[0];
-    cursor = dm_preset_reset[0][DM_BT_TAPS];
+    int only = s->only < 0 ? 0 : s->only;
+    coef = dm_preset_reset[only];
+    cursor = dm_preset_reset[only][DM_BT_TAPS];
+    if (s->only >= 0) {
+      for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_STAGING_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
+      queue(DM_STAGING_CURSOR, (uint32_t)cursor);
+      queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
+      queue(DM_SEQ_RANK, DM_SEQ_RANK_RESET & ~DM_SEQ_RANK_COUNT_MASK);
+    }
   }
   if (!s->adapt_owner) {
     for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
@@ -567,11 +591,11 @@ static int run_once(settings_t s, result_t *result, int quiet) {
          dm_bt_seq_cause(model), dm_bt_cdr_freq(model), dm_bt_cdr_phase(model),
          dm_bt_target_scale(model), dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
   if (result->rank_cycles >= 0)
-    printf("ranking %lld cycles  order %d %d %d %d  scores %d %d %d %d  presets failed %d, "
-           "longest %lld cycles\n",
+    printf("ranking %lld cycles  order %d %d %d %d  scores %d %d %d %d\n",
            (long long)result->rank_cycles, result->order[0], result->order[1], result->order[2],
-           result->order[3], result->score[0], result->score[1], result->score[2], result->score[3],
-           result->fails, (long long)result->fail_cost);
+           result->order[3], result->score[0], result->score[1], result->score[2], result->score[3]);
+  printf("preset searches failed %d, longest %lld cycles\n", result->fails,
+         (long long)result->fail_cost);
   if (lock_cycle >= 0) {
     printf("lock cycle %lld with preset %d  relocks after lock %u\n",
            (long long)(lock_cycle - enable_cycle), result->preset,
@@ -611,20 +635,69 @@ static int compare_int64(const void *a, const void *b) {
   return x < y ? -1 : (x > y ? 1 : 0);
 }
 
+// One run of a sweep as its log line gives it
+typedef struct {
+  int      run;
+  unsigned seed;
+  double   phase;
+  double   ppm;
+  int64_t  lock;
+  double   ber;
+  int      miss;
+  int64_t  rank;
+  int64_t  fail_cost;
+  int      first_fail;
+} record_t;
+
+static record_t records[SWEEP_RUNS_MAX];
+
 // A run misses when it does not lock within the limit, relocks after the
 // lock or ends with a BER after lock at or above the limit. A run without a
 // lock counts as a lock time above every bin. R is the longest ranking and E
 // the longest search of a preset that failed.
+static int report(int profile, int total) {
+  static int64_t lock_sorted[SWEEP_RUNS_MAX];
+  int hist[LOCK_LIMIT / HIST_BIN + 1] = {0};
+  int missed = 0, first_fails = 0;
+  const record_t *worst = NULL, *worst_ber = NULL;
+  int64_t rank_max = 0, fail_max = 0;
+  if (total == 0) return 2;
+
+  for (int i = 0; i < total; i++) {
+    const record_t *r = &records[i];
+    int64_t lock = r->lock < 0 ? LOCK_LIMIT + 1 : r->lock;
+    lock_sorted[i] = lock;
+    hist[lock > LOCK_LIMIT ? LOCK_LIMIT / HIST_BIN : lock / HIST_BIN]++;
+    missed += r->miss;
+    first_fails += r->first_fail;
+    if (!worst || lock > (worst->lock < 0 ? LOCK_LIMIT + 1 : worst->lock)) worst = r;
+    if (!worst_ber || r->ber > worst_ber->ber) worst_ber = r;
+    if (r->rank > rank_max) rank_max = r->rank;
+    if (r->fail_cost > fail_max) fail_max = r->fail_cost;
+  }
+  qsort(lock_sorted, (size_t)total, sizeof(lock_sorted[0]), compare_int64);
+  int64_t p50 = lock_sorted[total / 2];
+  int64_t p90 = lock_sorted[(total * 9) / 10];
+  int64_t p99 = lock_sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1];
+
+  // rows for the make target
+  printf("table %-8s %5d %6d %8lld %8lld %8lld %8lld  %4u %.3f %+6.1f  %.2e  %5lld %5lld %4d\n",
+         dm_chan_profile_name(profile), total, missed, (long long)p50, (long long)p90,
+         (long long)p99, (long long)(worst->lock < 0 ? LOCK_LIMIT + 1 : worst->lock), worst->seed,
+         worst->phase, worst->ppm, worst_ber->ber, (long long)rank_max, (long long)fail_max,
+         first_fails);
+  printf("hist  %-8s", dm_chan_profile_name(profile));
+  for (int b = 0; b <= LOCK_LIMIT / HIST_BIN; b++) printf(" %5d", hist[b]);
+  printf("\n");
+  printf("worst lock run %d, worst BER run %d (seed %u, phase %.3f, ppm %+.1f)\n", worst->run,
+         worst_ber->run, worst_ber->seed, worst_ber->phase, worst_ber->ppm);
+  return missed ? 1 : 0;
+}
+
 static int sweep(settings_t base) {
   int total = base.sweep + 2 * base.ends + SMALL_OFFSETS * base.small;
   if (total > SWEEP_RUNS_MAX) total = SWEEP_RUNS_MAX;
-  static int64_t lock_sorted[SWEEP_RUNS_MAX];
-  int hist[LOCK_LIMIT / HIST_BIN + 1] = {0};
-  int missed = 0, worst_run = -1, worst_ber_run = -1;
-  double worst_ber = 0.0;
-  int64_t worst_lock = -1, rank_max = 0, fail_max = 0;
-  int first_fails = 0;
-  settings_t worst_settings = base, worst_ber_settings = base;
+  int count = 0, missed = 0;
 
   draw_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)base.seed << 20) ^ (uint64_t)base.profile;
   base.cycles = LOCK_LIMIT + 40000;
@@ -640,51 +713,67 @@ static int sweep(settings_t base) {
     else s.ppm = small_ppm[(extra - 2 * base.ends) % SMALL_OFFSETS];
     s.ppm = floor(s.ppm * 10.0 + 0.5) / 10.0;
     s.phase_ui = floor(s.phase_ui * 1000.0 + 0.5) / 1000.0;
+    if (run % base.parts != base.part) continue;
 
     result_t r;
     if (run_once(s, &r, 1)) return 2;
     int miss = r.lock < 0 || r.lock > LOCK_LIMIT || r.relocks_after || r.ber >= BER_LIMIT;
-    missed += miss;
-    int64_t lock = r.lock < 0 ? LOCK_LIMIT + 1 : r.lock;
-    lock_sorted[run] = lock;
-    hist[lock > LOCK_LIMIT ? LOCK_LIMIT / HIST_BIN : lock / HIST_BIN]++;
-    if (lock > worst_lock) worst_lock = lock, worst_run = run, worst_settings = s;
-    if (r.ber > worst_ber) worst_ber = r.ber, worst_ber_run = run, worst_ber_settings = s;
-    if (r.rank_cycles > rank_max) rank_max = r.rank_cycles;
-    if (r.fail_cost > fail_max) fail_max = r.fail_cost;
     int first_fail = r.preset >= 0 && r.rank_cycles >= 0 && r.preset != r.order[0];
-    first_fails += first_fail;
+    records[count++] = (record_t){run, s.seed, s.phase_ui, s.ppm, r.lock, r.ber, miss,
+                                  r.rank_cycles, r.fail_cost, first_fail};
+    missed += miss;
     printf("run %3d  seed %4u  phase %.3f  ppm %+6.1f  lock %6lld  relocks %u/%u  BER %.2e  "
-           "order %d%d%d%d  scores %5d %5d %5d %5d  preset %2d  fails %d  E %5lld  %s%s\n",
+           "R %5lld  order %d%d%d%d  scores %5d %5d %5d %5d  preset %2d  fails %d  E %5lld  %s%s\n",
            run, s.seed, s.phase_ui, s.ppm, (long long)r.lock, r.relocks_before, r.relocks_after,
-           r.ber, r.order[0], r.order[1], r.order[2], r.order[3], r.score[0], r.score[1],
-           r.score[2], r.score[3], r.preset, r.fails, (long long)r.fail_cost, miss ? "MISS" : "ok",
-           first_fail ? "  first-ranked failed" : "");
+           r.ber, (long long)r.rank_cycles, r.order[0], r.order[1], r.order[2], r.order[3],
+           r.score[0], r.score[1], r.score[2], r.score[3], r.preset, r.fails,
+           (long long)r.fail_cost, miss ? "MISS" : "ok", first_fail ? "  first-ranked failed" : "");
     fflush(stdout);
   }
+  if (base.parts > 1) return missed ? 1 : 0;
+  return report(base.profile, count);
+}
 
-  qsort(lock_sorted, (size_t)total, sizeof(lock_sorted[0]), compare_int64);
-  int64_t p50 = lock_sorted[total / 2];
-  int64_t p90 = lock_sorted[(total * 9) / 10];
-  int64_t p99 = lock_sorted[(total * 99) / 100 < total ? (total * 99) / 100 : total - 1];
-
-  // rows for the make target
-  printf("table %-8s %5d %6d %8lld %8lld %8lld %8lld  %4u %.3f %+6.1f  %.2e  %5lld %5lld %4d\n",
-         dm_chan_profile_name(base.profile), total, missed, (long long)p50, (long long)p90,
-         (long long)p99, (long long)worst_lock, worst_settings.seed, worst_settings.phase_ui,
-         worst_settings.ppm, worst_ber, (long long)rank_max, (long long)fail_max, first_fails);
-  printf("hist  %-8s", dm_chan_profile_name(base.profile));
-  for (int b = 0; b <= LOCK_LIMIT / HIST_BIN; b++) printf(" %5d", hist[b]);
-  printf("\n");
-  printf("worst lock run %d, worst BER run %d (seed %u, phase %.3f, ppm %+.1f)\n", worst_run,
-         worst_ber_run, worst_ber_settings.seed, worst_ber_settings.phase_ui, worst_ber_settings.ppm);
-  return missed ? 1 : 0;
+// Figures of a sweep run in parts, from the run lines of their logs
+static int summary(const settings_t *s) {
+  glob_t found;
+  int count = 0;
+  if (glob(s->summary, 0, NULL, &found)) {
+    fprintf(stderr, "run_loops: no log matches %s\n", s->summary);
+    return 2;
+  }
+  for (size_t f = 0; f < found.gl_pathc; f++) {
+    FILE *file = fopen(found.gl_pathv[f], "r");
+    char line[512];
+    if (!file) continue;
+    while (fgets(line, sizeof(line), file) && count < SWEEP_RUNS_MAX) {
+      record_t *r = &records[count];
+      unsigned before, after;
+      long long lock, rank, cost;
+      char verdict[16];
+      if (sscanf(line, "run %d seed %u phase %lf ppm %lf lock %lld relocks %u/%u BER %lf R %lld "
+                       "order %*s scores %*d %*d %*d %*d preset %*d fails %*d E %lld %15s",
+                 &r->run, &r->seed, &r->phase, &r->ppm, &lock, &before, &after, &r->ber, &rank,
+                 &cost, verdict) != 11)
+        continue;
+      r->lock = lock;
+      r->rank = rank;
+      r->fail_cost = cost;
+      r->miss = !strcmp(verdict, "MISS");
+      r->first_fail = strstr(line, "first-ranked failed") != NULL;
+      count++;
+    }
+    fclose(file);
+  }
+  globfree(&found);
+  return report(s->profile, count);
 }
 
 int main(int argc, char **argv) {
   settings_t s;
   parse(&s, argc, argv);
   if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
+  if (s.summary) return summary(&s);
   if (s.sweep) return sweep(s);
   result_t r;
   return run_once(s, &r, 0) ? 1 : 0;

@@ -541,7 +541,7 @@
 #define DM_SEQ_RELOCKS_RESET        0x00000000u
 #define DM_SEQ_LOCK_TIME_RESET      0x00000000u
 #define DM_SEQ_RANK_RESET           0x00002084u
-#define DM_SEQ_EARLY_RESET          0x000107D0u
+#define DM_SEQ_EARLY_RESET          0x00010960u
 #define DM_SEQ_SCORE01_RESET        0x00000000u
 #define DM_SEQ_SCORE23_RESET        0x00000000u
 #define DM_CAL_CTRL_RESET             0x02220CF0u

@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -1204,6 +1204,18 @@ alpha-model: $(BUILD)/model/alpha_model $(BUILD)/model/width_loops
 	for pid in $$pids; do wait $$pid || rc=1; done; \
 	python3 dv/model/alpha_table.py $(ALPHA_DIR) || rc=1; \
 	[ $$rc -eq 0 ]
+
+# Jitter transfer of the bit-true clock recovery at full width, locked from
+# the cold-start settings under adaptation ownership, with sinusoidal jitter
+# swept across the loop bandwidth. JITTER_ARGS passes options such as
+# --profile or --gain. Outside CI.
+JITTER_ARGS ?=
+
+$(BUILD)/model/jitter_model: dv/model/jitter_model.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+jitter-model: $(BUILD)/model/jitter_model
+	nice -n 5 $< $(JITTER_ARGS)
 
 # ---- Mutants -----------------------------------------------------------------
 

@@ -23,6 +23,18 @@
 #define BITS           4000000
 #define PI             3.14159265358979323846
 
+// -----------------------------------------------------------------------------
+// Cold-start settings
+// -----------------------------------------------------------------------------
+#define COLD_MARGIN    25
+#define COLD_LOS_LOW   16
+#define COLD_LOS_HIGH  24
+
+static const int cold_preset[DM_BT_TAPS] = {
+  0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
+  0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0,
+};
+
 typedef struct {
   int    profile;
   int    lanes;
@@ -31,6 +43,13 @@ typedef struct {
   int    track_shift;
   long   settle;
   long   bits;
+  int    cold;
+  int    preset_profile;
+  int    kp;
+  int    ki;
+  int    dither;
+  unsigned seed;
+  long   every;
 } settings_t;
 
 typedef struct {
@@ -51,9 +70,10 @@ static void queue(uint32_t addr, uint32_t value) {
 // Programming
 // -----------------------------------------------------------------------------
 // The same sequence as the acquisition sweep: the slicer preset at most at
-// scale 64, adaptation ownership, and at a reduced width every CDR gain
-// shift lowered by log2 of the width ratio. track_shift is added to both
-// tracking shifts, so 1 halves the tracking gains.
+// scale 64 or the cold-start settings, adaptation ownership, and at a
+// reduced width every CDR gain shift lowered by log2 of the width ratio.
+// track_shift is added to both tracking shifts, so 1 halves the tracking
+// gains.
 static int program(const settings_t *s, const int *coef, int scale) {
   double   mean  = 2.0 * dm_chan_profile_lsb_per_level(s->profile);
   uint32_t ctrl  = DM_CTRL_OUT_EN | DM_CTRL_PRBS_EN | DM_CTRL_COEF_OWNER;
@@ -63,23 +83,40 @@ static int program(const settings_t *s, const int *coef, int scale) {
   for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_STAGING_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
   queue(DM_STAGING_CURSOR, CURSOR);
   queue(DM_COEF_CMD, DM_COEF_CMD_PUBLISH);
-  queue(DM_ADAPT_INIT, (uint32_t)scale);
-  queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  if (s->cold) {
+    queue(DM_SLICER_CFG, (DM_SLICER_CFG_RESET & ~DM_SLICER_CFG_MARGIN_MASK) |
+                             (uint32_t)COLD_MARGIN << DM_SLICER_CFG_MARGIN_LSB);
+  } else {
+    queue(DM_ADAPT_INIT, (uint32_t)scale);
+    queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  }
   queue(DM_DP_CTRL, DM_DP_CTRL_THR_DERIVED);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
-  queue(DM_LOS_THRESH, (uint32_t)(mean / 4.0) | (uint32_t)(mean / 2.0) << DM_LOS_THRESH_HIGH_LSB);
+  if (s->cold)
+    queue(DM_LOS_THRESH, (uint32_t)COLD_LOS_LOW | (uint32_t)COLD_LOS_HIGH << DM_LOS_THRESH_HIGH_LSB);
+  else
+    queue(DM_LOS_THRESH, (uint32_t)(mean / 4.0) | (uint32_t)(mean / 2.0) << DM_LOS_THRESH_HIGH_LSB);
   queue(DM_CTRL, ctrl);
-  queue(DM_SEQ_CTRL, 3u);
+  queue(DM_SEQ_CTRL, DM_SEQ_CTRL_AUTO | DM_SEQ_CTRL_MLSE | (s->cold ? DM_SEQ_CTRL_TRACK : 0u));
+  if (s->dither >= 0)
+    queue(DM_ADAPT_CTRL, (DM_ADAPT_CTRL_RESET & ~DM_ADAPT_CTRL_DITHER) |
+                             (s->dither ? DM_ADAPT_CTRL_DITHER : 0u));
 
   int shift = (int)floor(log2((double)LANES_MAX / s->lanes) + 0.5);
   if (s->lanes != LANES_MAX) {
     uint32_t step = (uint32_t)((FREQ_STEP_MAX * s->lanes + LANES_MAX / 2) / LANES_MAX);
     queue(DM_SEQ_FREQ, step | (DM_SEQ_FREQ_RESET & ~0xFFFFu));
   }
+  int kp_acq = (int)((DM_CDR_GAIN_RESET & DM_CDR_GAIN_KP_ACQ_MASK) >> DM_CDR_GAIN_KP_ACQ_LSB);
+  int ki_acq = (int)((DM_CDR_GAIN_RESET & DM_CDR_GAIN_KI_ACQ_MASK) >> DM_CDR_GAIN_KI_ACQ_LSB);
+  int kp = s->kp >= 0 ? s->kp
+                      : (int)((DM_CDR_GAIN_RESET & DM_CDR_GAIN_KP_TRK_MASK) >> DM_CDR_GAIN_KP_TRK_LSB);
+  int ki = s->ki >= 0 ? s->ki
+                      : (int)((DM_CDR_GAIN_RESET & DM_CDR_GAIN_KI_TRK_MASK) >> DM_CDR_GAIN_KI_TRK_LSB);
   int tracking = shift - s->track_shift;
-  if (5 - tracking < 0 || 13 - tracking > 31) return -1;
-  uint32_t gain = (uint32_t)(2 - shift < 0 ? 0 : 2 - shift) | (uint32_t)(9 - shift) << 8 |
-                  (uint32_t)(5 - tracking) << 16 | (uint32_t)(13 - tracking) << 24;
+  if (kp - tracking < 0 || ki - tracking > 31 || ki_acq - shift < 0) return -1;
+  uint32_t gain = (uint32_t)(kp_acq - shift < 0 ? 0 : kp_acq - shift) | (uint32_t)(ki_acq - shift) << 8 |
+                  (uint32_t)(kp - tracking) << 16 | (uint32_t)(ki - tracking) << 24;
   queue(DM_CDR_GAIN, gain);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
@@ -93,7 +130,7 @@ static int program(const settings_t *s, const int *coef, int scale) {
 // unwrapped PI code in UI, and its component at the sinusoidal jitter
 // frequency is fitted by least squares against the symbol index.
 static int run(const settings_t *s) {
-  dm_chan_t *chan  = dm_chan_create(s->profile, 1, s->lanes);
+  dm_chan_t *chan  = dm_chan_create(s->profile, s->seed, s->lanes);
   dm_bt_t   *model = dm_bt_create(s->lanes);
   if (!chan || !model) return -1;
   dm_chan_set_snr_db(chan, s->snr_db);
@@ -103,11 +140,14 @@ static int run(const settings_t *s) {
   if (!s->jitter) dm_chan_set_sj(chan, 0.0, 0.0);
 
   int coef[DM_CHAN_TAPS], scale = 0;
-  if (dm_chan_design_ffe(chan, CURSOR, coef, &scale)) return -1;
+  dm_chan_t *design = s->preset_profile >= 0 ? dm_chan_create(s->preset_profile, s->seed, s->lanes) : chan;
+  if (!design || dm_chan_design_ffe(design, CURSOR, coef, &scale)) return -1;
   if (scale > SCALE_LIMIT) {
-    if (dm_chan_design_ffe_scaled(chan, CURSOR, SCALE_LIMIT, coef) < 0) return -1;
+    if (dm_chan_design_ffe_scaled(design, CURSOR, SCALE_LIMIT, coef) < 0) return -1;
     scale = SCALE_LIMIT;
   }
+  if (design != chan) dm_chan_free(design);
+  if (s->cold && s->preset_profile < 0) memcpy(coef, cold_preset, sizeof(cold_preset));
   if (program(s, coef, scale)) {
     fprintf(stderr, "width_loops: tracking shift out of range\n");
     return -1;
@@ -124,6 +164,7 @@ static int run(const settings_t *s) {
   double sum = 0.0, square = 0.0, fit[5] = {0};
   int64_t samples_seen = 0;
   double alpha_sum = 0.0;
+  double trace_sum = 0.0;
 
   for (int64_t cycle = 0;; cycle++) {
     int reset = cycle < RESET_CYCLES;
@@ -149,6 +190,21 @@ static int run(const settings_t *s) {
       return 1;
     }
     int window = lock >= 0 && cycle >= lock + s->settle;
+
+    // mean phase after lock, every `every` cycles
+    if (s->every > 0 && lock >= 0) {
+      trace_sum += dm_chan_phase_ui(chan);
+      if ((cycle - lock) % s->every == s->every - 1) {
+        double phase = trace_sum / (double)s->every;
+        printf("trace %8lld  phase %+.4f UI  alpha %3d  L %3d  F %6d  taps C-2 %4d C+1 %4d C+2 %4d\n",
+               (long long)(cycle - lock), phase - floor(phase + 0.5), dm_bt_target_alpha(model),
+               dm_bt_target_scale(model), dm_bt_cdr_freq(model),
+               (int)floor(dm_bt_adapt_acc(model, CURSOR - 2) / 65536.0 + 0.5),
+               (int)floor(dm_bt_adapt_acc(model, CURSOR + 1) / 65536.0 + 0.5),
+               (int)floor(dm_bt_adapt_acc(model, CURSOR + 2) / 65536.0 + 0.5));
+        trace_sum = 0.0;
+      }
+    }
 
     if (window) {
       double phase = dm_chan_phase_ui(chan);
@@ -225,7 +281,7 @@ static int run(const settings_t *s) {
 // Main
 // -----------------------------------------------------------------------------
 int main(int argc, char **argv) {
-  settings_t s = {DM_CHAN_LONG, LANES_MAX, 23.91, 1, 0, SETTLE, BITS};
+  settings_t s = {DM_CHAN_LONG, LANES_MAX, 23.91, 1, 0, SETTLE, BITS, 0, -1, -1, -1, -1, 1, 0};
   for (int i = 1; i + 1 < argc; i += 2) {
     if (!strcmp(argv[i], "--profile")) s.profile = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "--lanes")) s.lanes = atoi(argv[i + 1]);
@@ -234,6 +290,17 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "--track-shift")) s.track_shift = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "--settle")) s.settle = atol(argv[i + 1]);
     else if (!strcmp(argv[i], "--bits")) s.bits = atol(argv[i + 1]);
+    else if (!strcmp(argv[i], "--start")) s.cold = !strcmp(argv[i + 1], "cold");
+    else if (!strcmp(argv[i], "--preset-profile")) s.preset_profile = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "--gain")) {
+      if (sscanf(argv[i + 1], "%d,%d", &s.kp, &s.ki) != 2 || s.kp < 0 || s.ki < 0) {
+        fprintf(stderr, "width_loops: bad gains %s\n", argv[i + 1]);
+        return 2;
+      }
+    }
+    else if (!strcmp(argv[i], "--dither")) s.dither = atoi(argv[i + 1]);
+    else if (!strcmp(argv[i], "--seed")) s.seed = (unsigned)strtoul(argv[i + 1], NULL, 0);
+    else if (!strcmp(argv[i], "--every")) s.every = atol(argv[i + 1]);
     else {
       fprintf(stderr, "width_loops: unknown option %s\n", argv[i]);
       return 2;
@@ -241,7 +308,9 @@ int main(int argc, char **argv) {
   }
   if (argc % 2 == 0 || s.lanes < 32 || s.lanes > LANES_MAX || s.lanes % 32) {
     fprintf(stderr, "usage: width_loops [--profile N] [--lanes N] [--snr DB] [--jitter on|off] "
-                    "[--track-shift N] [--settle CYCLES] [--bits N]\n");
+                    "[--track-shift N] [--settle CYCLES] [--bits N] [--start cold|design]\n"
+                    "                   [--preset-profile N] [--gain KP_TRK,KI_TRK] [--dither 0|1] "
+                    "[--seed N] [--every CYCLES]\n");
     return 2;
   }
   return run(&s) ? 1 : 0;

@@ -59,6 +59,8 @@ typedef struct {
 
 static write_t writes[128];
 static int     write_count;
+static write_t overrides[16];
+static int     override_count;
 
 static void queue(uint32_t addr, uint32_t value) {
   writes[write_count].addr  = addr;
@@ -118,6 +120,7 @@ static int program(const settings_t *s, const int *coef, int scale) {
   uint32_t gain = (uint32_t)(kp_acq - shift < 0 ? 0 : kp_acq - shift) | (uint32_t)(ki_acq - shift) << 8 |
                   (uint32_t)(kp - tracking) << 16 | (uint32_t)(ki - tracking) << 24;
   queue(DM_CDR_GAIN, gain);
+  for (int i = 0; i < override_count; i++) queue(overrides[i].addr, overrides[i].value);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
   return 0;
@@ -301,6 +304,16 @@ int main(int argc, char **argv) {
     else if (!strcmp(argv[i], "--dither")) s.dither = atoi(argv[i + 1]);
     else if (!strcmp(argv[i], "--seed")) s.seed = (unsigned)strtoul(argv[i + 1], NULL, 0);
     else if (!strcmp(argv[i], "--every")) s.every = atol(argv[i + 1]);
+    else if (!strcmp(argv[i], "--reg") && override_count < 16) {
+      unsigned addr, value;
+      if (sscanf(argv[i + 1], "%x=%x", &addr, &value) != 2) {
+        fprintf(stderr, "width_loops: bad register write %s\n", argv[i + 1]);
+        return 2;
+      }
+      overrides[override_count].addr  = addr;
+      overrides[override_count].value = value;
+      override_count++;
+    }
     else {
       fprintf(stderr, "width_loops: unknown option %s\n", argv[i]);
       return 2;
@@ -310,7 +323,7 @@ int main(int argc, char **argv) {
     fprintf(stderr, "usage: width_loops [--profile N] [--lanes N] [--snr DB] [--jitter on|off] "
                     "[--track-shift N] [--settle CYCLES] [--bits N] [--start cold|design]\n"
                     "                   [--preset-profile N] [--gain KP_TRK,KI_TRK] [--dither 0|1] "
-                    "[--seed N] [--every CYCLES]\n");
+                    "[--seed N] [--every CYCLES] [--reg ADDR=VALUE (hex)]\n");
     return 2;
   }
   return run(&s) ? 1 : 0;

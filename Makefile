@@ -1164,6 +1164,7 @@ $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 # reset values apart from the cold-start settings of the datasheet, which are
 # the same on every profile. Each profile is split into ACQ_PARTS processes,
 # at most ACQ_JOBS at a time, and the figures are taken from their run lines.
+# ACQ_ARGS passes further options, such as --reg ADAPT_CTRL=0x383386C6.
 ACQ_RUNS  ?= 180
 ACQ_ENDS  ?= 5
 ACQ_SMALL ?= 2
@@ -1171,13 +1172,14 @@ ACQ_SEED  ?= 1001
 ACQ_PARTS ?= 5
 ACQ_JOBS  ?= 5
 ACQ_DIR   ?= $(BUILD)/acq
+ACQ_ARGS  ?=
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
 	@rm -f $(ACQ_DIR)/profile_*.log
 	@for profile in 0 1 2; do for part in $$(seq 0 $$(($(ACQ_PARTS) - 1))); do echo $$profile $$part; done; done | \
 	  xargs -P $(ACQ_JOBS) -n 2 sh -c 'nice -n 10 $< --profile $$0 --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) \
-	    --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) \
+	    --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) $(ACQ_ARGS) \
 	    > $(ACQ_DIR)/profile_$$0_part_$$1.log 2>&1; [ $$? -le 1 ]'; rc=$$?; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
 	echo "R longest ranking, E longest failed preset search, F runs whose first-ranked preset failed"; \

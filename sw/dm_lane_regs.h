@@ -524,7 +524,7 @@
 #define DM_LEVEL_CTRL_RESET         0x00000051u
 #define DM_LEVEL_INIT_RESET         0x00000040u
 #define DM_CDR_CTRL_RESET           0x00002020u
-#define DM_CDR_GAIN_RESET           0x0D050902u
+#define DM_CDR_GAIN_RESET           0x10060902u
 #define DM_CDR_OFFSET_RESET         0x00000000u
 #define DM_CDR_FREQ_RESET           0x00000000u
 #define DM_CDR_PHASE_RESET          0x00000000u
@@ -540,8 +540,8 @@
 #define DM_SEQ_STATUS_RESET         0x00000000u
 #define DM_SEQ_RELOCKS_RESET        0x00000000u
 #define DM_SEQ_LOCK_TIME_RESET      0x00000000u
-#define DM_SEQ_RANK_RESET           0x00002074u
-#define DM_SEQ_EARLY_RESET          0x00010000u
+#define DM_SEQ_RANK_RESET           0x00002084u
+#define DM_SEQ_EARLY_RESET          0x00010960u
 #define DM_SEQ_SCORE01_RESET        0x00000000u
 #define DM_SEQ_SCORE23_RESET        0x00000000u
 #define DM_CAL_CTRL_RESET             0x02220CF0u

@@ -148,7 +148,6 @@
     real                 snr_db;
     real                 ppm;
     real                 start_phase;
-    int                  preset[TAPS];
     int                  scale;
     int                  shadow[TAPS];
     int                  target_scale;
@@ -166,9 +165,8 @@
 
     // Register addresses
     int CTRL, DP_CTRL, UPDATE, STATUS, IRQ_STATUS, LOS_THRESH, SLICER_CFG;
-    int IRQ_ENABLE, LOS_TIME, PRBS_CFG, PRBS_CTRL, PRBS_ERRORS, PRBS_BEATS, OUT_DROPS, COEF_CMD, SHADOW_CURSOR;
-    int STAGING_CURSOR;
-    int SHADOW_COEF, STAGING_COEF, CDR_GAIN, ADAPT_INIT, SEQ_CTRL, SEQ_FREQ, SEQ_STATUS;
+    int IRQ_ENABLE, LOS_TIME, PRBS_CFG, PRBS_CTRL, PRBS_ERRORS, PRBS_BEATS, OUT_DROPS, SHADOW_CURSOR;
+    int SHADOW_COEF, CDR_GAIN, ADAPT_INIT, SEQ_CTRL, SEQ_FREQ, SEQ_STATUS;
     int SEQ_RELOCKS, SEQ_CMD, SEQ_LOCK_TIME, CAL_CTRL, CAL_STATUS, CAL_SATURATED, CAL_UPDATES;
     int CAL_VALUE;
 
@@ -213,11 +211,8 @@
       PRBS_ERRORS    = need("PRBS_ERRORS");
       PRBS_BEATS     = need("PRBS_BEATS");
       OUT_DROPS      = need("OUT_DROPS");
-      COEF_CMD       = need("COEF_CMD");
       SHADOW_CURSOR  = need("SHADOW_CURSOR");
-      STAGING_CURSOR = need("STAGING_CURSOR");
       SHADOW_COEF    = need("SHADOW_COEF");
-      STAGING_COEF   = need("STAGING_COEF");
       CDR_GAIN       = need("CDR_GAIN");
       ADAPT_INIT     = need("ADAPT_INIT");
       SEQ_CTRL       = need("SEQ_CTRL");
@@ -395,19 +390,18 @@
       presetn = 1;
     endtask
 
-    // Preset and slicer scale from the cold-start settings. The host's shadow
-    // holds the 1 + alpha D
-    // design at the alpha of the SNR point, and the sequencer commits it at
-    // MLSE enable with a level table from ADAPT_INIT. A shadow equal to the
-    // preset leaves the long profile near 4e-3 after lock at its point.
+    // Slicer scale from the cold-start settings, with the preset list at its
+    // reset values. The host's shadow holds the 1 + alpha D design at the
+    // alpha of the SNR point, and the sequencer commits it at MLSE enable
+    // with a level table from ADAPT_INIT. A shadow equal to the preset
+    // leaves the long profile near 4e-3 after lock at its point.
     // The search grid stays at 30 ppm per bin and every gain shift is
     // lowered by log2 of 224/32 for the reduced width.
     task program_host();
       int  shift = int'($ln(real'(LANE_WIDTH_DEFAULT) / WIDTH) / $ln(2.0) + 0.5);
       real point_alpha;
 
-      preset = COLD_PRESET;
-      scale  = COLD_SCALE;
+      scale = COLD_SCALE;
 
       // 1 + alpha D shadow
       point_alpha = tb_octal_point_alpha(profile);
@@ -419,9 +413,6 @@
       alpha        = int'($floor(256.0 * point_alpha + 0.5));
       if (alpha > 255) alpha = 255;
 
-      for (int k = 0; k < TAPS; k++) write_reg(STAGING_COEF + 4 * k, preset[k] & 'h3ff);
-      write_reg(STAGING_CURSOR, CURSOR);
-      write_reg(COEF_CMD, PUBLISH);
       for (int k = 0; k < TAPS; k++) write_reg(SHADOW_COEF + 4 * k, shadow[k] & 'h3ff);
       write_reg(SHADOW_CURSOR, CURSOR);
 

@@ -23,10 +23,6 @@ package tb_octal_pkg;
   localparam int COLD_SCALE    = 68;
   localparam int COLD_LOS_LOW  = 16;
   localparam int COLD_LOS_HIGH = 24;
-  localparam int COLD_PRESET[32] = '{
-      0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
-      0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0
-  };
 
   typedef virtual tb_octal_if #(.LANES(WIDTH)) octal_vif_t;
 
@@ -83,7 +79,6 @@ package tb_octal_pkg;
   localparam int unsigned PRBS_EN      = 32'h0000_0004;
   localparam int unsigned THR_DERIVED  = 32'h0000_0004;
   localparam int unsigned APPLY        = 32'h0000_0001;
-  localparam int unsigned PUBLISH      = 32'h0000_0002;
   localparam int unsigned RELOCK       = 32'h0000_0001;
   localparam int unsigned ST_LOS       = 32'h0000_0001;
   localparam int unsigned ST_PRBS_LOCK = 32'h0000_0002;
@@ -117,6 +112,7 @@ package tb_octal_pkg;
       SEQ_TRAIN:       return "FFE training";
       SEQ_MLSE_ENABLE: return "MLSE enable";
       SEQ_LOCKED:      return "locked";
+      SEQ_RANK:        return "preset ranking";
       default:         return "unknown";
     endcase
   endfunction

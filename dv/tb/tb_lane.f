@@ -12,3 +12,4 @@ dv/tb/tb_tests_pkg.sv
 dv/tb/tb_lane.sv
 dv/tb/tb_chan_loops.c
 dv/tb/tb_mon_dpi.c
+dv/tb/tb_presets_dpi.c

@@ -24,6 +24,12 @@ package tb_loops_pkg;
   import "DPI-C" function int tb_bt_active_tap(input int k);
 
   // ---------------------------------------------------------------------------
+  // DPI: reset values of the preset list
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int tb_preset_reset_value(input int index, input int entry);
+  import "DPI-C" function int tb_preset_count();
+
+  // ---------------------------------------------------------------------------
   // Loop registers
   // ---------------------------------------------------------------------------
   localparam int ADDR_CDR_CTRL      = 'h400;
@@ -44,6 +50,11 @@ package tb_loops_pkg;
   localparam int ADDR_SEQ_RELOCKS   = 'h618;
   localparam int ADDR_SEQ_CMD       = 'h61c;
   localparam int ADDR_SEQ_LOCK_TIME = 'h620;
+  localparam int ADDR_SEQ_RANK      = 'h624;
+  localparam int ADDR_SEQ_EARLY     = 'h628;
+  localparam int ADDR_SEQ_SCORE01   = 'h62c;
+  localparam int ADDR_SEQ_SCORE23   = 'h630;
+  localparam int ADDR_PRESET_SEL    = 'h088;
 
   // Reset values of the field table
   localparam int unsigned RESET_CDR_CTRL    = 32'h0000_2020;
@@ -55,6 +66,12 @@ package tb_loops_pkg;
   localparam int unsigned RESET_SEQ_FREQ    = 32'h000b_0dac;
   localparam int unsigned RESET_SEQ_TIME    = 32'h0410_0208;
   localparam int unsigned RESET_SEQ_LIMIT   = 32'h0000_0410;
+  localparam int unsigned RESET_SEQ_RANK    = 32'h0000_2074;
+  localparam int unsigned RESET_SEQ_EARLY   = 32'h0001_0000;
+
+  // Preset list fields
+  localparam int          COEF_INDEX_LSB    = 4;
+  localparam int unsigned ST_SEQ_BANK       = 32'h0000_0100;
 
   localparam int unsigned IRQ_RELOCK_MASK = 32'h40;
 
@@ -65,21 +82,24 @@ package tb_loops_pkg;
   localparam int  CURSOR         = 8;
   localparam int  MARK_TAP       = TAPS - 1;
 
-  // Cold-start settings of the datasheet, the same on every profile
+  // Cold-start settings of the datasheet, the same on every profile. The
+  // preset list keeps its reset values.
   localparam int  COLD_MARGIN    = 25;
   localparam int  COLD_LOS_LOW   = 16;
   localparam int  COLD_LOS_HIGH  = 24;
-  localparam int  COLD_PRESET[TAPS] = '{
-      0, 0, 0, 0, 0, 0, 2, -18, 150, -22, 3, -1, 0, 0, 0, 0,
-      0, 0, 0, 0, 0, 0, 0,   0,   0,   0, 0,  0, 0, 0, 0, 0
-  };
 
   function automatic bit loop_mapped(int addr);
     return addr inside {ADDR_CDR_CTRL, ADDR_CDR_GAIN, ADDR_CDR_OFFSET, ADDR_CDR_FREQ,
                         ADDR_CDR_PHASE, ADDR_ADAPT_CTRL, ADDR_ADAPT_INIT, ADDR_ADAPT_TARGET,
                         ADDR_ADAPT_UPDATES, ADDR_SEQ_CTRL, ADDR_SEQ_LOCK, ADDR_SEQ_FREQ,
                         ADDR_SEQ_TIME, ADDR_SEQ_LIMIT, ADDR_SEQ_STATUS, ADDR_SEQ_RELOCKS,
-                        ADDR_SEQ_CMD, ADDR_SEQ_LOCK_TIME};
+                        ADDR_SEQ_CMD, ADDR_SEQ_LOCK_TIME, ADDR_SEQ_RANK, ADDR_SEQ_EARLY,
+                        ADDR_SEQ_SCORE01, ADDR_SEQ_SCORE23, ADDR_PRESET_SEL};
+  endfunction
+
+  function automatic void reset_preset(int index, output int coef[TAPS], output int cursor);
+    for (int k = 0; k < TAPS; k++) coef[k] = tb_preset_reset_value(index, k);
+    cursor = tb_preset_reset_value(index, TAPS);
   endfunction
 
   function automatic int unsigned put(int lsb, int width, longint value);
@@ -110,6 +130,14 @@ package tb_loops_pkg;
     return put(0, 8, phase_timeout) | put(8, 8, lol_count);
   endfunction
 
+  function automatic int unsigned seq_rank(int count, int log2, int step);
+    return put(0, 3, count) | put(4, 4, log2) | put(8, 6, step);
+  endfunction
+
+  function automatic int unsigned seq_early(int thresh, int start);
+    return put(0, 16, thresh) | put(16, 8, start);
+  endfunction
+
   function automatic int unsigned cdr_ctrl(bit freeze, int update_log2, int max_step);
     return put(0, 1, freeze) | put(4, 3, update_log2) | put(8, 6, max_step);
   endfunction
@@ -138,6 +166,7 @@ package tb_loops_pkg;
       SEQ_TRAIN:    return "FFE training";
       SEQ_MLSE_ENABLE:     return "MLSE enable";
       SEQ_LOCKED:   return "locked";
+      SEQ_RANK:     return "preset ranking";
       default:        return "unknown";
     endcase
   endfunction
@@ -164,6 +193,7 @@ package tb_loops_pkg;
     int           shadow[TAPS];
     int           preset_cursor;
     int           shadow_cursor;
+    bit           own_preset;
     int           scale;
     int           margin = -1;
     int           alpha;
@@ -243,12 +273,15 @@ package tb_loops_pkg;
       string names[$] = '{"CDR_CTRL", "CDR_GAIN", "CDR_OFFSET", "CDR_FREQ", "CDR_PHASE",
                           "ADAPT_CTRL", "ADAPT_INIT", "ADAPT_TARGET", "ADAPT_UPDATES",
                           "SEQ_CTRL", "SEQ_LOCK", "SEQ_FREQ", "SEQ_TIME", "SEQ_LIMIT",
-                          "SEQ_STATUS", "SEQ_RELOCKS", "SEQ_CMD", "SEQ_LOCK_TIME"};
+                          "SEQ_STATUS", "SEQ_RELOCKS", "SEQ_CMD", "SEQ_LOCK_TIME",
+                          "SEQ_RANK", "SEQ_EARLY", "SEQ_SCORE01", "SEQ_SCORE23",
+                          "PRESET_SEL"};
       int    addrs[$] = '{ADDR_CDR_CTRL, ADDR_CDR_GAIN, ADDR_CDR_OFFSET, ADDR_CDR_FREQ,
                           ADDR_CDR_PHASE, ADDR_ADAPT_CTRL, ADDR_ADAPT_INIT, ADDR_ADAPT_TARGET,
                           ADDR_ADAPT_UPDATES, ADDR_SEQ_CTRL, ADDR_SEQ_LOCK, ADDR_SEQ_FREQ,
                           ADDR_SEQ_TIME, ADDR_SEQ_LIMIT, ADDR_SEQ_STATUS, ADDR_SEQ_RELOCKS,
-                          ADDR_SEQ_CMD, ADDR_SEQ_LOCK_TIME};
+                          ADDR_SEQ_CMD, ADDR_SEQ_LOCK_TIME, ADDR_SEQ_RANK, ADDR_SEQ_EARLY,
+                          ADDR_SEQ_SCORE01, ADDR_SEQ_SCORE23, ADDR_PRESET_SEL};
       int    missing = 0;
       foreach (names[i]) begin
         int addr = tb_reg_addr(names[i]);
@@ -453,15 +486,31 @@ package tb_loops_pkg;
       env.write(tb_regs::SHADOW_CURSOR, cursor);
     endtask
 
-    // Host setup before the lane enable: preset published, shadow loaded for
-    // MLSE enable, target scale, derived thresholds. Under
-    // host ownership the sequencer commits the shadow bank at MLSE enable, so
-    // a shadow left at the identity set would break the lock there. The
-    // reliability margin is 3/8 of the scale, which the reset lock-test
-    // values assume.
+    task publish_preset(int coef[TAPS], int cursor, int index);
+      load_staging(coef, cursor);
+      env.write(tb_regs::COEF_CMD, PUBLISH | put(COEF_INDEX_LSB, 2, index));
+    endtask
+
+    task set_rank_count(int count);
+      int unsigned word;
+      env.read(ADDR_SEQ_RANK, word);
+      env.write(ADDR_SEQ_RANK, (word & ~32'h7) | put(0, 3, count));
+    endtask
+
+    // Host setup before the lane enable: shadow loaded for MLSE enable,
+    // target scale, derived thresholds. Under host ownership the sequencer
+    // commits the shadow bank at MLSE enable, so a shadow left at the
+    // identity set would break the lock there. The reliability margin is 3/8
+    // of the scale, which the reset lock-test values assume.
+    //
+    // A test with a preset of its own publishes it to index 0 and sets
+    // SEQ_RANK.COUNT to 1, so the sequencer loads that preset alone and the
+    // acquisition keeps the timing of a single preset without ranking.
     task program_host();
-      load_staging(preset, preset_cursor);
-      env.write(tb_regs::COEF_CMD, PUBLISH);
+      if (own_preset) begin
+        publish_preset(preset, preset_cursor, 0);
+        set_rank_count(1);
+      end
       if (!adapt_owner) load_shadow(shadow, shadow_cursor);
       env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha));
       env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
@@ -495,16 +544,18 @@ package tb_loops_pkg;
       env.watch_pi    = 1;
     endtask
 
-    // Cold start on the channel at its BER point: preset, slicer margin and
-    // LOS levels from the cold-start settings, the slicer and L on the scale
-    // tracker, and the scale registers at reset. Under host ownership in MLSE
-    // mode the host's shadow holds the 1 + alpha D design at the alpha of the
-    // point, which the sequencer commits at MLSE enable together with a level
-    // table from ADAPT_INIT. The LOS levels measured in reset are only checked
-    // against the cold-start levels.
+    // Cold start on the channel at its BER point: the preset list at reset,
+    // slicer margin and LOS levels from the cold-start settings, the slicer
+    // and L on the scale tracker, and the scale registers at reset. Under
+    // host ownership in MLSE mode the host's shadow holds the 1 + alpha D
+    // design at the alpha of the point, which the sequencer commits at MLSE
+    // enable together with a level table from ADAPT_INIT. The LOS levels
+    // measured in reset are only checked against the cold-start levels.
+    // The preset kept here is entry 0 of the list, which the first ranking
+    // slot loads.
     task cold_start();
-      preset        = COLD_PRESET;
-      preset_cursor = CURSOR;
+      reset_preset(0, preset, preset_cursor);
+      own_preset    = 0;
       shadow_cursor = CURSOR;
       scale         = tb_reg_reset("ADAPT_INIT", 0) & tb_field_mask("ADAPT_INIT.SCALE");
       margin        = COLD_MARGIN;
@@ -534,9 +585,10 @@ package tb_loops_pkg;
         alpha = int'($floor(256.0 * target_alpha + 0.5));
         if (alpha > 255) alpha = 255;
       end else begin
-        shadow       = preset;
-        target_scale = scale;
-        alpha        = 0;
+        shadow        = preset;
+        shadow_cursor = preset_cursor;
+        target_scale  = scale;
+        alpha         = 0;
       end
 
       program_host();
@@ -666,16 +718,23 @@ package tb_loops_pkg;
     // relock_commit
     // -------------------------------------------------------------------------
     // Expected outcome for a commit requested d cycles after the first cycle
-    // of wait for signal (the preset load request): count of commits taken,
-    // LAST_SOURCE and whether the active bank ends as the shadow set.
-    function void host_outcome(int d, output int count, output int source, output bit shadow_won);
-      count      = d == 0 ? 1 : 2;
-      source     = d > 0 ? 3 : 1;
-      shadow_won = d > 0;
+    // of wait for signal (the preset load request), with the relock taken
+    // from locked: whether the write is refused, count of commits taken,
+    // LAST_SOURCE and whether the active bank ends as the shadow set. The
+    // sequencer holds the bank from wait for signal on, so only the commits
+    // made in locked are taken.
+    function void host_outcome(int d, output bit refused, output int count, output int source,
+                               output bit shadow_won);
+      refused    = d >= 0;
+      count      = d < 0 ? 2 : 1;
+      source     = 1;
+      shadow_won = 0;
     endfunction
 
+    // The relock by command leaves wait for signal after one cycle, and the
+    // first slot of the ranking loads preset 0 in the cycle after that
     function void adapt_outcome(int d, output int count, output int source);
-      count  = d < 0 ? 2 : 1;
+      count  = d < 0 ? 3 : 2;
       source = 1;
     endfunction
 
@@ -706,6 +765,7 @@ package tb_loops_pkg;
       int     source;
       int     count_expected;
       int     source_expected;
+      bit     refused;
       bit     shadow_won;
       bit     err;
       bit     seen;
@@ -713,8 +773,10 @@ package tb_loops_pkg;
       int     cause;
       int     bin_index;
 
-      // Shadow into active, then the counter as it stands
-      env.write(tb_regs::COEF_CMD, COMMIT);
+      // Shadow into active from lock, then the counter as it stands
+      wait_state(SEQ_LOCKED, 3000, $sformatf("lock before offset %0d", d), seen);
+      if (!seen) return;
+      env.write_check(tb_regs::COEF_CMD, COMMIT, 0, "host commit in locked");
       env.run(6);
       read_coef_status(count_before, source);
       check_active(1, $sformatf("host commit before offset %0d", d));
@@ -724,12 +786,14 @@ package tb_loops_pkg;
       run_until(cut);
       tb_chan_set_los(1);
       write_at(start + d, tb_regs::COEF_CMD, COMMIT, err);
-      if (err) tb_log::error($sformatf("host commit at offset %0d refused", d));
+      host_outcome(d, refused, count_expected, source_expected, shadow_won);
+      if (err != refused)
+        tb_log::error($sformatf("host commit at offset %0d: pslverr %0b, expected %0b", d, err,
+                                refused));
       run_until(start + 12);
 
       read_status(state, cause, bin_index);
       read_coef_status(count_after, source);
-      host_outcome(d, count_expected, source_expected, shadow_won);
       tb_log::info($sformatf("host commit at offset %0d of the relock in cycle %0d: %0d commits, LAST_SOURCE %0d, state %s, cause %0d",
                              d, start, (count_after - count_before) & 'hffff, source,
                              state_name(state), cause));
@@ -745,7 +809,7 @@ package tb_loops_pkg;
       check_active(shadow_won, $sformatf("offset %0d under host ownership", d));
 
       tb_chan_set_los(0);
-      wait_state(SEQ_FREQ_SEARCH, 400, "signal back", seen);
+      wait_state(SEQ_LOCKED, 3000, "signal back", seen);
     endtask
 
     // The engine commits at m = 33 of every sequence, m counting cycles
@@ -804,17 +868,12 @@ package tb_loops_pkg;
     endtask
 
     task t_relock_commit();
-      bit seen;
-
-      // Host ownership, relocks by loss of signal from the frequency search
-      bring_up(0, 0.0, 0, 1, 1);
+      // Host ownership on the ideal channel, relocks by loss of signal from
+      // locked. The shadow differs from the preset in the marked tap.
+      bring_up_fast(1, 1, 1, 1);
       shadow[MARK_TAP] += 3;
       load_shadow(shadow, shadow_cursor);
-      env.write(tb_regs::LOS_TIME, tb_regs::field("LOS_TIME.WIN_LOG2", LOS_WIN_LOG2) |
-                tb_regs::field("LOS_TIME.ASSERT_COUNT", 1) |
-                tb_regs::field("LOS_TIME.RELEASE_COUNT", 1));
       enable_lane();
-      wait_state(SEQ_FREQ_SEARCH, 2000, "first LOS release", seen);
       for (int d = -2; d <= 2; d++) host_trial(d);
 
       // Adaptation ownership, relocks by command while the engine trains.
@@ -852,9 +911,12 @@ package tb_loops_pkg;
       bit  locked;
       bit  err;
 
-      // The cold-start preset one tap later, at the next cursor
+      // Preset 0 one tap later, at the next cursor. The sequencer uses
+      // preset 0 alone, so every relock loads it.
       bring_up(0, 0.0);
-      for (int k = 0; k < TAPS; k++) update[k] = k > 0 ? COLD_PRESET[k-1] : 0;
+      set_rank_count(1);
+      for (int k = 0; k < TAPS; k++) update[k] = k > 0 ? preset[k-1] : 0;
+      update_cursor = preset_cursor + 1;
       enable_lane();
       env.run(100);
 
@@ -1219,6 +1281,7 @@ package tb_loops_pkg;
       foreach (preset[k]) preset[k] = 0;
       preset[0]     = 256;
       preset_cursor = 0;
+      own_preset    = 1;
       shadow        = preset;
       shadow_cursor = 0;
       scale         = 128;
@@ -1451,6 +1514,7 @@ package tb_loops_pkg;
       reset_lane(1);
       design_set(CURSOR, preset, scale);
       preset_cursor = CURSOR;
+      own_preset    = 1;
       shadow        = preset;
       shadow_cursor = CURSOR;
       alpha         = 0;
@@ -1654,6 +1718,7 @@ package tb_loops_pkg;
       unit_set(12, preset);
       unit_set(5, shadow);
       preset_cursor = 12;
+      own_preset    = 1;
       shadow_cursor = 5;
       scale         = 128;
       alpha         = 0;

@@ -548,6 +548,8 @@ package tb_tests_pkg;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
         for (int e = 0; e < tb_reg_entries(name); e++) begin
           expected = access == ACC_WO ? 0 : tb_reg_reset(name, e);
+          if (name == "PRESET_COEF") expected = readback(name, tb_preset_reset_value(0, e));
+          if (name == "PRESET_CURSOR") expected = tb_preset_reset_value(0, TAPS);
           if (name == "STATUS" && lane_in_reset) expected |= ST_LANE_RESET;
           if (name == "LEVEL_TABLE" && expected != 4096 * level_of(e >> 2))
             tb_log::error($sformatf("header reset of LEVEL_TABLE[%0d] is 0x%08h, datasheet %0d", e,
@@ -680,9 +682,9 @@ package tb_tests_pkg;
       env.write_check(tb_regs::COEF_CMD, COMMIT, 0, "commit without strobe", 4'b1110);
 
       // Unmapped holes
-      unmapped = '{'h01c, 'h028, 'h02c, 'h05c, 'h064, 'h068, 'h06c, 'h088, 'h0fc, 'hc00, 'hffc,
-                   'h414, 'h4fc, 'h510, 'h5fc, 'h624, 'h6fc};
-      repeat (10) unmapped.push_back(tb_rand_range('h088, 'h0fc) & ~3);
+      unmapped = '{'h01c, 'h028, 'h02c, 'h05c, 'h064, 'h068, 'h06c, 'h08c, 'h0fc, 'hc00, 'hffc,
+                   'h414, 'h4fc, 'h510, 'h5fc, 'h634, 'h6fc};
+      repeat (10) unmapped.push_back(tb_rand_range('h08c, 'h0fc) & ~3);
       repeat (20) begin
         int addr = tb_rand_range('h400, 'hffc) & ~3;
         if (!tb_reg_mapped(addr) && !loop_mapped(addr)) unmapped.push_back(addr);
@@ -1262,7 +1264,8 @@ package tb_tests_pkg;
       env.read_check(tb_regs::SHADOW_CURSOR, 8, "shadow cursor kept");
       env.read_check(tb_regs::COEF_STATUS, coef_status, "no commit under adaptation");
       env.read_check(tb_regs::IRQ_STATUS, IRQ_REFUSE, "COEF_REFUSE", IRQ_REFUSE);
-      env.read_check(tb_regs::PRESET_CURSOR, 0, "no publish from a refused write");
+      env.read_check(tb_regs::PRESET_CURSOR, tb_preset_reset_value(0, TAPS),
+                     "no publish from a refused write");
 
       // Staging and publish stay with the host
       env.write_check(tb_regs::COEF_CMD, PUBLISH, 0, "publish under adaptation");

@@ -6,6 +6,7 @@ dv/tb/tb_lane_pkg.sv
 dv/tb/tb_ber_pkg.sv
 dv/tb/tb_loops_pkg.sv
 dv/tb/tb_slip_pkg.sv
+dv/tb/tb_presets_pkg.sv
 dv/tb/tb_cal_pkg.sv
 dv/tb/tb_mon_pkg.sv
 dv/tb/tb_tests_pkg.sv

@@ -912,6 +912,8 @@ package tb_lane_pkg;
     bit [SYM_BITS-1:0] early_sym[longint];
     bit [SYM_BITS-1:0] mlse_sym[longint];
     bit [SYM_BITS-1:0] late_sym[longint];
+    bit [Y_BITS-1:0] late_y[longint];
+    bit [ADC_W-1:0]  adc_in[longint];
     int              level_used[longint];
     bit              tvalid_history[longint];
 
@@ -1018,7 +1020,11 @@ package tb_lane_pkg;
           early_sym[cycle] = vif.early_sym;
         end
         if (vif.mlse_valid) mlse_sym[cycle] = vif.mlse_sym;
-        if (vif.late_valid) late_sym[cycle] = vif.late_sym;
+        if (vif.late_valid) begin
+          late_sym[cycle] = vif.late_sym;
+          late_y[cycle]   = vif.late_y;
+        end
+        adc_in[cycle]     = adc.vector;
         level_used[cycle] = level_position;
       end
       if (collect && sink.accepted && sb.exp_vector >= 0) begin

@@ -11,6 +11,7 @@ package tb_tests_pkg;
   import tb_ber_pkg::*;
   import tb_loops_pkg::*;
   import tb_slip_pkg::*;
+  import tb_presets_pkg::*;
   import tb_cal_pkg::*;
   import tb_mon_pkg::*;
 
@@ -118,6 +119,7 @@ package tb_tests_pkg;
         "alpha_adapt", "dither_tie":
         t_loops();
         "false_lock", "acq_at", "slip_freq", "slip_jump": t_slip();
+        "bank_hold", "preset_list", "adapt_mu_write", "acq_rank_fail": t_presets();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();
           else if (test.substr(0, 3) == "mon_") t_mon();
@@ -1334,6 +1336,11 @@ package tb_tests_pkg;
     task t_slip();
       tb_slip slip = new(env);
       slip.run_slip(test);
+    endtask
+
+    task t_presets();
+      tb_presets presets = new(env);
+      presets.run_presets(test);
     endtask
 
     task t_cal();

@@ -42,7 +42,7 @@ Width  Tests                                        Reason
                                                     product width
 224    ``ber_p0..p2``, ``ber_loops_p0..p2``         BER target
 224    ``acq_<profile>_<ppm>``, all 17 runs,        Acquisition target
-       and ``acq_at_*``
+       ``acq_at_*`` and ``acq_rank_fail``
 32     ``cal_conv_p0..p2``                          Up to 1.3 million cycles, calibration sees
                                                     one sample per slice and vector at any
                                                     width
@@ -174,9 +174,33 @@ Test                      Content
 ``cdr_wrap``              Closed loop at +150 and -150 ppm through more than 40 UI
                           wraps, no slip of the stream, ``pi_code`` step monitor
                           with ``MAX_STEP`` cut close to the needed step
-``relock_commit``         Commits at offsets -2 to +2 cycles around a relock start
-                          under each ownership
+``relock_commit``         Host commits at offsets -2 to +2 cycles around a relock
+                          by loss of signal from lock, refused from the first
+                          cycle of wait for signal on, and adaptation commits
+                          around a relock by command in training
 ``relock_publish``        Relock forced at every write index of a preset update
+``bank_hold``             Host commits under each ownership in every acquisition
+                          state and in the cycle of every kind of preset load,
+                          refused with ``PSLVERR``, with ``STATUS.SEQ_BANK`` and
+                          the active bank read. ``COMMIT`` with ``PUBLISH`` is
+                          refused whole, while shadow writes and a lone publish
+                          are taken. A host commit is taken in MLSE enable and
+                          locked, and the host's shadow set, written during the
+                          acquisition, is committed by the sequencer at MLSE
+                          enable
+``preset_list``           Reset values of the four presets against the model's
+                          header, a publish to each index read back through
+                          ``PRESET_SEL``, presets kept through ``rst_n``, a
+                          publish in the cycle of a preset load of its index,
+                          ``SEQ_RANK`` and ``SEQ_EARLY`` reset and readback,
+                          ranking length for clamped ``COUNT`` and ``LOG2``, a
+                          lock with each preset, early fail after one and three
+                          windows, and the scores and order of a ranking on the
+                          short profile before and after a lock
+``adapt_mu_write``        ``ADAPT_CTRL`` rewritten every other cycle in training,
+                          in the acquisition gear and after lock, then one update
+                          at ``MU`` 0, whose tap moves must follow ``MU`` of the
+                          cycle before the update
 ``los_relock``            Loss of signal mid-traffic, relock with its cause, lock
                           again after the return
 ``slip_freq``             Clock offset stepped from 0 to +150 ppm after lock,
@@ -216,6 +240,13 @@ Test                      Content
                           most 1.5 times that of the float receiver run on the
                           lane's own samples.
 ``throughput_relock``     No bubble and no lost or repeated symbol through relocks
+``acq_rank_fail``         Acquisition under adaptation ownership from the
+                          cold-start settings at a run of the model sweep in
+                          which the first preset of the order fails its search
+                          and a later one locks. The order and the presets
+                          searched are checked against ``SEQ_STATUS``, and
+                          ``CDR_FREQ`` and the BER after lock as for
+                          ``acq_at_*``
 ``alpha_adapt``           MLSE target adaptation with ``ADAPT_CTRL.ALPHA_EN`` set
                           after the lock and a quarter-code target step, scale and
                           alpha stepping in the same update, alpha seen to move
@@ -269,22 +300,26 @@ Test                      Content
                           ``irq`` stays low on the lanes left alone
 ========================  =========================================================
 
-In every loop test except ``octal/eight_lanes``, the scoreboard compares every
-observation point, beat, register read and ``pi_code`` with the bit-true model
-in every cycle while the sequencer runs, so these tests are also closed-loop
-exactness tests. The eight-lane testbench has no bit-true model. Every loop
-test and ``make acq-model`` start from the cold-start settings of the
-datasheet, the same on every profile. At width 32 the loop tests and the
-eight-lane test also program the search grid and gains for the lane width,
-because the reset values suit width 224. The tests of the sequencer on the
-ideal channel and on the design channel (``seq_timeouts``, ``seq_resets``,
-``seq_limits``, ``cdr_limits`` and ``throughput_relock``) set their own
-preset, scale and margins, because they test the sequencer's rules rather
-than an acquisition.
+In every loop test except ``octal/eight_lanes``, the scoreboard compares
+every observation point, beat, register read and ``pi_code`` with the
+bit-true model in every cycle while the sequencer runs, so these tests are
+also closed-loop exactness tests. The eight-lane testbench has no bit-true
+model. Every loop test and ``make acq-model`` start from the cold-start
+settings of the datasheet, the same on every profile. At width 32 the loop
+tests and the eight-lane test also program the search grid and gains for the
+lane width, because the reset values suit width 224. The tests of the
+sequencer on the ideal channel and on the design channel (``seq_timeouts``,
+``seq_resets``, ``seq_limits``, ``cdr_limits`` and ``throughput_relock``)
+set their own preset, scale and margins, because they test the sequencer's
+rules rather than an acquisition. They publish that preset to index 0 and
+set ``SEQ_RANK.COUNT`` to 1, so the sequencer uses it alone and no ranking
+precedes the search. ``bank_hold`` and ``preset_list`` publish four presets
+on the ideal channel that differ in one tap, so a single read of that tap
+names the set in a bank.
 
 Under host ownership in MLSE mode the loop tests bring the lane up as the
-datasheet describes for the host-owned flow. The preset bank holds the
-cold-start preset, which the slicer uses during acquisition. The shadow
+datasheet describes for the host-owned flow. The preset list keeps its reset
+values, which the sequencer ranks and loads during acquisition. The shadow
 bank holds the design for the 1+alphaD target at the alpha of the profile's
 SNR point, and ``ADAPT_INIT`` holds its target scale and ``alpha`` (the
 point's alpha times 256, rounded). The sequencer commits that set at MLSE
@@ -439,6 +474,9 @@ Cover point                     Checker     Case
 ``c_ffe_commit_adapt``          ffe         Adaptation commit under traffic
 ``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
 ``c_ffe_publish``               ffe         Preset publish
+``c_ffe_commit_refused_hold``   ffe         Host commit refused while the sequencer holds the bank
+``c_seq_locked_preset0..3``     seq         Lock reached with preset 0, 1, 2 or 3 in use
+``c_seq_early_fail``            seq         Search bin ended early by ``SEQ_EARLY.THRESH``
 ``c_stream_fifo_full``          stream      Output FIFO full
 ``c_stream_drop_gap``           stream      Beat dropped, then the next written beat carries the gap bit
 ``c_stream_drain``              stream      Beat delivered after the output enable was cleared

@@ -208,6 +208,7 @@ package tb_presets_pkg;
     // so only the sequencer and the host change the active bank.
     task bring_up_bank(bit adapt);
       int unsigned word;
+      string       owner;
       adapt_owner = adapt;
       mlse        = 1;
       open(3, -1.0, 0.0);
@@ -242,8 +243,8 @@ package tb_presets_pkg;
       env.read(ADDR_SEQ_RANK, word);
       env.write(ADDR_SEQ_RANK, seq_rank(PRESETS, RANK_LOG2, take(word, 8, 6)));
       env.write(ADDR_SEQ_EARLY, seq_early(0, 1));
-      tb_log::info($sformatf("ideal channel, four marked presets, %s ownership",
-                             adapt ? "adaptation" : "host"));
+      owner = adapt ? "adaptation" : "host";
+      tb_log::info({"ideal channel, four marked presets, ", owner, " ownership"});
     endtask
 
     task wait_locked(string what);
@@ -529,30 +530,28 @@ package tb_presets_pkg;
       return tb_reg_addr(name) >= 0 ? tb_reg_reset(name, 0) : placeholder;
     endfunction
 
+    task register_rw(string name, int addr, int unsigned mask, int unsigned reset);
+      int unsigned value;
+      env.read_check(addr, reset, {"reset value of ", name});
+      repeat (3) begin
+        value = tb_rand_u32();
+        env.write_check(addr, value, 0, name);
+        env.read_check(addr, value & mask, {name, " reads back"});
+      end
+      env.write(addr, reset);
+    endtask
+
     task preset_registers();
       int unsigned word;
-      int unsigned value;
-      string       names[3] = '{"SEQ_RANK", "SEQ_EARLY", "PRESET_SEL"};
-      int          addrs[3] = '{ADDR_SEQ_RANK, ADDR_SEQ_EARLY, ADDR_PRESET_SEL};
-      int unsigned masks[3] = '{32'h0000_3f77, 32'h00ff_ffff, 32'h0000_0003};
-      int unsigned resets[3];
 
-      resets[0] = reset_of("SEQ_RANK", RESET_SEQ_RANK);
-      resets[1] = reset_of("SEQ_EARLY", RESET_SEQ_EARLY);
-      resets[2] = 0;
       env.read(ADDR_SEQ_RANK, word);
       if (take(word, 0, 3) != PRESETS)
         tb_log::error($sformatf("SEQ_RANK.COUNT resets to %0d, expected %0d", take(word, 0, 3),
                                 PRESETS));
-      foreach (addrs[i]) begin
-        env.read_check(addrs[i], resets[i], {"reset value of ", names[i]});
-        repeat (3) begin
-          value = tb_rand_u32();
-          env.write_check(addrs[i], value, 0, names[i]);
-          env.read_check(addrs[i], value & masks[i], {names[i], " reads back"});
-        end
-        env.write(addrs[i], resets[i]);
-      end
+      register_rw("SEQ_RANK", ADDR_SEQ_RANK, 32'h0000_3f77, reset_of("SEQ_RANK", RESET_SEQ_RANK));
+      register_rw("SEQ_EARLY", ADDR_SEQ_EARLY, 32'h00ff_ffff,
+                  reset_of("SEQ_EARLY", RESET_SEQ_EARLY));
+      register_rw("PRESET_SEL", ADDR_PRESET_SEL, 32'h0000_0003, 0);
 
       // Scores and the new status fields are read-only and start at 0
       env.read_check(ADDR_SEQ_SCORE01, 0, "SEQ_SCORE01 after rst_n");
@@ -859,8 +858,8 @@ package tb_presets_pkg;
     endfunction
 
     // Error sign and window of the update made at the edge ending cycle c
-    function void update_of(longint c, int level, int target_alpha, int cursor,
-                                      output int s, output int w[TAPS]);
+    function void update_of(longint c, int level, int target_alpha, int cursor, output int s,
+                            output int w[TAPS]);
       longint v = c - 60;
       int     p = env.level_used[c];
       int     y = $signed(env.late_y[c][Y_W*p+:Y_W]);

@@ -24,6 +24,8 @@ package tb_presets_pkg;
   localparam int SHADOW_MARK  = 8;
   localparam int STAGING_MARK = 30;
 
+  localparam int unsigned IRQ_REFUSE_MASK = 32'h0000_0008;
+
   class tb_presets extends tb_slip;
 
     int unsigned ADAPT_FREEZE;
@@ -341,6 +343,7 @@ package tb_presets_pkg;
       bit          refused;
       bit          err;
       int unsigned status;
+      int unsigned irq_status;
       int          state;
       int          marker_before;
       int          marker_after;
@@ -351,6 +354,7 @@ package tb_presets_pkg;
       hold    = target inside {SEQ_WAIT_SIGNAL, SEQ_RANK, SEQ_FREQ_SEARCH, SEQ_PHASE_LOCK,
                                SEQ_TRAIN};
       refused = hold || adapt_owner;
+      env.write(tb_regs::IRQ_STATUS, IRQ_REFUSE_MASK);
       env.read(tb_regs::STATUS, status);
       read_marker(tb_regs::ACTIVE_COEF, marker_before);
       env.write_check(tb_regs::SHADOW_COEF + 4 * MARK_TAP, fresh, adapt_owner,
@@ -373,6 +377,11 @@ package tb_presets_pkg;
       if (err != refused)
         tb_log::error($sformatf("%s: host commit pslverr %0b, expected %0b", what, err, refused));
       env.run(4);
+      env.read(tb_regs::IRQ_STATUS, irq_status);
+      if (((irq_status & IRQ_REFUSE_MASK) != 0) != refused)
+        tb_log::error($sformatf("%s: IRQ_STATUS.COEF_REFUSE %0b after a commit %s", what,
+                                (irq_status & IRQ_REFUSE_MASK) != 0,
+                                refused ? "refused" : "taken"));
       read_marker(tb_regs::ACTIVE_COEF, marker_after);
       if (!refused && marker_after != fresh)
         tb_log::error($sformatf("%s: active marker %0d after an accepted commit, shadow %0d",

@@ -309,13 +309,13 @@ settings of the datasheet, the same on every profile. At width 32 the loop
 tests and the eight-lane test also program the search grid and gains for the
 lane width, because the reset values suit width 224. The tests of the
 sequencer on the ideal channel and on the design channel (``seq_timeouts``,
-``seq_resets``, ``seq_limits``, ``cdr_limits`` and ``throughput_relock``)
-set their own preset, scale and margins, because they test the sequencer's
-rules rather than an acquisition. They publish that preset to index 0 and
-set ``SEQ_RANK.COUNT`` to 1, so the sequencer uses it alone and no ranking
-precedes the search. ``bank_hold`` and ``preset_list`` publish four presets
-on the ideal channel that differ in one tap, so a single read of that tap
-names the set in a bank.
+``seq_resets``, ``seq_limits``, ``cdr_limits``, ``throughput_relock`` and
+the host half of ``relock_commit``) set their own preset, scale and margins,
+because they test the sequencer's rules rather than an acquisition. They
+publish that preset to index 0 and set ``SEQ_RANK.COUNT`` to 1, so the
+sequencer uses it alone and no ranking precedes the search. ``bank_hold``
+and ``preset_list`` publish four presets on the ideal channel that differ in
+one tap, so a single read of that tap names the set in a bank.
 
 Under host ownership in MLSE mode the loop tests bring the lane up as the
 datasheet describes for the host-owned flow. The preset list keeps its reset

@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points presets mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -1134,6 +1134,15 @@ $(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
 snr-points: $(BUILD)/model/gen_snr_points
 	$< dv/tests/cases/snr_points.txt
 
+# Reset values of the FFE preset list, an MMSE family on a parametric
+# channel. gen_presets --check dv/tests/cases/snr_points.txt prints the
+# lock-test figures on the channel profiles. Outside CI.
+$(BUILD)/model/gen_presets: dv/model/gen_presets.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+presets: $(BUILD)/model/gen_presets
+	$< rtl/pkg/dm_preset_pkg.sv dv/model/dm_presets.h
+
 # Integer Viterbi on the lane's y and level table at each SNR point, with the
 # branch-metric clip and every SHIFT against the plain squared error. Outside
 # CI.
@@ -1148,33 +1157,42 @@ mlse-scale: $(BUILD)/model/mlse_scale
 $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
-# Acquisition sweep of the bit-true model in closed loop at full width, one
-# process per profile. Every run starts at a uniform phase and offset, and the
-# ends of the offset range get their own runs. The registers keep their reset
-# values apart from the cold-start settings of the datasheet, which are the
-# same on every profile.
-ACQ_RUNS ?= 200
-ACQ_ENDS ?= 10
-ACQ_SEED ?= 1001
-ACQ_DIR  ?= $(BUILD)/acq
+# Acquisition sweep of the bit-true model in closed loop at full width. Every
+# run starts at a uniform phase and offset, and the ends of the offset range
+# and the small offsets 0, +-1, +-3 and +-10 ppm, at which the phase of an
+# unlocked lane barely turns, get their own runs. The registers keep their
+# reset values apart from the cold-start settings of the datasheet, which are
+# the same on every profile. Each profile is split into ACQ_PARTS processes,
+# at most ACQ_JOBS at a time, and the figures are taken from their run lines.
+ACQ_RUNS  ?= 180
+ACQ_ENDS  ?= 5
+ACQ_SMALL ?= 2
+ACQ_SEED  ?= 1001
+ACQ_PARTS ?= 5
+ACQ_JOBS  ?= 5
+ACQ_DIR   ?= $(BUILD)/acq
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
-	@pids=""; for profile in 0 1 2; do \
-	  nice -n 10 $< --profile $$profile --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) --seed $(ACQ_SEED) \
-	    > $(ACQ_DIR)/profile_$$profile.log 2>&1 & pids="$$pids $$!"; \
-	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
+	@rm -f $(ACQ_DIR)/profile_*.log
+	@for profile in 0 1 2; do for part in $$(seq 0 $$(($(ACQ_PARTS) - 1))); do echo $$profile $$part; done; done | \
+	  xargs -P $(ACQ_JOBS) -n 2 sh -c 'nice -n 10 $< --profile $$0 --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) \
+	    --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) \
+	    > $(ACQ_DIR)/profile_$$0_part_$$1.log 2>&1; [ $$? -le 1 ]'; rc=$$?; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
-	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %s\n' profile runs missed p50 p90 p99 worst \
-	  seed phase ppm "worst BER"; \
+	echo "R longest ranking, E longest failed preset search, F runs whose first-ranked preset failed"; \
+	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %-9s %5s %5s %4s\n' profile runs missed p50 p90 \
+	  p99 worst seed phase ppm "worst BER" R E F; \
 	for profile in 0 1 2; do \
+	  $< --profile $$profile --summary "$(ACQ_DIR)/profile_$${profile}_part_*.log" \
+	    > $(ACQ_DIR)/profile_$$profile.log || rc=1; \
 	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
 	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \
 	done; \
 	echo "Runs per lock-time bin in thousands of cycles, the last bin above 60 or no lock"; \
 	printf '%-8s' profile; for bin in 0 5 10 15 20 25 30 35 40 45 50 55 60+; do printf ' %5s' $$bin; done; echo; \
 	for profile in 0 1 2; do sed -n 's/^hist  //p' $(ACQ_DIR)/profile_$$profile.log; done; \
-	grep -h 'MISS' $(ACQ_DIR)/profile_*.log || true; \
+	grep -h 'MISS' $(ACQ_DIR)/profile_*_part_*.log || true; \
 	[ $$rc -eq 0 ]
 
 # BER against alpha and sampling phase in the double-precision model, one

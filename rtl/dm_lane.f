@@ -42,6 +42,7 @@ rtl/adapt/dm_adapt_target.sv
 rtl/adapt/dm_adapt_taps.sv
 rtl/adapt/dm_adapt.sv
 rtl/seq/dm_seq_lock.sv
+rtl/seq/dm_seq_rank.sv
 rtl/seq/dm_seq.sv
 rtl/mlse/dm_mlse_bm.sv
 rtl/mlse/dm_mlse_acs.sv
@@ -69,6 +70,7 @@ rtl/monitor/dm_monitor.sv
 rtl/regs/dm_regs_pkg.sv
 rtl/regs/dm_regs_apb.sv
 rtl/regs/dm_regs_irq.sv
+rtl/regs/dm_regs_coef.sv
 rtl/regs/dm_regs_loops.sv
 rtl/regs/dm_regs_cal.sv
 rtl/regs/dm_regs_monitor.sv

@@ -254,8 +254,8 @@ package tb_presets_pkg;
       wait_state(SEQ_LOCKED, 6000, what, seen);
     endtask
 
-    // Order of the next search: the scores of the ranking just run, with the
-    // preset that locked last in front
+    // Order of the next search: the scores of the last whole ranking, with
+    // the preset that locked last in front
     task next_order(output int order[PRESETS]);
       int score[PRESETS];
       int state;
@@ -263,6 +263,7 @@ package tb_presets_pkg;
       int last;
       bit last_valid;
       int seen[PRESETS];
+      wait_locked("lock before the scores are read");
       read_scores(score);
       read_seq(state, in_use, last, last_valid, seen);
       if (!last_valid) tb_log::error("SEQ_STATUS.LAST_VALID is 0 after a lock");
@@ -557,7 +558,7 @@ package tb_presets_pkg;
       if (take(word, 0, 3) != PRESETS)
         tb_log::error($sformatf("SEQ_RANK.COUNT resets to %0d, expected %0d", take(word, 0, 3),
                                 PRESETS));
-      register_rw("SEQ_RANK", ADDR_SEQ_RANK, 32'h0000_3f77, reset_of("SEQ_RANK", RESET_SEQ_RANK));
+      register_rw("SEQ_RANK", ADDR_SEQ_RANK, 32'h0000_3ff7, reset_of("SEQ_RANK", RESET_SEQ_RANK));
       register_rw("SEQ_EARLY", ADDR_SEQ_EARLY, 32'h00ff_ffff,
                   reset_of("SEQ_EARLY", RESET_SEQ_EARLY));
       register_rw("PRESET_SEL", ADDR_PRESET_SEL, 32'h0000_0003, 0);

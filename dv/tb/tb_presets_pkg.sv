@@ -1053,7 +1053,10 @@ package tb_presets_pkg;
           read_scores(score);
           check_order(score, last_valid, last, order, "ranking");
         end
-        if (searching && state == SEQ_FREQ_SEARCH && in_use != previous) begin
+        // SEQ_STATUS.PRESET follows a load request one cycle later, so the
+        // last ranking slot can still show in the first read of the search
+        if (searching && state == SEQ_FREQ_SEARCH && in_use != previous &&
+            (tried.size() > 0 || in_use == order[0])) begin
           tried.push_back(in_use);
           previous = in_use;
         end

@@ -524,7 +524,7 @@
 #define DM_LEVEL_CTRL_RESET         0x00000051u
 #define DM_LEVEL_INIT_RESET         0x00000040u
 #define DM_CDR_CTRL_RESET           0x00002020u
-#define DM_CDR_GAIN_RESET           0x10060902u
+#define DM_CDR_GAIN_RESET           0x0D050902u
 #define DM_CDR_OFFSET_RESET         0x00000000u
 #define DM_CDR_FREQ_RESET           0x00000000u
 #define DM_CDR_PHASE_RESET          0x00000000u

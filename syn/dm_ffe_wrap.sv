@@ -20,6 +20,8 @@ module dm_ffe_wrap
     input  logic        [COEF_W-1:0]               host_wr_data,
     input  logic                                   host_commit,
     input  logic                                   host_publish,
+    input  logic        [PRESET_INDEX_W-1:0]       host_publish_index,
+    input  logic        [PRESET_INDEX_W-1:0]       host_preset_sel,
     input  logic                                   host_owner_wr,
     input  coef_owner_e                            host_owner_req,
     output coef_owner_e                            host_owner,
@@ -38,6 +40,8 @@ module dm_ffe_wrap
     input  logic                                   loops_adapt_enable,
     input  logic                                   loops_seq_preset,
     input  logic                                   loops_seq_shadow,
+    input  logic        [PRESET_INDEX_W-1:0]       loops_seq_index,
+    input  logic                                   loops_seq_hold,
     output coef_owner_e                            loops_owner,
     output logic                                   loops_commit_done,
     output commit_src_e                            loops_commit_src,
@@ -60,6 +64,8 @@ module dm_ffe_wrap
   assign host.wr_data       = host_wr_data;
   assign host.commit        = host_commit;
   assign host.publish       = host_publish;
+  assign host.publish_index = host_publish_index;
+  assign host.preset_sel    = host_preset_sel;
   assign host.owner_wr      = host_owner_wr;
   assign host.owner_req     = host_owner_req;
 
@@ -70,6 +76,8 @@ module dm_ffe_wrap
   assign loops.adapt_enable = loops_adapt_enable;
   assign loops.seq_preset   = loops_seq_preset;
   assign loops.seq_shadow   = loops_seq_shadow;
+  assign loops.seq_index    = loops_seq_index;
+  assign loops.seq_hold     = loops_seq_hold;
 
   dm_ffe #(
       .LANES(LANES)

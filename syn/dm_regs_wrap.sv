@@ -50,6 +50,8 @@ module dm_regs_wrap
     output logic          [       COEF_W-1:0]                  coef_host_wr_data,
     output logic                                               coef_host_commit,
     output logic                                               coef_host_publish,
+    output logic          [PRESET_INDEX_W-1:0]                 coef_host_publish_index,
+    output logic          [PRESET_INDEX_W-1:0]                 coef_host_preset_sel,
     output logic                                               coef_host_owner_wr,
     output coef_owner_e                                        coef_host_owner_req,
     input  coef_owner_e                                        coef_host_owner,
@@ -114,6 +116,12 @@ module dm_regs_wrap
     input  logic          [      COUNT_W-1:0]                  loop_csr_seq_relocks,
     input  logic          [      COUNT_W-1:0]                  loop_csr_seq_lock_time,
     input  logic                                               loop_csr_seq_relock,
+    input  logic                                               loop_csr_seq_hold,
+    input  logic          [PRESET_INDEX_W-1:0]                 loop_csr_seq_preset,
+    input  logic          [PRESET_INDEX_W-1:0]                 loop_csr_seq_last,
+    input  logic                                               loop_csr_seq_last_valid,
+    input  logic          [PRESETS-1:0][PRESET_INDEX_W-1:0]    loop_csr_seq_order,
+    input  logic          [PRESETS-1:0][SEQ_SCORE_W-1:0]       loop_csr_seq_score,
     input  logic                                               seq_active,
     input  seq_state_e                                         seq_state,
     input  logic                                               seq_locked,
@@ -198,6 +206,12 @@ module dm_regs_wrap
   assign loop_csr.seq_relocks    = loop_csr_seq_relocks;
   assign loop_csr.seq_lock_time  = loop_csr_seq_lock_time;
   assign loop_csr.seq_relock     = loop_csr_seq_relock;
+  assign loop_csr.seq_hold       = loop_csr_seq_hold;
+  assign loop_csr.seq_preset     = loop_csr_seq_preset;
+  assign loop_csr.seq_last       = loop_csr_seq_last;
+  assign loop_csr.seq_last_valid = loop_csr_seq_last_valid;
+  assign loop_csr.seq_order      = loop_csr_seq_order;
+  assign loop_csr.seq_score      = loop_csr_seq_score;
 
   assign seq.active              = seq_active;
   assign seq.state               = seq_state;
@@ -266,6 +280,8 @@ module dm_regs_wrap
   assign coef_host_wr_data       = coef_host.wr_data;
   assign coef_host_commit        = coef_host.commit;
   assign coef_host_publish       = coef_host.publish;
+  assign coef_host_publish_index = coef_host.publish_index;
+  assign coef_host_preset_sel    = coef_host.preset_sel;
   assign coef_host_owner_wr      = coef_host.owner_wr;
   assign coef_host_owner_req     = coef_host.owner_req;
 

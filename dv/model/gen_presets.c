@@ -124,9 +124,9 @@ static int write_package(const char *path, int coef[PRESETS][TAPS]) {
   fprintf(f, "// Written by dv/model/gen_presets.c (make presets). Do not edit by hand.\n\n");
   fprintf(f, "package dm_preset_pkg;\n");
   fprintf(f, "  import dm_pkg::*;\n\n");
-  fprintf(f, "  function automatic coef_set_t preset_set(input int cursor, input int taps[TAPS]);\n");
+  fprintf(f, "  function automatic coef_set_t preset_set(input logic [CURSOR_W-1:0] cursor, input int taps[TAPS]);\n");
   fprintf(f, "    coef_set_t set;\n");
-  fprintf(f, "    set.cursor = CURSOR_W'(cursor);\n");
+  fprintf(f, "    set.cursor = cursor;\n");
   fprintf(f, "    for (int k = 0; k < TAPS; k++) begin\n");
   fprintf(f, "      set.coef[k] = COEF_W'(taps[k]);\n");
   fprintf(f, "    end\n");

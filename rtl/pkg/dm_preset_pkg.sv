@@ -6,9 +6,9 @@
 package dm_preset_pkg;
   import dm_pkg::*;
 
-  function automatic coef_set_t preset_set(input int cursor, input int taps[TAPS]);
+  function automatic coef_set_t preset_set(input logic [CURSOR_W-1:0] cursor, input int taps[TAPS]);
     coef_set_t set;
-    set.cursor = CURSOR_W'(cursor);
+    set.cursor = cursor;
     for (int k = 0; k < TAPS; k++) begin
       set.coef[k] = COEF_W'(taps[k]);
     end

@@ -650,9 +650,9 @@ package dm_regs_pkg;
   // The ranking and early-fail values are provisional. They are set once the
   // acquisition sweeps have chosen them.
   localparam logic [SEQ_RANK_COUNT_W-1:0] SEQ_RANK_COUNT_RESET = 3'd4;
-  localparam logic [SEQ_RANK_LOG2_W-1:0] SEQ_RANK_LOG2_RESET = 4'd7;
+  localparam logic [SEQ_RANK_LOG2_W-1:0] SEQ_RANK_LOG2_RESET = 4'd8;
   localparam logic [SEQ_RANK_STEP_W-1:0] SEQ_RANK_STEP_RESET = 6'd32;
-  localparam logic [SEQ_THRESH_W-1:0] SEQ_EARLY_THRESH_RESET = 16'd0;
+  localparam logic [SEQ_THRESH_W-1:0] SEQ_EARLY_THRESH_RESET = 16'd2400;
   localparam logic [SEQ_WINDOWS_W-1:0] SEQ_EARLY_START_RESET = 8'd1;
 
   localparam seq_cfg_t SEQ_RESET = '{

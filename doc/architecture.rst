@@ -191,16 +191,22 @@ Loops
 Clock recovery
 --------------
 
-The detector needs no multiplier, because every symbol value is odd and at
-most 3. The two sums are regrouped by sample, so each ``y`` meets one weight
-from -6 to +6 per sum and a term is a choice among ``y``, ``2y``, ``3y``,
-``4y`` and ``6y``. One term register and four tree stages of two adder levels
-each reduce 225 terms to one, and a last stage adds ``alpha * B`` with its
-rounding, ``A``, the offset and the running sum, so the loop reads ``S`` from
-a register. The proportional and integral shifts decode from gains picked one
-cycle ahead, and the phase step is formed for the unsaturated ``F'`` and for
-both saturation limits in parallel, each with its clamp test. The update then
-only selects among them.
+The detector works on the expected FFE outputs ``d``, the scaled levels
+``L a`` on the early tap and the learned level table on the late tap, so an
+alpha error or a level compression no longer moves the lock point. Each
+vector first reads the 16-entry expected-value table of its tap, and the
+sums are regrouped by sample, so each ``y[p]`` meets the one difference
+``d[p-1] - d[p+1]``. The products are exact radix-4 Booth rows of ``y``
+selecting 0, 1 or 2 times the difference, stored with inverted sign bits so
+that one constant corrects every row, and reduced with the carried end terms
+in a pipelined carry-save tree. The sum is rounded by ``2**6`` back to the
+units of ``y``, so the gains keep the meaning they had with the symbol
+detector, and the detector latency stays at 6 cycles. The proportional and
+integral shifts decode from gains picked one cycle ahead, and the phase step
+is formed for the unsaturated ``F'`` and for both saturation limits in
+parallel, each with its clamp test. The update then only selects among them.
+In preset ranking the write edge turns the phase by ``min(STEP, MAX_STEP)``
+whole codes instead of an update, so the step bound holds there as well.
 
 Adaptation
 ----------
@@ -244,6 +250,18 @@ run counter of good or bad windows. The lock test counts the unreliable
 flags of positions 0 to 31 of the selected tap in a registered popcount, and
 sums the proportional terms of the clock recovery updates into a 36-bit
 drift sum, so the compare is exact for any window length.
+
+The preset ranking is a module of its own beside the state register. It
+counts the slots of the ranking from the sequencer timer, requests each
+preset load with its index, and adds the per-cycle count of the lock test
+into a saturating 16-bit score during the second half of each slot. The
+four scores are compared pairwise as they settle, so at the end of the
+ranking the stable order only selects among precomputed compares, with the
+last locked preset moved to the front. The search walks that order, loading
+each preset at its bin 0, and the early fail compares the running window
+count with ``SEQ_EARLY.THRESH`` in every cycle of a bin once ``START``
+windows have passed. The hold flag of the coefficient banks is a register
+loaded from the next state, set from wait for signal to FFE training.
 
 The scale tracker sums ``|y|`` over the same 32 positions of the early tap
 in one registered adder tree and moves ``TA`` by the rounded difference to

@@ -40,9 +40,19 @@ and the redesign of the receive lane's own loops for a cold start (an
 acquisition gear, a scale tracker that the slicer thresholds follow, the
 host's alpha and scale taken with the commit at MLSE enable, alpha held at 0
 on the slicer path, and an alpha dither that is off at reset). Targets that
-are not met are listed under known issues with their best figures. The main
-ones are acquisition on the long profile from the cold-start settings and
-the own-loop BER ratios on the other two profiles.
+are not met are listed under known issues with their best figures.
+
+Since release 1.1 the own loops have been redesigned a second time. The
+single preset bank is a list of four presets whose reset values are a
+generic family designed by MMSE for a Gaussian low-pass channel, the
+sequencer ranks the presets at every acquisition start with the phase
+turning and searches them best first with an early fail per bin, it holds
+the active bank from the acquisition start to MLSE enable, and the clock
+recovery detector works on the expected FFE outputs of the learned level
+table. From the common cold-start setting the long profile now locks. The
+acquisition BER limit, the acquisition budget with a wrong first preset, the
+own-loop BER ratios and the jitter-transfer peak are still missed, as the
+known issues list.
 
 ## Features
 
@@ -53,8 +63,9 @@ The following units are built and tested in this release.
   detector with hysteresis whose settings are taken once per window.
 - A 32-tap FFE at full parallelism with 10-bit coefficients, a selectable
   cursor, exact sums with rounding and saturation, and Booth-recoded partial
-  products in a 4:2 compressor tree. It has active, shadow, staging and
-  preset banks with the commit arbiter and the host and adaptation ownership
+  products in a 4:2 compressor tree. It has active, shadow and staging
+  banks and a list of four presets, published by index and read back
+  through `PRESET_SEL`, with the commit arbiter and the host and adaptation ownership
   rules.
 - A three-threshold slicer with margin-based reliability, a RAM delay line
   matched to the MLSE latency, and the run-time path select.
@@ -89,13 +100,19 @@ The following units are built and tested in this release.
   tap and target steps for a programmable time after MLSE enable, and an
   alpha dither on the rate of low-margin MLSE decisions can follow it
   (`ADAPT_CTRL.DITHER`, 0 at reset). `ADAPT_CTRL.ALPHA_EN` is 1 at reset.
-- A link sequencer: wait for signal, a stepped frequency search with a lock
+- A link sequencer: wait for signal, a ranking of the four presets by the
+  lock-test count over slots in which the phase code turns by
+  `SEQ_RANK.STEP` at every update, a stepped frequency search over the
+  ranked presets with an early fail once a window count passes
+  `SEQ_EARLY.THRESH`, the last locked preset tried first after a relock, a
+  hold of the active bank from the acquisition start to MLSE enable that
+  refuses host commits with `PSLVERR`, a lock
   test on unreliable flags, on a registered bound around the target of each
   decision and on the proportional phase movement, phase lock, FFE training,
   MLSE enable with the level table initialised, locked, and relock on loss
   of signal, loss of lock, a timeout or a command. A scale tracker sets the
-  target scale from the mean magnitude of the FFE output during search and
-  phase lock, and the slicer thresholds follow the target scale
+  target scale from the mean magnitude of the FFE output during ranking,
+  search and phase lock, and the slicer thresholds follow the target scale
   (`SLICER_CFG.FOLLOW`), so no scale setting depends on the channel. Under
   host ownership the host's alpha and scale are taken with the commit at
   MLSE enable, and lock waits for the end of the acquisition gear.

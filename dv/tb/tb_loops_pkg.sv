@@ -1117,7 +1117,9 @@ package tb_loops_pkg;
     // counts of every dither period are 0 and each decision is a tie, which
     // steps neither way. MU_TARGET 0 makes a decision step a whole code of
     // alpha, so a wrong step shows at the next ADAPT_TARGET read and in the
-    // taps at once.
+    // taps at once. The jittery profile is used because its alpha rests
+    // near 60/256, well inside the clamps, where the short profile's rests
+    // near 0 from its preset.
     localparam int DITHER_FIRST_DECISION = 1 + 4 + 256 + 4096 + 8 + 256 + 4096;
     localparam int DITHER_PERIOD         = 8 + 256 + 4096 + 8 + 256 + 4096;
     localparam int DITHER_DECISIONS      = 4;
@@ -1136,7 +1138,7 @@ package tb_loops_pkg;
       longint      vectors = 0;
       bit          locked;
 
-      bring_up(0, 0.0, 1, 1);
+      bring_up(2, 0.0, 1, 1);
       acquire("dither_tie acquisition", locked);
       if (!locked) return;
 

@@ -474,8 +474,11 @@ Cover point                     Checker     Case
 ``c_ffe_commit_adapt``          ffe         Adaptation commit under traffic
 ``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
 ``c_ffe_publish``               ffe         Preset publish
-``c_ffe_commit_refused_hold``   ffe         Host commit refused while the sequencer holds the bank
-``c_seq_locked_preset0..3``     seq         Lock reached with preset 0, 1, 2 or 3 in use
+``c_regs_commit_refused_hold``  regs        Host commit refused while the sequencer holds the bank
+``c_seq_locked_preset0``       seq         Lock reached with preset 0 in use
+``c_seq_locked_preset1``       seq         Lock reached with preset 1 in use
+``c_seq_locked_preset2``       seq         Lock reached with preset 2 in use
+``c_seq_locked_preset3``       seq         Lock reached with preset 3 in use
 ``c_seq_early_fail``            seq         Search bin ended early by ``SEQ_EARLY.THRESH``
 ``c_stream_fifo_full``          stream      Output FIFO full
 ``c_stream_drop_gap``           stream      Beat dropped, then the next written beat carries the gap bit

@@ -128,6 +128,10 @@ module dm_regs_checker
       done && pwrite && select[REG_COEF_CMD] && pstrb[0] && pwdata[CMD_COMMIT] && seq_hold |->
       pslverr && refused && write == '0);
 
+  c_regs_commit_refused_hold :
+  cover property (disable iff (!started || !presetn)
+      done && pwrite && select[REG_COEF_CMD] && pstrb[0] && pwdata[CMD_COMMIT] && seq_hold);
+
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------

@@ -569,6 +569,18 @@ module dm_seq_checker
   c_seq_early_fail :
   cover property (early);
 
+  c_seq_locked_preset0 :
+  cover property (state == SEQ_LOCKED && preset == PRESET_INDEX_W'(0));
+
+  c_seq_locked_preset1 :
+  cover property (state == SEQ_LOCKED && preset == PRESET_INDEX_W'(1));
+
+  c_seq_locked_preset2 :
+  cover property (state == SEQ_LOCKED && preset == PRESET_INDEX_W'(2));
+
+  c_seq_locked_preset3 :
+  cover property (state == SEQ_LOCKED && preset == PRESET_INDEX_W'(3));
+
   c_seq_relock_los :
   cover property (relock && cause == CAUSE_LOS);
 

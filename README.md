@@ -236,7 +236,7 @@ enable. The acquisition and own-loop BER rows come from the cold-start
 settings. The eight-lane row gives the figures of release 1.0, measured
 with the preset, slicer scale and margin of each channel's own design. From
 the cold-start settings its two long-profile lanes do not lock, a known
-issue, and the six others lock 8,624 cycles after their enable. In every single-lane test the scoreboard compares
+issue. In every single-lane test the scoreboard compares
 `pi_code`, every observation point, every beat and every register read with
 the bit-true model in every cycle, and no test showed a mismatch. The
 transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
@@ -259,14 +259,17 @@ commits after 818f2bc change documents only.
 | Latency, ADC port to output beat, `tready` high, MLSE path | 63 cycles (requirement at most 64) | `make test` (latency_mlse) |
 | Bit-exactness against the bit-true model, three channel profiles | Every FFE output, decision and beat equal, slicer and MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
 | Decoded bits against the transmitter, three profiles | 0 errors in 1.35 million symbols each on the slicer path and 0.83 million on the MLSE path | `make test` (bitexact_p0 to p2, bitexact_mlse_p0 to p2) |
-| Acquisition from the cold-start settings, random phase, host ownership, 11 runs over the short and jittery profiles at -150 to +150 ppm, each profile at its BER point | Every run locked within 25,016 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 3.5e-4 over 10^6 symbols (requirement below 1e-3). The 6 long-profile runs do not lock, a known issue | `make test` (acq_*) |
-| Acquisition from the cold-start settings at the phase, offset and seed of the worst model run of each profile, adaptation ownership | Locked at 22,008 cycles (short) and 38,392 cycles (jittery), BER after lock 5.4e-4 and 8.6e-4. The long profile does not lock, a known issue | `make test` (acq_at_*) |
-| False lock at the reset lock-test settings, w32 | Short and jittery profiles at -150 ppm locked at 8,628 cycles, `CDR_FREQ` within 86 of the offset after lock and within 26 after the BER window, BER 1.1e-4 and 8.0e-5. The long profile at +150 ppm does not lock, a known issue | `make test` (w32/false_lock_p0 to p2) |
-| Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 7,743 cycles later. Half-UI jump: 1,170 and 7,745 cycles. One-UI jump: lock kept (a known issue). BER after each 1.1e-4 to 1.2e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
-| Closed loop at +150 and -150 ppm, w32 | 50 and 51 UI wraps in 10,417 cycles, no slip, largest `pi_code` step 4 and 5 with `MAX_STEP` 32, and 1 with `MAX_STEP` 1, BER 1.2e-4 both ways | `make test` (w32/cdr_wrap) |
-| Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 0.89 codes after 3 time constants, no tap at a limit in 41,666 updates, BER 2.0e-4 | `make test` (w32/drift) |
-| Alpha dither with every decision a tie (`MLSE_CFG.MARGIN` 0 after lock), w32 | Alpha read 2 to 10/256 around its centre of 6/256 over 4 decisions, 0 low-margin flags in 35,500 MLSE vectors | `make test` (w32/dither_tie) |
-| Loss of signal and return, w32 | Relock with cause loss of signal, locked again 8,831 cycles after the return, BER 1.2e-4 before and after | `make test` (w32/los_relock) |
+| Acquisition from the cold-start settings, random phase, host ownership, 17 runs over the three profiles at -150 to +150 ppm, each profile at its BER point | 16 runs locked within 15,772 cycles of the lane enable (requirement 60,000), BER after lock 1.2e-4 to 6.1e-4 over 10^6 symbols (requirement below 1e-3). `acq_short_0` did not lock within 60,000 cycles, a known issue | `make test` (acq_*) |
+| Acquisition from the cold-start settings at the phase, offset and seed of the worst runs of the release 1.1 sweep, adaptation ownership | Locked at 24,566 (short), 28,852 (long) and 29,078 cycles (jittery), BER after lock 3.9e-4, 1.6e-3 and 1.1e-3, so the long and jittery runs miss the 1e-3 limit, a known issue | `make test` (acq_at_*) |
+| False lock at the reset lock-test settings, w32 | Short and jittery profiles at -150 ppm and the long profile at +150 ppm locked at 11,186, 11,220 and 13,524 cycles, BER after lock 1.1e-4, 7.1e-5 and 8.9e-5 | `make test` (w32/false_lock_p0 to p2) |
+| Slips after lock, w32 | +150 ppm step: loss of lock after 1,066 cycles, locked again 10,727 cycles later. Half-UI jump: 1,170 and 10,209 cycles. One-UI jump: lock kept (a known issue). BER after each 1.0e-4 to 1.2e-4 | `make test` (w32/slip_freq, w32/slip_jump) |
+| Closed loop at +150 and -150 ppm, w32 | 51 UI wraps in 10,417 cycles each way, no slip, largest `pi_code` step 32 with `MAX_STEP` 32 (the preset ranking turns the phase by `MAX_STEP`), and 1 with `MAX_STEP` 1, BER 1.0e-4 and 1.1e-4 | `make test` (w32/cdr_wrap) |
+| Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 2.42 codes after 3 time constants, no tap at a limit in 41,666 updates, BER 1.9e-4 | `make test` (w32/drift) |
+| Alpha dither with every decision a tie (`MLSE_CFG.MARGIN` 0 after lock), jittery profile, w32 | Alpha read 12 to 20/256 around its centre of 16/256 over 4 decisions, 0 low-margin flags in 35,500 MLSE vectors | `make test` (w32/dither_tie) |
+| Loss of signal and return, w32 | Locked again 11,377 cycles after the return, BER 1.4e-4 before and 1.2e-4 after, but two relocks where the test expects one, a known issue | `make test` (w32/los_relock) |
+| Bank hold, w32, both ownerships | A host commit in wait for signal, preset ranking, frequency search, phase lock and FFE training, and in the cycle of a preset load, refused with `PSLVERR` with `STATUS.SEQ_BANK` 1 and the active bank unchanged. The host's set reaches the active bank through the sequencer's commit at MLSE enable | `make test` (w32/bank_hold) |
+| Preset list, w32 | Reset values of the four presets equal to the generated family, publish to each index and readback, a publish in the cycle of a load of the same index (the load takes the old set), a lock with each preset, early fail | `make test` (w32/preset_list) |
+| `ADAPT_CTRL.MU` and `GEAR_MU` written while updates run, w32 | 0 taps off the step taken with the `MU` of the cycle before the update, every tap equal to the model in every cycle | `make test` (w32/adapt_mu_write) |
 | MLSE blocks against a full-length Viterbi run, w32 | 2,998 blocks, 264 overlap-deficit events, 0 other blocks different; `MLSE_MERGES` 11, equal to the model | `make test` (w32/mlse_viterbi) |
 | Backpressure within the sink contract, w32 | 21 stall cycles, no drop | `make test` (w32/backpressure_in) |
 | Backpressure past the contract, w32 | 338 drops, `OUT_DROPS` 338, gaps on the right beats | `make test` (w32/backpressure_out) |
@@ -329,39 +332,44 @@ which the test also prints and checks.
 
 | Profile | Model alpha | Lane alpha after the run | Lane BER, MLSE path | Model BER at its point | Ratio (requirement at most 1.5) | Model on the lane's samples | Target |
 |---|---|---|---|---|---|---|---|
-| short | 32/256 | 39/256 | 1.967e-4 | 1.001e-4 | 1.97 | 4.917e-4 | `make test` (ber_loops_p0), a known issue |
-| long | 160/256 | 0/256 | no lock | 9.950e-5 | no lock | 1.199e-1 | `make test` (ber_loops_p1), a known issue |
-| jittery | 64/256 | 62/256 | 1.772e-4 | 9.983e-5 | 1.78 | 1.415e-4 | `make test` (ber_loops_p2), a known issue |
+| short | 32/256 | 32/256 | 1.697e-4 | 1.001e-4 | 1.70 | 2.345e-4 | `make test` (ber_loops_p0), a known issue |
+| long | 160/256 | 180/256 | 4.315e-3 | 9.950e-5 | 43.4 | 3.433e-3 | `make test` (ber_loops_p1), a known issue |
+| jittery | 64/256 | 69/256 | 2.645e-4 | 9.983e-5 | 2.65 | 8.952e-4 | `make test` (ber_loops_p2), a known issue |
 
-The acquisition sweep of the bit-true model runs 220 acquisitions per
-profile at full width, with the sampling phase uniform over the UI and the
-offset uniform over -150 to +150 ppm plus 10 runs at each end, at the BER
-point of each profile, under adaptation ownership. It starts from the
-cold-start settings of the datasheet, the same on every profile, with every
-other register at its reset value. The sweep below ran with the acquisition
-gear and the scale tracker merged, before the alpha dither (off at reset)
-and the host set taken at MLSE enable (host ownership only) were merged. No
-long-profile run locks, because the cold-start preset does not open the long
-channel's eye in the search (a known issue). The short and jittery profiles
-lock in every run, and 7 and 11 of their runs miss the BER limit after lock
-by up to 1.4 times. A missed run that did not lock counts as a lock time
-above 60,000 cycles.
+The acquisition sweep of the bit-true model runs 204 acquisitions per
+profile at full width (180 with the sampling phase uniform over the UI and
+the offset uniform over -150 to +150 ppm, 5 at each end of the range, and 2
+at each of 0, +-1, +-3 and +-10 ppm), at the BER point of each profile,
+under adaptation ownership, from the cold-start settings with every other
+register at its reset value (`make acq-model`). The columns R, E and F give
+the ranking time, the longest early-failed search of one wrong preset and
+the number of runs whose first-ranked preset failed. A missed run is one
+without a lock within 60,000 cycles or with a BER after lock of 1e-3 or more.
 
-| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
-|---|---|---|---|---|---|---|---|---|
-| short | 220 | 7 | 28,192 | 38,432 | 38,432 | 38,432 | 1.39e-3 | `make acq-model` |
-| long | 220 | 220 | no lock | no lock | no lock | no lock | no lock | `make acq-model` |
-| jittery | 220 | 11 | 30,240 | 38,432 | 38,432 | 38,432 | 1.36e-3 | `make acq-model` |
+| Profile | Runs | Missed | No lock | Median | 90 % | 99 % | Worst lock (cycles) | R | E | F | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| short | 204 | 24 | 0 | 26,034 | 28,545 | 29,627 | 55,366 | 2,048 | 5,026 | 7 | `make acq-model` |
+| long | 204 | 77 | 5 | 26,414 | 49,978 | no lock | no lock | 2,048 | 5,009 | 0 | `make acq-model` |
+| jittery | 204 | 33 | 2 | 32,875 | 36,168 | 57,867 | no lock | 2,048 | 9,911 | 138 | `make acq-model` |
 
-The same sweep before the cold-start settings, with the preset, slicer scale
-and reset margin of each channel's own design and without the gear, is
-given below.
+The budget of a wrong first preset, `R + 3 E + 43,552`, is 2,048 + 3 x
+9,911 + 43,552 = 75,333 cycles on the jittery profile, above the 60,000 of
+the target, because its 0.237-baud preset ranks first in about 60 % of the
+runs and never locks. The same sweep with the symbol detector of release 1.1
+missed 17, 74 and 26 runs with every run locked, and with the tracking
+gains that keep the jitter transfer within 1 dB (`CDR_GAIN` 6 and 16) it
+missed 64, 31 and 57 runs with 29 jittery runs not locked. With
+`ADAPT_CTRL.DITHER` at 1 it missed 71, 39 and 55 runs, so the dither stays
+off at reset.
 
-| Profile | Runs | Missed | Median | 90 % | 99 % | Worst lock (cycles) | Worst BER after lock (limit 1e-3) | Target |
-|---|---|---|---|---|---|---|---|---|
-| short | 220 | 0 | 16,927 | 25,119 | 35,360 | 43,552 | 3.1e-4 | `make acq-model` |
-| long | 220 | 220 | 16,927 | 25,119 | 29,215 | 29,215 | 4.4e-3 | `make acq-model` |
-| jittery | 220 | 0 | 16,927 | 25,119 | 29,215 | 29,215 | 7.7e-4 | `make acq-model` |
+The full-width jitter transfer of the bit-true closed loop, with 0.05 UI of
+sinusoidal jitter swept from 2.5e-7 to 1e-4 cycles per symbol after lock
+(`make jitter-model`), peaks at 4.40 dB (short), at least 3.56 dB (long, with
+loss of lock at the peak) and 3.37 dB (jittery) with the reset tracking
+gains (`KP_TRK` 5, `KI_TRK` 13), against the required 1 dB. Gains of 6 and
+16 peak at -0.04, 0.82 and -0.39 dB, but their integral step rounds to 0 for
+phase errors below about 0.09 UI, so the frequency integrator stops and the
+phase rests up to 0.1 UI off, and acquisition misses more runs, as above.
 
 Coverage is collected on the width-32 lane and the unit testbenches, with
 the bound checkers left out (`make coverage`). The branch figure counts both
@@ -512,49 +520,72 @@ GB.
 
 ## Known issues
 
-- From the cold-start settings of the datasheet the long profile does not
-  lock. The cold-start preset does not open the long channel's eye for the
-  lock test in the search, and the sequencer has no list of presets to try.
-  In the bit-true model the short and jittery presets lock on each other's
-  channel and the long profile locks only with its own preset, which fails
-  on the other two, so a list of two presets is the candidate fix. It needs
-  a second staging bank in the FFE coefficient banks and is not built. A
-  failed search costs 22,528 cycles and the worst lock of the model sweep
-  was 43,552 cycles, so a second preset tried after a failed search could
-  need about 66,000 cycles, above the 60,000 of the target, unless the lock
-  test fails the first preset sooner. That estimate was not run. The
-  six `acq_long_*` runs, `acq_at_long_p148`, `ber_loops_p1`, `w32/false_lock_p1`,
-  `w32/cal_conv_p1` and the eight-lane test (two long-profile lanes) fail
-  for this reason and are listed in `dv/tests/known_issues.list`. The
-  acquisition target on the long profile is therefore missed, and the
-  calibration residuals of the long profile in the table above are those of
-  release 1.0.
+- The acquisition target is missed from the common cold-start setting.
+  With the preset list, the ranking and the early fail the long profile
+  locks, and the six `acq_long_*` runs and `w32/false_lock_p1` pass again,
+  but `make acq-model` misses 24, 77 and 33 of 204 runs on the short, long
+  and jittery profiles, most with a BER after lock between 1e-3 and 3e-3
+  and 5 long and 2 jittery runs without a lock in 60,000 cycles. The
+  budget with a wrong first preset is 75,333 cycles on the jittery profile,
+  above 60,000, because the phase-averaged lock-test count ranks its
+  0.237-baud preset first in about 60 % of the runs and that preset never
+  locks there. `acq_at_long_p148` and `acq_at_jittery_p150` lock but miss
+  the BER limit after lock, and `acq_short_0` no longer locks within 60,000
+  cycles. The last two passed in release 1.1, so they are regressions, and
+  all three are listed in `dv/tests/known_issues.list`. No lane test was
+  added at the worst run of this sweep.
+- `acq_rank_fail` sets the seed, phase and offset of a model run whose
+  first-ranked preset fails, but in the lane test the first preset locks,
+  because the test's channel does not repeat the sweep's run. It is listed
+  as a known issue, so no lane test shows a failed first preset, and the
+  early fail is reached only in `w32/preset_list`.
+- `w32/los_relock` sees two relocks around the signal loss where it expects
+  one, a regression listed as a known issue. The lane locks again 11,377
+  cycles after the return with a BER of 1.2e-4. The cause was not traced.
 - The own-loop BER misses the requirement of at most 1.5 times the model's
-  BER at its 1e-4 point: 1.97 on the short profile and 1.78 on the jittery
-  profile. `ber_loops_p0` and `ber_loops_p2` check that ratio, fail, and are
-  listed in `dv/tests/known_issues.list`. Their second check, against the
-  model run on the lane's own samples, passes (ratios 0.40 and 1.25). The
-  acquisition gear brings alpha to 39/256 and 62/256 against the model's
-  32/256 and 64/256.
-- The alpha dither on the rate of low-margin MLSE decisions is built and
-  bit-exact but off at reset, because its effect on acquisition was not
-  swept. Only `w32/drift_dither` runs with it on. In single runs of the
-  bit-true model at full width it rests at alpha 34/256, 154/256 and
-  49/256 (BER 4.5e-4, 2.4e-4 and 3.3e-4) against 30/256, 212/256 and 66/256
-  for the error-sign criterion, each from the profile's own preset.
-- The clock recovery detector still works on the target levels, so its
-  lock point moves with an alpha error. A detector on the learned level
-  table, which holds the phase within 0.016 UI in the model, is not built.
-- The tap step of the adaptation engine is registered, so a write to
-  `ADAPT_CTRL.MU` or `GEAR_MU` reaches the taps one cycle after the other
-  `ADAPT_CTRL` fields. The bit-true model follows, but no test writes either
-  field while updates run, so that cycle is not exercised.
-- The slicer, the register file and the calibration engine changed for the
-  own loops and were not laid out again. Their layout rows predate those
-  changes.
-- Mutant m103 (reset value of the calibration engine's skew sum) survives
-  and is listed as open in `dv/mutants/survivors.tsv`. It looks equivalent,
-  but its eqy proof did not close.
+  BER at its 1e-4 point: 1.70 (short), 43.4 (long, alpha 180/256 and scale
+  100 after the run) and 2.65 (jittery). `ber_loops_p0` to `p2` are listed
+  in `dv/tests/known_issues.list`, and so are `w32/cal_conv_p1` (two relocks
+  in its BER window) and the eight-lane test (its two long-profile lanes do
+  not lock at width 32 within 60,000 cycles).
+- The jitter transfer peaks at 3.4 to 4.4 dB at full width with the reset
+  tracking gains, against the required 1 dB (`make jitter-model`). Gains
+  that meet the 1 dB (`KP_TRK` 6, `KI_TRK` 16) leave the frequency
+  integrator stuck below a phase error of about 0.09 UI, because the
+  integral step rounds to 0, and cost acquisition runs, so they are not the
+  reset values. A linear fit to the measured curves puts the effective
+  loop delay at 61 cycles, and a delay of about 20 cycles would be needed
+  for 1 dB with the profiles' jitter tracked. Neither the remainder of the
+  integral step nor the loop delay was changed.
+- The alpha dither stays off at reset, because the acquisition sweep misses
+  more runs with it (71, 39 and 55).
+- The clock recovery detector on the learned levels has 308,886 cells and
+  39,963.9 um2 at full width against 108,819 cells and 13,774.1 um2 for the
+  symbol detector (`make synth-unit-cdr`, +458 ps of slack).
+- `SEQ_RANK.STEP` is taken in the cycle before an update edge by the RTL
+  and the datasheet and in the update-edge cycle by the bit-true model. The
+  two differ only when `STEP` is written next to an update edge during a
+  ranking, which no test does.
+- `rtl/seq/dm_seq.sv` has 719 lines with the ranking split out, above the
+  600 lines of logic after which a module is split.
+- No mutant rows were drawn over the ranking, the early fail, the bank hold
+  and the level-table detector, and no cover point for each preset locked,
+  the early fail or a refused host commit is in `make coverage`. Row m072
+  left the table because its line left the clock recovery unit. Mutant m103
+  (reset value of the calibration engine's skew sum) survives and is listed
+  as open in `dv/mutants/survivors.tsv`. Two eqy runs were made, the second
+  with the skew sum and the trim step it feeds left unmatched, and the
+  second ran past the 30-minute limit of `dv/mutants/run.sh` undecided.
+- Layout after the changes: `make pnr-slicer` routed every net with 0 DRC
+  and +763.0 ps setup at WC but -4.8 ps of hold at BC, so it misses the
+  criteria and its table row above is from the earlier run. `make pnr-cdr`
+  was stopped by the machine in detailed routing at 15.3 GB, after global
+  routing had reached +159.7 ps. The register file, the sequencer, the FFE
+  shared logic and the clock recovery were not laid out after their
+  changes, and `make netlist-test` was not rerun. The synthesis rows of the
+  changed units are `make synth-unit-seq` 36,168 cells and +322 ps,
+  `make synth-unit-regs` 23,321 cells and +1,054 ps and
+  `make synth-unit-ffe_shared` 62,273 cells and +1,173 ps.
 - The transmit lane's bank-timing proofs check one or two of the 32
   positions each (a proof over four positions gave no answer in 600 s), hold
   precoding off, and check PRBS31 vectors for presence only. The chain from
@@ -587,9 +618,10 @@ GB.
   alpha near its rest point first. That simulation is not part of the target. The same target shows that the Mueller-Muller detector on
   target levels moves the phase by about -0.06 UI per unit of alpha on the
   long profile, while a detector on the learned level table stays within
-  0.016 UI over alpha 0 to 1 on every profile. The detector is not changed.
-- The difference between the full-width and width-32 own-loop BER of the
-  long profile was measured with the bit-true closed loop (`make
+  0.016 UI over alpha 0 to 1 on every profile, which is why the detector now
+  works on the level table.
+- With the symbol detector of release 1.1, the difference between the
+  full-width and width-32 own-loop BER of the long profile was measured with the bit-true closed loop (`make
   alpha-model`). With the sinusoidal jitter of the profile switched off the
   full-width BER is 1.28e-4 against 1.49e-4 at width 32. With it on, the
   full-width phase swings 0.059 UI at the jitter frequency (0.02 UI in the
@@ -615,12 +647,6 @@ GB.
 - A phase jump of exactly one UI leaves the eye and the detector unchanged.
   The lane stays locked and one symbol is lost, which only the PRBS31 error
   count shows (`slip_jump`).
-- The worst lock in the model sweep is 43,552 cycles. A failed search costs
-  22,528 cycles, so a lane that failed one search and then locked in the last
-  bin would need about 51,700 cycles. No sweep run needed that. The
-  `false_lock`, `slip_*` and `acq_at_*` tests set the seed, phase and offset
-  of the model's worst runs but do not repeat the model's lock time, and
-  every lane of the eight-lane test locks in the first search bin.
 - The MLSE stage meets setup at the slow corner by only 36.1 ps after
   routing, on the chain of two ACS steps into the path-metric register. The
   tap accumulators of the adaptation engine meet it by 49.8 ps. Both split

@@ -179,10 +179,10 @@ same terms. Its findings are listed in the following table.
 ID    Failing case                                                Severity  Fix                                                         Coverage
 ====  ==========================================================  ========  ==========================================================  ============================================================
 D1    Cold start on the long profile at 0 ppm. The phase does     High      The sequencer steps the phase code by a fixed amount at     ``make acq-model`` (0 ppm, small offsets and both ends of
-      not turn during a ranking window, so every preset is                  every update edge of a ranking slot, so each preset is      the range), ``acq_rank_fail`` (the first-ranked preset
-      scored at one random phase, a neighbouring preset ranks               scored over the whole UI. A bin of the search ends early    fails and a later one locks), ``acq_at_*`` at the worst
-      first and fails its whole search, and the lock needs the              once its window count passes ``SEQ_EARLY.THRESH``, and a    run of each profile, ``w32/slip_freq`` (a relock takes the
-      ranking plus 22,528 plus 43,552 cycles, above 60,000. A               relock tries the last preset that locked first              last locked preset first)
+      not turn during a ranking window, so every preset is                  every update edge of a ranking slot, so each preset is      the range), whose misses the README lists,
+      scored at one random phase, a neighbouring preset ranks               scored over the whole UI. A bin of the search ends early    ``w32/preset_list`` (early fail), ``w32/slip_freq`` (a
+      first and fails its whole search, and the lock needs the              once its window count passes ``SEQ_EARLY.THRESH``, and a    relock), ``acq_rank_fail`` (a known issue: in the lane
+      ranking plus 22,528 plus 43,552 cycles, above 60,000. A               relock tries the last preset that locked first              test the first-ranked preset locks)
       relock repeats it
 D2    A lane under host ownership relocks. The host commits its   Medium    The sequencer holds the active bank from the acquisition    ``w32/bank_hold`` (a host commit in every acquisition state
       1+0.625D set during the preset search, the slicer cannot              start to MLSE enable under either ownership. A host         and in the cycle of a preset load, under both ownerships,

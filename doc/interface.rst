@@ -1747,9 +1747,9 @@ SEQ_RELOCKS        31:0     COUNT            RO      0           Saturating
 SEQ_CMD            0        RELOCK           WO      0           Start a relock
 SEQ_LOCK_TIME      31:0     CYCLES           RO      0           Saturating
 SEQ_RANK           2:0      COUNT            RW      4           Presets ranked and searched, 1 to 4
-SEQ_RANK           7:4      LOG2             RW      7           Ranking slot of ``2**(LOG2 + 1)`` cycles, 4 to 10
+SEQ_RANK           7:4      LOG2             RW      8           Ranking slot of ``2**(LOG2 + 1)`` cycles, 4 to 10
 SEQ_RANK           13:8     STEP             RW      32          Phase step per update in ranking, in codes
-SEQ_EARLY          15:0     THRESH           RW      0           Window count that ends a bin early, 0 never
+SEQ_EARLY          15:0     THRESH           RW      2400        Window count that ends a bin early, 0 never
 SEQ_EARLY          23:16    START            RW      1           Windows of a bin before it can end early
 SEQ_SCORE01        15:0     SCORE0           RO      0           Ranking score of preset 0, saturating
 SEQ_SCORE01        31:16    SCORE1           RO      0           Ranking score of preset 1, saturating

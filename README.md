@@ -242,13 +242,11 @@ the bit-true model in every cycle, and no test showed a mismatch. The
 transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
 response with the transmit lane's bit-true model in every cycle. The
 eight-lane test has no bit-true model and checks each lane against its own
-transmitter and against an undisturbed run. The figures come from one
-`.ci/run` on a clean clone of 818f2bc, which passed in 36 min 39 s on eight
-cores. The same figures came from a run limited to two cores
-(`taskset -c 0,1 .ci/run`) on a clean clone of 78a8af7, which passed in 103
-min 26 s. The two runs overlapped for about 35 minutes, and the eight-core
-run had a synthesis run beside it, so both times are upper figures. The
-commits after 818f2bc change documents only.
+transmitter and against an undisturbed run. The test figures come from one
+`.ci/run` on a clean clone of f43fdaa, which passed in 40 min 9 s on eight
+cores with 131 tests passed and the 10 failures of the known-issues list.
+It was not run on two cores for this tree (103 min 26 s for release 1.1).
+The commits after f43fdaa change documents only.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -292,8 +290,8 @@ commits after 818f2bc change documents only.
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
-| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 102 rows: 88 killed, 11 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Among them 15 rows drawn over the transmit units (seed 2026, 8 on control lines) and 12 over the units changed for the own loops (seeds 2612 and 2613) | `make mutants` |
-| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 99.4 %, branch 99.1 %, every unit at or above 96 %, 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 40 cover points of the test plan hit | `make coverage` |
+| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 101 rows: 87 killed, 11 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Row m072 left the table with its line. No rows were drawn over the units changed since release 1.1 | `make mutants` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.8 %, branch 98.8 %, every unit at or above 90.7 % (clock recovery lines), 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 46 cover points of the test plan hit, among them a lock with each preset, an early fail and a refused host commit | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
@@ -386,29 +384,33 @@ are given below.
 | Decoder | 100.0 % | 100.0 % |
 | Output stream | 100.0 % | 100.0 % |
 | Register file | 100.0 % | 100.0 % |
-| Clock recovery | 100.0 % | 100.0 % |
+| Clock recovery | 90.7 % | 97.2 % |
 | Adaptation | 98.2 % | 96.8 % |
-| Link sequencer | 96.4 % | 97.1 % |
+| Link sequencer | 98.0 % | 97.4 % |
 | TI-ADC calibration | 100.0 % | 99.2 % |
-| Monitor | 100.0 % | 100.0 % |
+| Monitor | 98.5 % | 99.1 % |
 | RAM wrapper | 100.0 % | 100.0 % |
 | Lane top | 100.0 % | 100.0 % |
 | Transmit lane | 100.0 % | 100.0 % |
-| Total (670 line and 1,123 branch points, 45 excluded) | 99.4 % | 99.1 % |
+| Total (726 line and 1,191 branch points, 45 excluded) | 98.8 % | 98.8 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
 delays. The replicated FFE position and MLSE block are timed once and
 multiplied. The rows come from one run of `make synth` on 7e35838 and
-`make synth-mlse` on the same tree, apart from the adaptation engine and
-the sequencer, which were synthesized again on their own after their last
-change (`make synth-unit-adapt`, `make synth-unit-seq`). No other unit's
-sources have changed since that run. The total is the sum of the rows.
+`make synth-mlse` on the same tree, apart from the adaptation engine, the
+sequencer, the clock recovery, the register file and the FFE shared logic,
+which were synthesized again on their own after their last change (`make
+synth-unit-adapt`, `-seq`, `-cdr`, `-regs` and `-ffe_shared`). The register
+file and the FFE shared logic ran with copies of their wrappers that drive
+the new preset ports, which the committed wrappers drive since. No other
+unit's sources have changed since that run. The total is the sum of the
+rows.
 
 | Unit | Cells | Area (um2) | Worst slack (ps) | How |
 |---|---|---|---|---|
 | Ingress | 177,837 | 23,063.3 | +1,055 | whole unit |
-| FFE, shared logic | 53,986 | 7,506.7 | +1,173 | position stubbed |
+| FFE, shared logic | 62,273 | 8,650.4 | +1,173 | position stubbed |
 | FFE, 224 positions | 3,499,552 | 388,483.2 | +1,123 | one position times 224 |
 | Slicer and delay line | 70,935 | 20,003.4 | +794 | whole unit |
 | Level estimator | 13,948 | 1,413.7 | +667 | whole unit |
@@ -416,13 +418,13 @@ sources have changed since that run. The total is the sum of the rows.
 | MLSE, 7 blocks | 7,722,316 | 909,953.8 | +285 | one block times 7 |
 | Decoder | 15,097 | 2,502.0 | +901 | whole unit |
 | Output stream | 16,689 | 2,522.9 | +1,253 | whole unit |
-| Register file | 21,817 | 2,831.9 | +1,027 | whole unit |
-| Clock recovery | 108,819 | 13,774.1 | +523 | whole unit |
+| Register file | 23,321 | 2,983.0 | +1,054 | whole unit |
+| Clock recovery | 308,886 | 39,963.9 | +458 | whole unit |
 | Adaptation | 55,448 | 7,415.3 | +270 | whole unit |
-| Link sequencer | 32,807 | 3,460.7 | +291 | whole unit |
+| Link sequencer | 36,168 | 3,834.0 | +322 | whole unit |
 | TI-ADC calibration | 91,481 | 10,695.5 | +414 | whole unit |
 | Monitor | 31,529 | 5,819.0 | +842 | whole unit |
-| Total in the lane | 11,940,032 | 1,406,727.6 | +270 | sum of the rows |
+| Total in the lane | 12,153,251 | 1,434,585.5 | +270 | sum of the rows |
 
 The transmit units were synthesized the same way at `LANE_WIDTH` 224, each
 alone (`make synth-unit-tx_<name>`, part of `make synth`). The FFE and the
@@ -569,8 +571,7 @@ GB.
 - `rtl/seq/dm_seq.sv` has 719 lines with the ranking split out, above the
   600 lines of logic after which a module is split.
 - No mutant rows were drawn over the ranking, the early fail, the bank hold
-  and the level-table detector, and no cover point for each preset locked,
-  the early fail or a refused host commit is in `make coverage`. Row m072
+  and the level-table detector. Row m072
   left the table because its line left the clock recovery unit. Mutant m103
   (reset value of the calibration engine's skew sum) survives and is listed
   as open in `dv/mutants/survivors.tsv`. Two eqy runs were made, the second
@@ -580,7 +581,9 @@ GB.
   and +763.0 ps setup at WC but -4.8 ps of hold at BC, so it misses the
   criteria and its table row above is from the earlier run. `make pnr-cdr`
   was stopped by the machine in detailed routing at 15.3 GB, after global
-  routing had reached +159.7 ps. The register file, the sequencer, the FFE
+  routing had reached +159.7 ps. `make pnr-tical_engine` was stopped in
+  detailed routing at 12.3 GB to leave the memory to CI. The register file,
+  the sequencer, the FFE
   shared logic and the clock recovery were not laid out after their
   changes, and `make netlist-test` was not rerun. The synthesis rows of the
   changed units are `make synth-unit-seq` 36,168 cells and +322 ps,
@@ -697,9 +700,9 @@ GB.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI misses the half hour: 36 min 39 s on eight cores and 103 min 26 s on
-  two, each with other work beside it (19 and 59 minutes on release 1.0).
-  `make mutants` takes the largest share, since 24 of the 102 mutants build
+- CI misses the half hour: 40 min 9 s on eight cores for this tree, and
+  103 min 26 s on two for release 1.1 (19 and 59 minutes on release 1.0).
+  `make mutants` takes the largest share, since 24 of the mutants build
   the width-32 receive lane again and 12 the transmit lane, one after
   another.
 - Mutant m064 (reset value of the calibration engine's product-valid stage)

@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points mlse-scale acq-model alpha-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 mlse-scale acq-model alpha-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -1133,6 +1133,24 @@ $(BUILD)/model/gen_snr_points: dv/model/gen_snr_points.c $(MODEL_OBJS)
 
 snr-points: $(BUILD)/model/gen_snr_points
 	$< dv/tests/cases/snr_points.txt
+
+# Target alpha and beta and the SNR for 1e-4 of the eight-state receiver per
+# profile, with the gain over the four-state points, the minimum-MSE beta and
+# the absolute-error metric. The profiles run in parallel. Outside CI.
+SNR8_DIR := $(BUILD)/snr_points_8
+
+$(BUILD)/model/gen_snr_points8: dv/model/gen_snr_points8.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+snr-points-8: $(BUILD)/model/gen_snr_points8
+	@mkdir -p $(SNR8_DIR)
+	@pids=""; for profile in 0 1 2; do \
+	  nice -n 5 $< dv/tests/cases/snr_points.txt $$profile > $(SNR8_DIR)/row_$$profile.txt \
+	    2> $(SNR8_DIR)/profile_$$profile.log & pids="$$pids $$!"; \
+	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
+	if [ $$rc -ne 0 ]; then echo "snr-points-8: FAILED, logs in $(SNR8_DIR)"; exit 1; fi
+	@{ $< dv/tests/cases/snr_points.txt; cat $(SNR8_DIR)/row_0.txt $(SNR8_DIR)/row_1.txt \
+	   $(SNR8_DIR)/row_2.txt; } > dv/tests/cases/snr_points_8.txt
 
 # Integer Viterbi on the lane's y and level table at each SNR point, with the
 # branch-metric clip and every SHIFT against the plain squared error. Outside

@@ -120,6 +120,7 @@ typedef struct {
   long narrow_wrap;           // candidate difference past the 13-bit range
   long profile_vectors;
   long saturated_vectors;
+  long directed_blocks;
 } mlse_coverage_t;
 
 static mlse_coverage_t cover;
@@ -182,6 +183,11 @@ static int run_block(const int16_t *y, const int16_t *table, setting_t cfg,
   if (run.spread > BM_MAX) cover.wide_spread++;
   if (run.gap >= NARROW_HALF) cover.narrow_wrap++;
   count_saturations(y, table, cfg.shift);
+
+  int directed = cfg.shift <= 2;
+  for (int j = 0; j < STEPS; j++) directed &= y[j] == 0;
+  for (int i = 0; i < ENTRIES; i++) directed &= table[i] == ((SATURATED_BITS >> i & 1) ? SATURATED_Y : 0);
+  cover.directed_blocks += directed;
   return 0;
 }
 
@@ -359,6 +365,7 @@ static int64_t   reset_at = -1;
 static int       reset_len;
 static int       last_symbol;
 static int       symbol_before;
+static int       saturated_directed;
 static int       enable_run, valid_run;
 
 static const int lev[SYMBOLS] = {-3, -1, 1, 3};
@@ -430,10 +437,11 @@ static void table_sticky(void) {
 
 // Every branch metric 0 or BMmax at y = 0 and SHIFT 2 or less. Half of the
 // tables are the pattern whose block reaches a candidate difference of
-// 3 BMmax, the others random patterns.
+// 3 BMmax, driven with y at 0 throughout, the others random patterns.
 static void table_saturated(void) {
-  uint64_t bits = below(2) ? SATURATED_BITS : next_u64();
-  int      sign = below(4) ? 1 : -1;
+  saturated_directed = below(2);
+  uint64_t bits = saturated_directed ? SATURATED_BITS : next_u64();
+  int      sign = saturated_directed || below(4) ? 1 : -1;
   for (int i = 0; i < ENTRIES; i++) table_now[i] = (int16_t)((bits >> i & 1) ? sign * SATURATED_Y : 0);
   table_apart = 0;
 }
@@ -575,7 +583,7 @@ static int make_y(uint8_t *sent) {
       stream_at = (stream_at + 1) % PROFILE_LEN;
       break;
     case PHASE_SATURATED:
-      value = below(20) ? 0 : (below(2) ? SATURATED_Y : -SATURATED_Y);
+      value = saturated_directed || below(20) ? 0 : (below(2) ? SATURATED_Y : -SATURATED_Y);
       break;
     case PHASE_CLEAN: value = on_level; break;
     case PHASE_NOISY: value = on_level + between(-noise, noise); break;
@@ -808,8 +816,9 @@ static int report(void) {
          "%ld on an increment\n",
          n_resets_short, n_resets_long, n_resets_in_flight, n_clears, n_clears_on_increment);
   printf("mlse8: %ld blocks with a metric spread above BMmax, %ld with a candidate difference "
-         "past 4095, %ld profile vectors, %ld saturated vectors\n",
-         cover.wide_spread, cover.narrow_wrap, cover.profile_vectors, cover.saturated_vectors);
+         "past 4095, %ld profile vectors, %ld saturated vectors, %ld directed saturated blocks\n",
+         cover.wide_spread, cover.narrow_wrap, cover.profile_vectors, cover.saturated_vectors,
+         cover.directed_blocks);
   printf("mlse8: %ld table changes, %ld setting changes, phases started %d:", n_table_changes,
          n_cfg_changes, phases_started);
   for (int k = 0; k < PHASE_KINDS; k++) printf(" %s %ld", phase_names[k], phase_cycles[k]);
@@ -861,6 +870,7 @@ static int report(void) {
       {"candidate differences past 4095", cover.narrow_wrap},
       {"profile vectors", cover.profile_vectors},
       {"saturated vectors", cover.saturated_vectors},
+      {"directed saturated blocks", cover.directed_blocks},
   };
   for (size_t k = 0; k < sizeof(floors) / sizeof(floors[0]); k++)
     if (floors[k].seen == 0) {

@@ -334,6 +334,107 @@ vector ``v`` reaches the path select in cycle ``v + 59``, 50 cycles after the
 FFE output, like the slicer path. A vector the MLSE does not decide leaves
 with ``valid``, ``sym`` and ``rel`` at 0.
 
+Eight-state build
+~~~~~~~~~~~~~~~~~
+
+With the build parameter ``MLSE_STATES`` at 8 the MLSE decides on the target
+``1 + alpha D + beta D^2``. It keeps the ports, the block geometry, the
+timing, the enable and validity rules, ``MLSE_CFG`` and both counters of the
+four-state build. Only the trellis below differs. The lane top is built with
+four states.
+
+The trellis is reduced from the 16 states of two PAM4 memory symbols to 8.
+Symbol ``a`` (0 to 3) falls in subset ``a mod 2``, which is {-3, +1} for 0
+and {-1, +3} for 1, and ``a >> 1`` picks the member within the subset. The
+state after the symbol ``a[n]`` at step ``n`` is::
+
+    s = 2 * a[n] + (a[n-1] mod 2)
+
+The state numbers are given in the following table, with ``x`` standing for
+either member of the subset.
+
+=====  ========  ==========  =====  ========  ==========
+State  ``a[n]``  ``a[n-1]``  State  ``a[n]``  ``a[n-1]``
+=====  ========  ==========  =====  ========  ==========
+0      -3        -3 or +1    4      +1        -3 or +1
+1      -3        -1 or +3    5      +1        -1 or +3
+2      -1        -3 or +1    6      +3        -3 or +1
+3      -1        -1 or +3    7      +3        -1 or +3
+=====  ========  ==========  =====  ========  ==========
+
+Every state also carries the survivor bit ``h[s]``, which is ``a[n-1] >> 1``
+on the survivor path into ``s``. The state and ``h[s]`` together give the
+exact ``a[n-1]`` of the survivor.
+
+The level table has 64 entries. Entry ``16a + 4a' + a''`` holds the expected
+FFE output for the current symbol ``a``, the previous symbol ``a'`` and the
+symbol before it ``a''``. The branch metric of entry ``i`` at a symbol with
+FFE output ``y`` is::
+
+    bm(i) = min( min(|y - T[i]|, 127)**2 >> SHIFT, 2047 )
+
+which is the four-state metric on the wider table. The 64 metrics of a step
+depend only on ``y`` and the table. The table of a vector is taken in the
+cycle given for the four-state build. Until the level interface carries 64
+entries, the eight-state ``dm_mlse`` reads it from its ``table_wide`` input
+and ignores ``level.table_y``.
+
+The path metrics are 14 bits wide and kept modulo 16384. Before step 0 every
+``pm[s]`` and every ``h[s]`` is 0. At each step, new state ``s = 2a + u``
+has four candidates ``k = 0..3``. Candidate ``k = 2m + t`` comes from state
+``p = 4m + 2u + t``, so ``a' = 2m + u`` and the subset of ``a''`` is ``t``,
+and it takes ``a''`` from the survivor of ``p``::
+
+    a''  = 2 * h[p] + t
+    c[k] = (pm[p] + bm(16a + 4a' + a'')) mod 16384
+
+The candidates are ordered by ``k``, which is also the order of their source
+states. The winner is chosen by the four-state tree on ``c[0]`` to ``c[3]``,
+with ``x <= y`` when ``(x - y) mod 16384``, read as a signed 14-bit number,
+is at most 0. The new ``pm[s]`` is ``c[winner]``, the decision of ``s`` is
+the winner ``k`` and the new ``h[s]`` is ``k >> 1``. The low-margin bit of
+``s`` is set when any other candidate ``x`` has
+``(c[x] - c[winner] - MARGIN) mod 16384`` negative as a signed 14-bit
+number.
+
+A state reaches only the four states of one subset in a step, so the spread
+of the metrics can reach twice the largest branch metric and two candidates
+can differ by up to 3 * 2047 = 6141. The width keeps that below 2**13, so
+every modulo comparison is exact even with every branch metric at 2047.
+
+After step 63 the best state is chosen by a tree over the eight metrics:
+the pairs (0, 1), (2, 3), (4, 5) and (6, 7), then the winners of the first
+two pairs and of the last two pairs, then those two winners. Each compare
+keeps its left operand on a tie, so among equal metrics the lower state
+wins. The traceback starts in the best state at step 63. A state ``s`` at
+step ``j`` with decision ``k`` leads to the state at step ``j - 1``::
+
+    p = 4 * (k >> 1) + 2 * (s mod 2) + (k mod 2)
+
+The symbol at position ``32b + i`` is ``s >> 1`` for the state ``s`` at step
+``16 + i``, and its reliability flag is the inverse of the low-margin bit of
+that state at that step. The merge check traces back from each of the eight
+end states to step 47. A block whose eight tracebacks do not all reach one
+state there is a merge event, counted in ``MLSE_MERGES`` as in the
+four-state build.
+
+With per-survivor ``a''`` the metric test of the four-state model does not
+show that a block depends only on its own symbols. The reference model
+counts an overlap-deficit event for a block that is a merge event or whose
+single-start chains disagree. Chain ``r`` (``r = 0..7``) runs steps 0 to 63
+of the block like the block itself, except that before step 0 state ``r``
+has metric 0, every other state is excluded and every ``h`` is 0. The
+metrics of a chain are exact integers. A candidate from an excluded state
+loses every compare, and a state whose four candidates all come from
+excluded states stays excluded. The chain decides its 32
+symbols by traceback from its best end state, the lowest state among equal
+metrics. The block is an event when the symbols of any chain differ from
+the block's own decisions. The full-length run applies the same recursion
+to the whole symbol stream of a run with the table held constant, from
+zero metrics and zero ``h`` before its first symbol, and traces back from
+its best state after the last symbol. Every block that is not an
+overlap-deficit event must decide exactly as the full-length run does.
+
 Delay line and path select
 --------------------------
 

@@ -292,6 +292,16 @@ $(UNIT_RESULTS): $(BUILD)/test/unit/%.res: FORCE $(BUILD)/unit/%/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/unit/$*/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
 
+# The eight-state MLSE build has no reference model yet, so its unit build is
+# a smoke run on a clean channel, outside make test.
+$(BUILD)/unit/mlse_states8/sim: dv/unit/mlse/states8.f dv/unit/mlse/tb_mlse_states8.sv \
+                                $$(wildcard rtl/mlse/*.sv rtl/checkers/dm_mlse_*.sv) $(SIM_VLT)
+	$(call vl_build,tb_mlse_states8,$@,$(VL_COV_FLAGS) $(call f_opt,$<),unit/mlse_states8)
+
+$(BUILD)/test/unit/mlse_states8.res: FORCE $(BUILD)/unit/mlse_states8/sim
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/unit/mlse_states8/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
+
 # C self-tests of the reference model
 $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
 	@rm -f $@
@@ -759,15 +769,26 @@ boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
 	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
+# MLSE_STATES=8 runs either target on the eight-state trellis under its own
+# run name. The wrapper takes the count as STATES, and the flow parameters
+# given on the command line replace those of syn/config.mk.
+MLSE_STATES ?= 4
+syn_states_tag = $(if $(filter-out 4,$(MLSE_STATES)),states$(MLSE_STATES))
+
+ifneq ($(MLSE_STATES),4)
+synth-acs synth-mlse: SYN_FLOW += VERILOG_TOP_PARAMS="LANES 32 STATES $(MLSE_STATES)"
+endif
+
 synth-acs: FORCE
-		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)
+	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
+	  syn/dm_mlse_acs_wrap.sv),time,$(syn_states_tag))
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
 
 synth-mlse: FORCE
 	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
 	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv rtl/mlse/dm_mlse_acs.sv rtl/mlse/dm_mlse_bm.sv \
 	  rtl/mlse/dm_mlse_stage.sv rtl/mlse/dm_mlse_traceback.sv rtl/mlse/dm_mlse_block.sv rtl/mlse/dm_mlse.sv \
-	  syn/dm_mlse_wrap.sv),time)
+	  syn/dm_mlse_wrap.sv),time,$(syn_states_tag))
 
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \

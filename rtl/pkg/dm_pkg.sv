@@ -63,7 +63,7 @@ package dm_pkg;
   localparam int MLSE_WARMUP    = 16;
   localparam int MLSE_TRACEBACK = 16;
   localparam int MLSE_STEPS     = MLSE_WARMUP + MLSE_BLOCK + MLSE_TRACEBACK;
-  localparam int MLSE_PM_W      = 13;  // modulo path metric
+  localparam int MLSE_PM_W      = 13;  // modulo path metric, four states
   localparam int MLSE_BM_W      = 11;  // branch metric, below 2**(PM_W-2)
   localparam int MLSE_BM_MAX    = (1 << MLSE_BM_W) - 1;
   localparam int MLSE_DIFF_W    = 7;   // |y - level| saturates at 127
@@ -74,6 +74,19 @@ package dm_pkg;
     logic [MLSE_MARGIN_W-1:0]  margin;
     logic [MLSE_SHIFT_W-1:0]   bm_shift;
   } mlse_cfg_t;
+
+  // Eight-state build on the two-tap target
+  localparam int MLSE_WIDE_STATES  = 8;
+  localparam int MLSE_WIDE_PM_W    = 14;  // 3 * BM_MAX below 2**(PM_W-1)
+  localparam int MLSE_WIDE_ENTRIES = 64;  // index 16*current + 4*previous + one before
+
+  function automatic int mlse_pm_width(input int states);
+    return states == MLSE_WIDE_STATES ? MLSE_WIDE_PM_W : MLSE_PM_W;
+  endfunction
+
+  function automatic int mlse_entries(input int states);
+    return states == MLSE_WIDE_STATES ? MLSE_WIDE_ENTRIES : MLSE_STATES * MLSE_STATES;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Level estimator
@@ -343,6 +356,9 @@ package dm_pkg;
   // margin above the winner, (c - c_win - margin) mod 2**PM_W negative.
   // MLSE merge check: an event when the four end-state tracebacks do not all
   // reach one state at the last decided step.
+  // Eight-state MLSE: candidates in the order of their source states, the
+  // same trees, and a best-state tree of pairs (0,1) (2,3) (4,5) (6,7), then
+  // the pair winners two by two.
   // Level update: the sign of 2**LEVEL_FRAC * y - entry, zero when equal.
   // Adaptation error sign: sign(y - t), zero when equal.
   // Loop shifts: round(z / 2**k) adds 2**(k-1) and shifts right, k = 0 is z.

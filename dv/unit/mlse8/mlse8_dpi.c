@@ -409,7 +409,7 @@ static void table_tied(void) {
     for (int i = 0; i < ENTRIES; i++) table_now[i] = (int16_t)value;
   } else if (style == 1) {
     table_pam();
-    for (int i = 0; i < ENTRIES / 2; i++) table_now[ENTRIES - 1 - i] = (int16_t)-table_now[i];
+    for (int i = 0; i < ENTRIES / 2; i++) table_now[ENTRIES - 1 - i] = (int16_t)clamp_y(-table_now[i]);
   } else if (style == 2) {
     table_pam();
     for (int k = 0; k < 12; k++) table_now[below(ENTRIES)] = table_now[below(ENTRIES)];

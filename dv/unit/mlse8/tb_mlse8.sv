@@ -9,9 +9,7 @@ module tb_mlse8 #(
 
   localparam int HALF_PERIOD = 1;
   localparam int LANE_CYCLES = 2_560_000;  // cycles times lanes of a default run
-  localparam int STATES = 8;
-  localparam int WIDE_ENTRIES = 64;
-  localparam int TABLE_W = WIDE_ENTRIES * Y_W;
+  localparam int TABLE_W = MLSE_WIDE_ENTRIES * Y_W;
 
   // ---------------------------------------------------------------------------
   // Reference and stimulus over DPI
@@ -58,7 +56,7 @@ module tb_mlse8 #(
 
   dm_mlse #(
       .LANES      (LANES),
-      .MLSE_STATES(STATES)
+      .STATES     (MLSE_WIDE_STATES)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),

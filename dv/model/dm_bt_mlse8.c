@@ -234,11 +234,12 @@ void dm_bt_mlse8_block(const int16_t y[64], const int16_t table[64], int shift, 
 // -----------------------------------------------------------------------------
 // Overlap-deficit test
 // -----------------------------------------------------------------------------
-static void chain(window_bm_t bm, int start, uint8_t sym[32]) {
+static void chain(window_bm_t bm, int start, int member, uint8_t sym[32]) {
   exact_state_t e;
   uint16_t      decision[STEPS];
   memset(&e, 0, sizeof(e));
-  e.valid[start] = 1;
+  e.valid[start]  = 1;
+  e.member[start] = (uint8_t)member;
   for (int j = 0; j < STEPS; j++) decision[j] = exact_step(&e, bm[j]);
 
   int state = tree8_exact(e.pm, e.valid);
@@ -248,14 +249,14 @@ static void chain(window_bm_t bm, int start, uint8_t sym[32]) {
   }
 }
 
-static int deficit(window_bm_t bm, uint8_t sym[32]) {
+static int deficit(window_bm_t bm, int members, uint8_t sym[32]) {
   dm_bt_mlse8_run_t run;
   uint8_t           rel[BLOCK], other[BLOCK];
   int               event = 0;
   acs(bm, 0, DM_BT_MLSE8_PM_BITS, &run);
   if (dm_bt_mlse8_decide(&run, sym, rel)) event |= DM_BT_MLSE8_MERGE_EVENT;
-  for (int r = 0; r < STATES; r++) {
-    chain(bm, r, other);
+  for (int r = 0; r < STATES * members; r++) {
+    chain(bm, r % STATES, r / STATES, other);
     if (memcmp(sym, other, BLOCK)) {
       event |= DM_BT_MLSE8_CHAIN_EVENT;
       break;
@@ -268,7 +269,14 @@ int dm_bt_mlse8_deficit(const int16_t y[64], const int16_t table[64], int shift)
   window_bm_t bm;
   uint8_t     sym[BLOCK];
   window_metrics(y, table, shift, bm);
-  return deficit(bm, sym);
+  return deficit(bm, 1, sym);
+}
+
+int dm_bt_mlse8_deficit16(const int16_t y[64], const int16_t table[64], int shift) {
+  window_bm_t bm;
+  uint8_t     sym[BLOCK];
+  window_metrics(y, table, shift, bm);
+  return deficit(bm, 2, sym);
 }
 
 // -----------------------------------------------------------------------------
@@ -313,7 +321,8 @@ void dm_bt_mlse8_invariant(const int16_t *y, int64_t n, const int16_t table[64],
   for (int64_t start = 0; start + STEPS <= n; start += BLOCK) {
     uint8_t sym[BLOCK];
     window_metrics(y + start, table, shift, bm);
-    int event = deficit(bm, sym);
+    int event = deficit(bm, 1, sym);
+    int wide  = deficit(bm, 2, sym);
 
     int differ = 0;
     for (int i = 0; i < BLOCK; i++) differ += sym[i] != full[start + WARMUP + i];
@@ -328,6 +337,7 @@ void dm_bt_mlse8_invariant(const int16_t *y, int64_t n, const int16_t table[64],
       stats->clean_differs++;
       stats->symbols_differ += differ;
     }
+    if (!wide && differ) stats->wide_clean_differs++;
   }
   free(full);
 }

@@ -68,6 +68,10 @@ void dm_bt_mlse8_block(const int16_t y[64], const int16_t table[64], int shift, 
 // than the block. 0 for a block that is no event.
 int  dm_bt_mlse8_deficit(const int16_t y[64], const int16_t table[64], int shift);
 
+// The same test with sixteen chains, each state started with its survivor
+// bit at 0 and at 1. It is not the datasheet's event and serves diagnosis.
+int  dm_bt_mlse8_deficit16(const int16_t y[64], const int16_t table[64], int shift);
+
 // -----------------------------------------------------------------------------
 // Full-length run
 // -----------------------------------------------------------------------------
@@ -88,6 +92,7 @@ typedef struct {
   int64_t clean_differs;      // blocks outside an event that differ
   int64_t first_clean_differs;
   int64_t symbols_differ;
+  int64_t wide_clean_differs;  // differ although no sixteen-chain event
 } dm_bt_mlse8_stats_t;
 
 void dm_bt_mlse8_invariant(const int16_t *y, int64_t n, const int16_t table[64], int shift,

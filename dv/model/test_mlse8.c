@@ -75,9 +75,10 @@ static void print_case(const int16_t *y, const int16_t *table, int shift) {
 // -----------------------------------------------------------------------------
 static void print_stats(const char *name, const dm_bt_mlse8_stats_t *s) {
   printf("%-28s blocks %7lld  merge %5lld  chain %5lld  events %5lld  event differs %5lld  "
-         "clean differs %lld\n",
+         "clean differs %lld, %lld with sixteen chains\n",
          name, (long long)s->blocks, (long long)s->merge_events, (long long)s->chain_events,
-         (long long)s->events, (long long)s->event_differs, (long long)s->clean_differs);
+         (long long)s->events, (long long)s->event_differs, (long long)s->clean_differs,
+         (long long)s->wide_clean_differs);
 }
 
 // First block of a stream that is no event and differs from the full-length run
@@ -240,6 +241,7 @@ static void test_random(void) {
       total.events += s.events;
       total.event_differs += s.event_differs;
       total.clean_differs += s.clean_differs;
+      total.wide_clean_differs += s.wide_clean_differs;
       if (s.clean_differs && total.clean_differs == s.clean_differs) {
         printf("%s stream %d:\n", kind ? "PAM-like" : "uniform", stream);
         print_first(y, RANDOM_SYMBOLS, table, shift, s.first_clean_differs);

@@ -121,6 +121,8 @@ typedef struct {
   long profile_vectors;
   long saturated_vectors;
   long directed_blocks;
+  long clean_events;          // noiseless blocks left out as events
+  long clean_missed;          // of those, blocks that are no datasheet event
 } mlse_coverage_t;
 
 static mlse_coverage_t cover;
@@ -328,9 +330,23 @@ static int expect_vector(int64_t c) {
           if (diff > DIFF_MAX) diff = DIFF_MAX;
           if (((diff * diff) >> r->cfg_used.shift) < 1) apart = 0;
         }
+    // The warm-up starts with every survivor bit at 0, so a block whose
+    // a[n-2] before it is +1 or +3 can settle on another path. The datasheet's
+    // event misses some of these blocks, so the wider sixteen-chain test
+    // decides which blocks are left out, and the misses are counted.
     if (apart) {
       cover.clean_checked++;
-      for (int p = 0; p < lanes; p++)
+      for (int p = 0; p < lanes; p++) {
+        if (p % BLOCK == 0) {
+          int16_t y[STEPS];
+          block_input(c, p / BLOCK, y);
+          if (dm_bt_mlse8_deficit16(y, r->table, r->cfg_used.shift)) {
+            cover.clean_events++;
+            if (!dm_bt_mlse8_deficit(y, r->table, r->cfg_used.shift)) cover.clean_missed++;
+            p += BLOCK - 1;
+            continue;
+          }
+        }
         if (expect_sym[p] != r->sent[p]) {
           snprintf(message, sizeof(message),
                    "reference self-check, vector of cycle %lld position %d: noiseless symbol %d "
@@ -338,6 +354,7 @@ static int expect_vector(int64_t c) {
                    (long long)c, p, r->sent[p], expect_sym[p]);
           return -1;
         }
+      }
     }
   }
   return 0;
@@ -807,8 +824,10 @@ static int report(void) {
          cover.margin_full);
   printf("mlse8: vectors by SHIFT");
   for (int s = 0; s < SHIFT_COUNT; s++) printf(" %ld", cover.shift_used[s]);
-  printf("\nmlse8: y on a level %ld, y at full scale %ld, noiseless vectors checked %ld\n",
-         cover.y_on_level, cover.y_full_scale, cover.clean_checked);
+  printf("\nmlse8: y on a level %ld, y at full scale %ld, noiseless vectors checked %ld, "
+         "noiseless blocks left out as events %ld, %ld of them no datasheet event\n",
+         cover.y_on_level, cover.y_full_scale, cover.clean_checked, cover.clean_events,
+         cover.clean_missed);
   printf("mlse8: enable gaps of 1/2/3/more %ld/%ld/%ld/%ld, valid gaps %ld/%ld/%ld/%ld\n",
          n_enable_gaps[0], n_enable_gaps[1], n_enable_gaps[2], n_enable_gaps[3],
          n_valid_gaps[0], n_valid_gaps[1], n_valid_gaps[2], n_valid_gaps[3]);

@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -291,6 +291,16 @@ UNIT_RESULTS  := $(foreach u,$(UNITS),$(BUILD)/test/unit/$(u).res)
 $(UNIT_RESULTS): $(BUILD)/test/unit/%.res: FORCE $(BUILD)/unit/%/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/unit/$*/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
+
+# The eight-state MLSE build has no reference model yet, so its unit build is
+# a smoke run on a clean channel, outside make test.
+$(BUILD)/unit/mlse_states8/sim: dv/unit/mlse/states8.f dv/unit/mlse/tb_mlse_states8.sv \
+                                $$(wildcard rtl/mlse/*.sv rtl/checkers/dm_mlse_*.sv) $(SIM_VLT)
+	$(call vl_build,tb_mlse_states8,$@,$(VL_COV_FLAGS) $(call f_opt,$<),unit/mlse_states8)
+
+$(BUILD)/test/unit/mlse_states8.res: FORCE $(BUILD)/unit/mlse_states8/sim
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/unit/mlse_states8/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
 
 # C self-tests of the reference model
 $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
@@ -759,15 +769,26 @@ boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
 	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
+# MLSE_STATES=8 runs either target on the eight-state trellis under its own
+# run name. The wrapper takes the count as STATES, and the flow parameters
+# given on the command line replace those of syn/config.mk.
+MLSE_STATES ?= 4
+syn_states_tag = $(if $(filter-out 4,$(MLSE_STATES)),states$(MLSE_STATES))
+
+ifneq ($(MLSE_STATES),4)
+synth-acs synth-mlse: SYN_FLOW += VERILOG_TOP_PARAMS="LANES 32 STATES $(MLSE_STATES)"
+endif
+
 synth-acs: FORCE
-		$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv syn/dm_mlse_acs_wrap.sv),time)
+	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
+	  syn/dm_mlse_acs_wrap.sv),time,$(syn_states_tag))
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
 
 synth-mlse: FORCE
 	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
 	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv rtl/mlse/dm_mlse_acs.sv rtl/mlse/dm_mlse_bm.sv \
 	  rtl/mlse/dm_mlse_stage.sv rtl/mlse/dm_mlse_traceback.sv rtl/mlse/dm_mlse_block.sv rtl/mlse/dm_mlse.sv \
-	  syn/dm_mlse_wrap.sv),time)
+	  syn/dm_mlse_wrap.sv),time,$(syn_states_tag))
 
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
@@ -1142,6 +1163,24 @@ $(BUILD)/model/gen_presets: dv/model/gen_presets.c $(MODEL_OBJS)
 
 presets: $(BUILD)/model/gen_presets
 	$< rtl/pkg/dm_preset_pkg.sv dv/model/dm_presets.h
+
+# Target alpha and beta and the SNR for 1e-4 of the eight-state receiver per
+# profile, with the gain over the four-state points, the minimum-MSE beta and
+# the absolute-error metric. The profiles run in parallel. Outside CI.
+SNR8_DIR := $(BUILD)/snr_points_8
+
+$(BUILD)/model/gen_snr_points8: dv/model/gen_snr_points8.c $(MODEL_OBJS)
+	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
+
+snr-points-8: $(BUILD)/model/gen_snr_points8
+	@mkdir -p $(SNR8_DIR)
+	@pids=""; for profile in 0 1 2; do \
+	  nice -n 5 $< dv/tests/cases/snr_points.txt $$profile > $(SNR8_DIR)/row_$$profile.txt \
+	    2> $(SNR8_DIR)/profile_$$profile.log & pids="$$pids $$!"; \
+	done; rc=0; for pid in $$pids; do wait $$pid || rc=1; done; \
+	if [ $$rc -ne 0 ]; then echo "snr-points-8: FAILED, logs in $(SNR8_DIR)"; exit 1; fi
+	@{ $< dv/tests/cases/snr_points.txt; cat $(SNR8_DIR)/row_0.txt $(SNR8_DIR)/row_1.txt \
+	   $(SNR8_DIR)/row_2.txt; } > dv/tests/cases/snr_points_8.txt
 
 # Integer Viterbi on the lane's y and level table at each SNR point, with the
 # branch-metric clip and every SHIFT against the plain squared error. Outside

@@ -335,6 +335,53 @@ times worse there, so the partial-response target moves its 1e-4 point by
 about 3 dB. The short profile has little post-cursor to leave, and its
 optimum is near 0.
 
+Eight-State Receiver
+~~~~~~~~~~~~~~~~~~~~
+
+The model also runs the reduced-state trellis of the eight-state MLSE build
+on the target ``1 + alpha D + beta D^2``, with the states, the candidate
+order and the per-survivor ``a[n-2]`` of the datasheet, real metrics and the
+same traceback of at least 256 symbols. ``dm_float_design2`` designs the FFE
+by MMSE for the two-tap target and loads the 64-entry table of that design.
+The branch metric is the squared error, or the absolute error after
+``dm_float_set_metric``.
+
+Its points are in ``dv/tests/cases/snr_points_8.txt``, which
+``dv/model/gen_snr_points8.c`` generates (``make snr-points-8``, about 15
+minutes on three cores). For each profile the generator starts from the
+four-state ``alpha`` with ``beta = 0`` and finds the SNR for a BER of 1e-4
+as above. At that SNR it runs a grid of ``alpha`` from 0 to 1 and ``beta``
+from -0.25 to 0.75 in steps of 1/8, then the eight neighbours of the best
+point in steps of 1/16, over 2x10^6 symbols each. The lowest BER wins, and a
+tie goes to the smaller ``alpha``, then to the smaller ``|beta|``. The SNR
+and the pick are repeated as for the four-state points. The gain is the
+four-state SNR of the previous table less the eight-state SNR.
+
+The minimum-MSE ``beta`` is found as the adaptation would settle. The main
+tap is 1, the first precursor keeps its value from the minimum-BER design
+and ``alpha`` stays at its pick, while the other taps, ``L`` and the weight
+``L beta`` of ``a[n-2]`` are fitted by least squares over 2x10^6 symbols of
+the channel at the eight-state SNR. The receiver is then run at that
+``beta``. The absolute-error metric is run at the same target, and its own
+SNR for 1e-4 is given. Every BER in the table below is measured over 6x10^6
+symbols at the eight-state SNR.
+
+========  =====  =====  ======  =====  ==========  =========  ===========  =========  ===========
+Profile   SNR    alpha  beta    Gain   BER         MSE beta   BER at MSE   Absolute   Absolute
+                                (dB)                          beta         error BER  error SNR
+========  =====  =====  ======  =====  ==========  =========  ===========  =========  ===========
+short     19.21  0.125  0       0.00   1.001e-4    0.010      1.016e-4     1.722e-4   19.58
+long      23.65  0.750  0.1875  0.26   9.94e-5     0.265      1.104e-4     2.683e-4   24.30
+jittery   20.90  0.313  0.0625  0.04   9.98e-5     0.076      9.93e-5      2.897e-4   21.79
+========  =====  =====  ======  =====  ==========  =========  ===========  =========  ===========
+
+The second post-cursor gains 0.26 dB on the long profile and almost nothing
+on the other two. The short profile keeps ``beta = 0``, where the trellis
+decides as the four-state one does. The minimum-MSE ``beta`` lies 0.077
+above the minimum-BER point on the long profile and raises its BER by 11 %,
+while the gap is below 0.015 with no measurable cost on the short and
+jittery profiles. The absolute-error metric costs 0.4 to 0.9 dB.
+
 8. Measured Results
 -------------------
 

@@ -355,6 +355,112 @@ vector ``v`` reaches the path select in cycle ``v + 59``, 50 cycles after the
 FFE output, like the slicer path. A vector the MLSE does not decide leaves
 with ``valid``, ``sym`` and ``rel`` at 0.
 
+Eight-state build
+~~~~~~~~~~~~~~~~~
+
+With the build parameter ``MLSE_STATES`` at 8 the MLSE decides on the target
+``1 + alpha D + beta D^2``. It keeps the ports, the block geometry, the
+timing, the enable and validity rules, ``MLSE_CFG`` and both counters of the
+four-state build. Only the trellis below differs. The lane top selects it
+with ``MLSE_STATES`` (see Eight-State Build).
+
+The trellis is reduced from the 16 states of two PAM4 memory symbols to 8.
+Symbol ``a`` (0 to 3) falls in subset ``a mod 2``, which is {-3, +1} for 0
+and {-1, +3} for 1, and ``a >> 1`` picks the member within the subset. The
+state after the symbol ``a[n]`` at step ``n`` is::
+
+    s = 2 * a[n] + (a[n-1] mod 2)
+
+The state numbers are given in the following table, with ``x`` standing for
+either member of the subset.
+
+=====  ========  ==========  =====  ========  ==========
+State  ``a[n]``  ``a[n-1]``  State  ``a[n]``  ``a[n-1]``
+=====  ========  ==========  =====  ========  ==========
+0      -3        -3 or +1    4      +1        -3 or +1
+1      -3        -1 or +3    5      +1        -1 or +3
+2      -1        -3 or +1    6      +3        -3 or +1
+3      -1        -1 or +3    7      +3        -1 or +3
+=====  ========  ==========  =====  ========  ==========
+
+Every state also carries the survivor bit ``h[s]``, which is ``a[n-1] >> 1``
+on the survivor path into ``s``. The state and ``h[s]`` together give the
+exact ``a[n-1]`` of the survivor.
+
+The level table has 64 entries. Entry ``16a + 4a' + a''`` holds the expected
+FFE output for the current symbol ``a``, the previous symbol ``a'`` and the
+symbol before it ``a''``. The branch metric of entry ``i`` at a symbol with
+FFE output ``y`` is::
+
+    bm(i) = min( min(|y - T[i]|, 127)**2 >> SHIFT, 2047 )
+
+which is the four-state metric on the wider table. The 64 metrics of a step
+depend only on ``y`` and the table. The table of a vector is taken in the
+cycle given for the four-state build.
+
+The path metrics are 14 bits wide and kept modulo 16384. Before step 0 every
+``pm[s]`` and every ``h[s]`` is 0. At each step, new state ``s = 2a + u``
+has four candidates ``k = 0..3``. Candidate ``k = 2m + t`` comes from state
+``p = 4m + 2u + t``, so ``a' = 2m + u`` and the subset of ``a''`` is ``t``,
+and it takes ``a''`` from the survivor of ``p``::
+
+    a''  = 2 * h[p] + t
+    c[k] = (pm[p] + bm(16a + 4a' + a'')) mod 16384
+
+The candidates are ordered by ``k``, which is also the order of their source
+states. The winner is chosen by the four-state tree on ``c[0]`` to ``c[3]``,
+with ``x <= y`` when ``(x - y) mod 16384``, read as a signed 14-bit number,
+is at most 0. The new ``pm[s]`` is ``c[winner]``, the decision of ``s`` is
+the winner ``k`` and the new ``h[s]`` is ``k >> 1``. The low-margin bit of
+``s`` is set when any other candidate ``x`` has
+``(c[x] - c[winner] - MARGIN) mod 16384`` negative as a signed 14-bit
+number.
+
+A state reaches only the four states of one subset in a step, so the spread
+of the metrics can reach twice the largest branch metric and two candidates
+can differ by up to 3 * 2047 = 6141. The width keeps that below 2**13, so
+every modulo comparison is exact even with every branch metric at 2047.
+
+After step 63 the best state is chosen by a tree over the eight metrics:
+the pairs (0, 1), (2, 3), (4, 5) and (6, 7), then the winners of the first
+two pairs and of the last two pairs, then those two winners. Each compare
+keeps its left operand on a tie, so among equal metrics the lower state
+wins. The traceback starts in the best state at step 63. A state ``s`` at
+step ``j`` with decision ``k`` leads to the state at step ``j - 1``::
+
+    p = 4 * (k >> 1) + 2 * (s mod 2) + (k mod 2)
+
+The symbol at position ``32b + i`` is ``s >> 1`` for the state ``s`` at step
+``16 + i``, and its reliability flag is the inverse of the low-margin bit of
+that state at that step. The merge check traces back from each of the eight
+end states to step 47. A block whose eight tracebacks do not all reach one
+state there is a merge event, counted in ``MLSE_MERGES`` as in the
+four-state build.
+
+With per-survivor ``a''`` the metric test of the four-state model does not
+show that a block depends only on its own symbols, because a comparison
+between paths from different starts also decides which ``a''`` the winner
+carries on. The overlap-deficit event is therefore defined on the trellis
+state. The full-length run applies the recursion above to the whole symbol
+stream of a run with the table held constant, from zero metrics and zero
+``h`` before its first symbol, with exact integer metrics, and traces back
+from its best state after the last symbol. Its state at a symbol is the set
+of eight ``h`` and the eight metrics less the lowest of them. A block is an
+overlap-deficit event when it is a merge event or when its own state after
+step 16, computed exactly from the zero start, differs from the full-length
+run's state at that symbol. Outside these events every later compare of the
+block is the compare of the full-length run, and the merged traceback
+reaches the full-length path at step 47, so the block decides exactly as
+the full-length run does. The reference model counts the events.
+
+A block-local test predicts most of them. It runs the block from each of the
+16 single exact states (one state at metric 0 with ``h`` 0 or 1, every
+other state excluded) and from the zero start, and flags the block when the
+17 states after step 16 are not all equal. The model runs it beside the
+event and reports the events it misses. It misses none on the channel
+profiles, but it is not exact, because a start with other metrics can settle
+elsewhere (``make test``, ``model/mlse8``).
+
 Delay line and path select
 --------------------------
 
@@ -1481,6 +1587,124 @@ cycles later with the gap bit set.
 During ``rst_n`` the register file works, but a request that needs the lane is
 refused with ``PSLVERR``. These are a host commit and a preset publish.
 
+Eight-State Build
+=================
+
+The lane has the build parameter ``MLSE_STATES``, 4 by default or 8. The
+eight-state build decides on the target ``1 + alpha D + beta D^2`` with the
+trellis of the MLSE section, and every other unit that uses the target or the
+level table follows it as given here. Everything not named in this section is
+the same in both builds, in particular the ports, the latencies, the
+sequencer states and actions, the coefficient banks and the decoder. With
+``beta`` at 0 the eight-state lane decides as its own bit-true model does,
+which is not bit-equal to the four-state build, because the trellis differs.
+
+Symbols are the level values -3, -1, +1 and +3 below, with ``a = sym[p]``,
+``a' = sym[p-1]`` and ``a'' = sym[p-2]`` at position ``p``.
+
+Target
+------
+
+The target of every loop is::
+
+    t = round(L (256 a + alpha a' + beta a'') / 256)
+
+The adaptation engine holds ``beta`` as the accumulator ``BA``, signed with 8
+integer and 8 fraction bits, and the loops use ``beta = BA >> 8`` (an
+arithmetic shift), where 256 is a ``beta`` of 1.0. ``BA`` is loaded like
+``AA``. It is cleared at every edge ending a cycle in slicer mode and loaded
+with ``256 * ADAPT_INIT.BETA`` at the edge ending the first cycle of MLSE
+mode, so ``beta`` is 0 on the slicer path under either ownership. It is
+limited to -32768 to 32767. In the four-state build ``beta`` is 0 in every
+cycle.
+
+Level table
+-----------
+
+The table has 64 entries, at index ``16a + 4a' + a''`` with ``a``, ``a'`` and
+``a''`` the symbol numbers 0 to 3. ``INIT`` loads::
+
+    E[16a + 4a' + a''] = sat16( (L * (256 lev(a) + alpha lev(a') + beta lev(a'')) + 2) >> 2 )
+
+with ``beta = LEVEL_INIT.BETA`` for a host ``INIT`` and ``ADAPT_INIT.BETA``
+for the sequencer's. ``presetn`` resets entry ``i`` to ``4096 * lev(i >> 4)``.
+The learning position steps through 2 to ``LANE_WIDTH - 1`` and back to 2,
+starting at 2 after ``rst_n``, and updates entry
+``16 sym[p] + 4 sym[p-1] + sym[p-2]``. Every other rule of the level
+estimator holds. The MLSE and clock recovery read the 64 rounded entries
+``T[i]``.
+
+Clock recovery
+--------------
+
+On the late tap the expected value is ``d[p] = T[16 a[p] + 4 a[p-1] + a[p-2]]``.
+Indices -1 and -2 take the last and the second last symbol of the previous
+valid vector on the selected tap, carried like the other values and cleared
+by ``rst_n``. The early tap, the loop and the reset gains are those of the
+four-state build. The MLSE pipeline has the same depth in both builds, so
+the late-tap loop delay is the same.
+
+Lock test
+---------
+
+On the late tap the target of the lock test is
+``t = round(S (256 a[p] + A a[p-1] + B' a[p-2]) / 256)`` with ``B'`` the
+``beta`` of the loops, and ``a[-2]`` is the second last symbol of the previous
+valid vector on the selected tap (symbol 0 after ``rst_n``). On the early
+tap ``B'`` is 0. The bounds, their timing and the counts are unchanged.
+
+Adaptation
+----------
+
+The position ``p(v)`` steps through 2 to ``LANE_WIDTH - 1`` and back to 2,
+starting at 2 after ``rst_n``. The error sign ``s`` of an update uses the
+target above, and so do ``s'`` of the ``alpha`` step, which takes
+``a''' = sym[p-3]`` as its ``beta`` term and needs ``p`` of at least 3.
+
+``beta`` steps beside ``alpha``. On the right target the error of the FFE
+output is uncorrelated two symbols apart, so the step is the sign product of
+the errors at ``p`` and ``p - 2``. At an update in cycle ``c`` that makes an
+``alpha`` step decision (MLSE mode, not its first cycle, ``ALPHA_EN`` at 1, an
+MLSE vector) with ``p`` of at least 4, the engine also takes the error sign
+``s''`` of position ``p - 2`` from ``y[p-2]``, ``sym[p-2]``, ``sym[p-3]`` and
+``sym[p-4]`` with the same ``L``, ``alpha`` and ``beta``, and decides
+``e = -s s''``. At the edge ending cycle ``c + 1`` it takes
+``BA = clamp(BA + e M)`` with the ``M`` of the ``alpha`` step. A load of
+``BA`` wins over the step. ``ALPHA_EN`` enables both steps, and the
+acquisition gear applies to both.
+
+Every full step of ``BA`` pulls tap ``C + 2`` by the main tap times the step,
+as a full step of ``AA`` pulls tap ``C + 1``. Tap ``C + 2`` then takes its
+own update and the pull one edge late, by the rule given for tap ``C + 1``
+with ``e`` in place of ``d``. There is no tap ``C + 2`` when ``C`` is 30 or
+31.
+
+With ``ADAPT_CTRL.DITHER`` at 1, the dither acts on ``AA`` and ``BA`` in
+turn, starting with ``AA``. In the ramp up phase, the first four cycles step
+the accumulator of the round up by 256 and the last four step the other one
+up by 256, and the next round counts and decides on the other accumulator.
+While the dither runs, neither error-sign step is taken.
+
+Monitor
+-------
+
+The SNR estimate uses the target above, and its position steps through 2 to
+``LANE_WIDTH - 1`` like that of the level estimator.
+
+Registers
+---------
+
+The build adds the ``BETA`` fields of ``ADAPT_INIT``, ``ADAPT_TARGET`` and
+``LEVEL_INIT``, and ``MLSE_CTRL.STATES`` reads the build's ``MLSE_STATES``.
+In the four-state build the ``BETA`` fields read 0 and ignore writes.
+
+The 64 entries are read and written through ``LEVEL_WIDE[64]`` at 0xB00 to
+0xBFC, by the rules of ``LEVEL_TABLE``. ``LEVEL_TABLE[16]`` at 0x780 stays
+in both builds and reaches entries 0 to 15. In the four-state build entries
+0 to 15 of ``LEVEL_WIDE`` are the 16 entries of ``LEVEL_TABLE`` and entries
+16 to 63 read 0 and ignore writes. Addresses of the range 0xB00 to 0xBFC
+are mapped in both builds.
+
 Registers
 =========
 
@@ -1615,6 +1839,7 @@ Offset       Name                 Type    Description
 0xA6C        SNR_ERROR_LO         RO      Error power ``E``, bits 31:0, snapshot
 0xA70        SNR_ERROR_HI         RO      Error power ``E``, bits 47:32, snapshot
 0xA74        SNR_RESULT           RO      SNR in dB and window count, snapshot
+0xB00-0xBFC  LEVEL_WIDE[64]       RW      Level table of the eight-state build
 ===========  ===================  ======  =====================================
 
 The words at 0xA50 and 0xA54 are reserved. As at every other address that is
@@ -1718,8 +1943,10 @@ ADAPT_CTRL         23:20    GEAR_TARGET      RW      3           Taken off ``MU_
 ADAPT_CTRL         31:24    GEAR_TIME        RW      56          Acquisition gear length in units of 256 cycles
 ADAPT_INIT         8:0      SCALE            RW      64          Initial ``L``
 ADAPT_INIT         23:16    ALPHA            RW      0           ``alpha`` at MLSE enable, 256 is 1.0
+ADAPT_INIT         31:24    BETA             RW      0           Signed ``beta`` at MLSE enable, eight-state build
 ADAPT_TARGET       8:0      SCALE            RO      64          ``L``
 ADAPT_TARGET       23:16    ALPHA            RO      0           ``alpha``
+ADAPT_TARGET       31:24    BETA             RO      0           Signed ``beta``, eight-state build
 ADAPT_UPDATES      31:0     COUNT            RO      0           Saturating
 SEQ_CTRL           0        AUTO             RW      0           Sequencer runs the lane
 SEQ_CTRL           1        MLSE             RW      1           Lock in MLSE mode, 0 for slicer mode
@@ -1756,6 +1983,7 @@ SEQ_SCORE01        31:16    SCORE1           RO      0           Ranking score o
 SEQ_SCORE23        15:0     SCORE2           RO      0           Ranking score of preset 2, saturating
 SEQ_SCORE23        31:16    SCORE3           RO      0           Ranking score of preset 3, saturating
 MLSE_CTRL          0        ENABLE           RW      0           MLSE runs, acts in the cycle after the write
+MLSE_CTRL          11:8     STATES           RO      4 or 8      ``MLSE_STATES`` of the build
 MLSE_CFG           10:0     MARGIN           RW      64          Reliability margin, shadowed
 MLSE_CFG           18:16    SHIFT            RW      3           Branch metric right shift, shadowed
 MLSE_MERGES        31:0     COUNT            RO      0           Saturating
@@ -1765,8 +1993,10 @@ LEVEL_CTRL         0        FREEZE           RW      1           Learning stoppe
 LEVEL_CTRL         6:4      STEP             RW      5           Update step ``2**STEP`` in 1/64 LSB
 LEVEL_INIT         8:0      SCALE            RW      64          Level scale ``L`` for ``INIT``
 LEVEL_INIT         23:16    ALPHA            RW      0           Target ``alpha`` for ``INIT``, 256 is 1.0
+LEVEL_INIT         31:24    BETA             RW      0           Signed ``beta`` for ``INIT``, eight-state build
 LEVEL_CMD          0        INIT             WO      0           Load the table from ``LEVEL_INIT``
 LEVEL_TABLE        15:0     ENTRY            RW      see below   Signed accumulator ``E[i]``, 1/64 LSB
+LEVEL_WIDE         15:0     ENTRY            RW      see below   Entry ``i`` of the 64-entry table, 1/64 LSB
 CAL_CTRL           0        ENABLE           RW      0           Corrections and trims from the calibration
 CAL_CTRL           1        FREEZE           RW      0           Updates stopped
 CAL_CTRL           4        OFFSET_EN        RW      1           Offsets update

@@ -78,6 +78,11 @@ Test            Content
                 margins at the threshold, ties, long runs past the metric wrap,
                 every block position, enable and valid gaps, resets in flight,
                 settings under traffic, counters and their clear
+``mlse8``       Eight-state MLSE (``MLSE_STATES`` = 8) against the bit-true
+                eight-state model: random, tied, saturated and profile ``y``,
+                random 64-entry tables, the saturated case whose candidates
+                differ by 3 BMmax, every shift, margins at the threshold, enable
+                and valid gaps, resets in flight, counters and their clear
 ``ingress``     Alignment, correction arithmetic, settings timing, LOS windows
                 and thresholds, LOS settings written around every window
                 boundary, resets
@@ -102,6 +107,10 @@ Test            Content
                 clear against an event in the same cycle
 ``model/bt``    Self-test of the bit-true model on hand-worked cases
 ``model/chan``  Self-test of the channel model, BER with a designed FFE
+``model/mlse8`` Eight-state trellis model: noiseless streams, the saturated
+                case at 13 and 14 metric bits, and the block invariant
+                against the full-length run on the three profiles and on
+                random streams
 ==============  ===============================================================
 
 Lane tests

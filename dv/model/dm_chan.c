@@ -689,10 +689,8 @@ static double response_at(const double *h, int lag) {
   return (j >= 0 && j < PULSE_SPAN) ? h[j] : 0.0;
 }
 
-int dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha, double *coef,
-                               double *target_scale) {
-  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS || alpha < 0.0 || alpha > 1.0) return -1;
-
+static int design_partial(const dm_chan_t *c, int cursor, double alpha, double beta, double *coef,
+                          double *target_scale) {
   double h[PULSE_SPAN];
   double residual;
   sampled_pulse(c, h);
@@ -716,7 +714,9 @@ int dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha, dou
       }
       matrix[k * DM_CHAN_TAPS + l] = symbol_power * sum + (k == l ? noise_power : 0.0);
     }
-    vector[k] = symbol_power * (response_at(h, lag_k) + alpha * response_at(h, lag_k + 1));
+    double wanted = response_at(h, lag_k) + alpha * response_at(h, lag_k + 1);
+    if (beta != 0.0) wanted += beta * response_at(h, lag_k + 2);
+    vector[k] = symbol_power * wanted;
   }
   if (solve_spd(matrix, vector, DM_CHAN_TAPS)) return -1;
 
@@ -730,6 +730,19 @@ int dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha, dou
   }
   *target_scale = scale;
   return 0;
+}
+
+int dm_chan_design_target_real(const dm_chan_t *c, int cursor, double alpha, double *coef,
+                               double *target_scale) {
+  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS || alpha < 0.0 || alpha > 1.0) return -1;
+  return design_partial(c, cursor, alpha, 0.0, coef, target_scale);
+}
+
+int dm_chan_design_target2_real(const dm_chan_t *c, int cursor, double alpha, double beta,
+                                double *coef, double *target_scale) {
+  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS || alpha < 0.0 || alpha > 1.0) return -1;
+  if (beta < -1.0 || beta > 1.0) return -1;
+  return design_partial(c, cursor, alpha, beta, coef, target_scale);
 }
 
 int dm_chan_design_ffe_real(const dm_chan_t *c, int cursor, double *coef, double *target_scale) {
@@ -754,6 +767,25 @@ int dm_chan_design_levels(const dm_chan_t *c, int cursor, const double *coef, do
   // Other symbols add nothing on average, since the coupled levels have zero mean
   for (int a = 0; a < 4; a++)
     for (int b = 0; b < 4; b++) table[4 * a + b] = current * c->level[a] + previous * c->level[b];
+  return 0;
+}
+
+int dm_chan_design_levels64(const dm_chan_t *c, int cursor, const double *coef, double *table) {
+  if (!c || cursor < 0 || cursor >= DM_CHAN_TAPS) return -1;
+
+  // Response to the current symbol and the two before it
+  double h[PULSE_SPAN];
+  double weight[3] = {0.0, 0.0, 0.0};
+  sampled_pulse(c, h);
+  for (int k = 0; k < DM_CHAN_TAPS; k++)
+    for (int d = 0; d < 3; d++) weight[d] += coef[k] * response_at(h, cursor - k + d);
+  for (int d = 0; d < 3; d++) weight[d] *= c->params.lsb_per_level;
+
+  for (int a = 0; a < 4; a++)
+    for (int b = 0; b < 4; b++)
+      for (int e = 0; e < 4; e++)
+        table[16 * a + 4 * b + e] =
+            weight[0] * c->level[a] + weight[1] * c->level[b] + weight[2] * c->level[e];
   return 0;
 }
 

@@ -179,6 +179,14 @@ int         dm_chan_design_target_real(const dm_chan_t *c, int cursor, double al
 int         dm_chan_design_levels(const dm_chan_t *c, int cursor, const double *coef,
                                   double *table);
 
+// Two-tap target 1 + alpha D + beta D^2 (beta -1 to 1), and the expected z
+// for every triple of current symbol a, previous a' and a'' before it, at
+// index 16a + 4a' + a''
+int         dm_chan_design_target2_real(const dm_chan_t *c, int cursor, double alpha,
+                                        double beta, double *coef, double *target_scale);
+int         dm_chan_design_levels64(const dm_chan_t *c, int cursor, const double *coef,
+                                    double *table);
+
 // Integer form for the lane: 10-bit coefficients (1.0 = 256), the level
 // scale L of y = round(sum c x / 64), and the level table in y LSB (NULL
 // to skip it). The main tap is 256 unless another tap would pass 500, the

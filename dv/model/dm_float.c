@@ -14,6 +14,7 @@
 // Receiver state
 // -----------------------------------------------------------------------------
 #define STATES 4
+#define STATES8 8
 
 struct dm_float {
   int      lanes;
@@ -40,6 +41,13 @@ struct dm_float {
   int      previous_detected;
   int     *detected;
   double  *margin;
+
+  // Eight-state trellis on 1 + alpha D + beta D^2, per-survivor a[n-2]
+  double   levels64[DM_FLOAT_LEVELS64];
+  int      metric_form;
+  uint8_t *survivor8;
+  double   metric8[STATES8];
+  uint8_t  member8[STATES8];
 };
 
 static void nominal_levels(dm_float_t *f) {
@@ -59,7 +67,9 @@ dm_float_t *dm_float_create(int lanes) {
   f->detected     = (int *)calloc((size_t)lanes, sizeof(int));
   f->gap          = (float *)calloc((size_t)f->ring_symbols * STATES, sizeof(float));
   f->margin       = (double *)calloc((size_t)lanes, sizeof(double));
-  if (!f->window || !f->equalized || !f->survivor || !f->detected || !f->gap || !f->margin) {
+  f->survivor8    = (uint8_t *)calloc((size_t)f->ring_symbols * STATES8, 1);
+  if (!f->window || !f->equalized || !f->survivor || !f->detected || !f->gap || !f->margin ||
+      !f->survivor8) {
     dm_float_free(f);
     return NULL;
   }
@@ -77,12 +87,15 @@ void dm_float_free(dm_float_t *f) {
   free(f->detected);
   free(f->gap);
   free(f->margin);
+  free(f->survivor8);
   free(f);
 }
 
 void dm_float_reset(dm_float_t *f) {
   memset(f->window, 0, 3 * (size_t)f->lanes * sizeof(double));
   memset(f->metric, 0, sizeof(f->metric));
+  memset(f->metric8, 0, sizeof(f->metric8));
+  memset(f->member8, 0, sizeof(f->member8));
   f->previous_level    = 0;
   f->previous_detected = 0;
   f->vectors           = 0;
@@ -277,6 +290,97 @@ int dm_float_mlse_step(dm_float_t *f, const double *x, double *y, int64_t *decid
 }
 
 // -----------------------------------------------------------------------------
+// Eight-state MLSE receiver
+// -----------------------------------------------------------------------------
+int dm_float_design2(dm_float_t *f, const dm_chan_t *c, int cursor, double alpha, double beta) {
+  double coef[DM_CHAN_TAPS];
+  double table[DM_FLOAT_LEVELS64];
+  double scale;
+  if (dm_chan_design_target2_real(c, cursor, alpha, beta, coef, &scale)) return -1;
+  if (dm_chan_design_levels64(c, cursor, coef, table)) return -1;
+  dm_float_set_ffe(f, cursor, coef, scale);
+  dm_float_set_levels64(f, table);
+  return 0;
+}
+
+void dm_float_set_levels64(dm_float_t *f, const double *table) {
+  memcpy(f->levels64, table, sizeof(f->levels64));
+}
+
+void dm_float_set_metric(dm_float_t *f, int form) { f->metric_form = form; }
+
+static double branch_metric(const dm_float_t *f, double y, double level) {
+  double error = y - level;
+  return f->metric_form == DM_FLOAT_METRIC_ABSOLUTE ? fabs(error) : error * error;
+}
+
+// State s = 2a + u holds a[n] = a and the subset u of a[n-1]. Candidate
+// k = 2m + t comes from p = 4m + 2u + t, whose member bit completes a[n-2].
+static void add_compare_select8(dm_float_t *f, int64_t symbol, double y) {
+  uint8_t *decision = f->survivor8 + (symbol % f->ring_symbols) * STATES8;
+  double   next[STATES8];
+  uint8_t  member[STATES8];
+  for (int s = 0; s < STATES8; s++) {
+    int    a      = s >> 1;
+    int    u      = s & 1;
+    double best   = DBL_MAX;
+    int    winner = 0;
+    for (int k = 0; k < 4; k++) {
+      int    p         = 4 * (k >> 1) + 2 * u + (k & 1);
+      int    previous  = 2 * (k >> 1) + u;
+      int    before    = 2 * f->member8[p] + (k & 1);
+      double candidate = f->metric8[p] + branch_metric(f, y, f->levels64[16 * a + 4 * previous + before]);
+      if (candidate < best) {
+        best   = candidate;
+        winner = k;
+      }
+    }
+    next[s]     = best;
+    member[s]   = (uint8_t)(winner >> 1);
+    decision[s] = (uint8_t)winner;
+  }
+
+  double lowest = next[0];
+  for (int s = 1; s < STATES8; s++) lowest = fmin(lowest, next[s]);
+  for (int s = 0; s < STATES8; s++) f->metric8[s] = next[s] - lowest;
+  memcpy(f->member8, member, sizeof(member));
+}
+
+static void trace_back8(dm_float_t *f, int64_t newest, int64_t first, int count) {
+  int state = 0;
+  for (int s = 1; s < STATES8; s++)
+    if (f->metric8[s] < f->metric8[state]) state = s;
+
+  for (int64_t n = newest; n >= first; n--) {
+    int k = f->survivor8[(n % f->ring_symbols) * STATES8 + state];
+    if (n < first + count) f->detected[n - first] = state >> 1;
+    state = 4 * (k >> 1) + 2 * (state & 1) + (k & 1);
+  }
+}
+
+int dm_float_mlse8_step(dm_float_t *f, const double *x, double *y, int64_t *decided, int *level,
+                        int *bits) {
+  int lanes = f->lanes;
+  if (!equalize(f, x)) return 0;
+  if (y) memcpy(y, f->equalized, (size_t)lanes * sizeof(double));
+
+  int64_t vector = f->vectors - 2;
+  int64_t base   = vector * lanes;
+  for (int q = 0; q < lanes; q++) add_compare_select8(f, base + q, f->equalized[q]);
+  if (vector < f->delay) return 1;
+
+  int64_t target = vector - f->delay;
+  trace_back8(f, base + lanes - 1, target * lanes, lanes);
+  for (int q = 0; q < lanes; q++) {
+    int decoded = decode(f, f->detected[q], &f->previous_detected);
+    if (level) level[q] = f->detected[q];
+    if (bits) bits[q] = decoded;
+  }
+  if (decided) *decided = target;
+  return 2;
+}
+
+// -----------------------------------------------------------------------------
 // BER runs
 // -----------------------------------------------------------------------------
 #define BER_LANES   224
@@ -402,4 +506,42 @@ double dm_float_mlse_ber(int profile, uint32_t seed, double snr_db, int cursor, 
   dm_chan_free(c);
   dm_float_free(f);
   return (double)errors / (double)counted;
+}
+
+double dm_float_mlse8_ber(int profile, uint32_t seed, double snr_db, int cursor, double alpha,
+                          double beta, int form, int precoder, int64_t symbols) {
+  dm_chan_t  *c = dm_chan_create(profile, seed, BER_LANES);
+  dm_float_t *f = dm_float_create(BER_LANES);
+  if (!c || !f || symbols <= 0 || cursor < 0 || cursor >= DM_CHAN_TAPS) goto fail;
+  dm_chan_set_snr_db(c, snr_db);
+  dm_chan_set_precoder(c, precoder);
+  dm_float_set_precoder(f, precoder);
+  dm_float_set_metric(f, form);
+  if (dm_float_design2(f, c, cursor, alpha, beta)) goto fail;
+
+  int8_t  samples[BER_LANES];
+  double  analog[BER_LANES];
+  int     bits[BER_LANES];
+  int64_t decided;
+  int64_t vectors = (symbols + BER_LANES - 1) / BER_LANES + BER_WARMUP + f->delay + 1;
+  int64_t errors  = 0;
+  int64_t counted = 0;
+  for (int64_t v = 0; v < vectors; v++) {
+    dm_chan_step(c, 0, NULL, samples);
+    dm_chan_last_analog(c, analog);
+    if (dm_float_mlse8_step(f, analog, NULL, &decided, NULL, bits) < 2 || decided < BER_WARMUP)
+      continue;
+    for (int q = 0; q < BER_LANES; q++) {
+      errors += popcount2(bits[q] ^ dm_chan_tx_bits(c, decided * BER_LANES + q));
+      counted += 2;
+    }
+  }
+  dm_chan_free(c);
+  dm_float_free(f);
+  return (double)errors / (double)counted;
+
+fail:
+  dm_chan_free(c);
+  dm_float_free(f);
+  return -1.0;
 }

@@ -17,6 +17,10 @@ extern "C" {
 // -----------------------------------------------------------------------------
 #define DM_FLOAT_LEVELS     16    // level table, index 4 * current + previous
 #define DM_FLOAT_TRACEBACK  256   // least Viterbi traceback in symbols
+#define DM_FLOAT_LEVELS64   64    // index 16 * current + 4 * previous + the one before
+
+#define DM_FLOAT_METRIC_SQUARED   0
+#define DM_FLOAT_METRIC_ABSOLUTE  1
 
 typedef struct dm_float dm_float_t;
 
@@ -80,6 +84,21 @@ int         dm_float_mlse_step(dm_float_t *f, const double *x, double *y,
 void        dm_float_margins(const dm_float_t *f, double *margin);
 
 // -----------------------------------------------------------------------------
+// Eight-state MLSE receiver
+// -----------------------------------------------------------------------------
+// Reduced-state Viterbi on 1 + alpha D + beta D^2 with the states and
+// candidate order of the lane's eight-state trellis and a per-survivor
+// a[n-2]. design2 designs the FFE by MMSE for the two-tap target and loads
+// its 64-entry table. The metric is the squared error unless set_metric
+// selects the absolute error. The step works as dm_float_mlse_step does.
+int         dm_float_design2(dm_float_t *f, const dm_chan_t *c, int cursor, double alpha,
+                             double beta);
+void        dm_float_set_levels64(dm_float_t *f, const double *table);
+void        dm_float_set_metric(dm_float_t *f, int form);
+int         dm_float_mlse8_step(dm_float_t *f, const double *x, double *y,
+                                int64_t *decided, int *level, int *bits);
+
+// -----------------------------------------------------------------------------
 // BER runs
 // -----------------------------------------------------------------------------
 // Channel profile at pi code 0, PRBS31 data. Returns the bit error ratio
@@ -100,6 +119,11 @@ double      dm_float_find_snr(int profile, uint32_t seed, int cursor,
 double      dm_float_mlse_ber(int profile, uint32_t seed, double snr_db,
                               int cursor, double alpha, int precoder,
                               int64_t train, int64_t symbols);
+
+// Eight-state run on the design for 1 + alpha D + beta D^2 and its table
+double      dm_float_mlse8_ber(int profile, uint32_t seed, double snr_db, int cursor,
+                               double alpha, double beta, int form, int precoder,
+                               int64_t symbols);
 
 #ifdef __cplusplus
 }

@@ -5,7 +5,8 @@
 module dm_adapt
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -407,6 +408,7 @@ module dm_adapt
 
   assign target.scale = scale;
   assign target.alpha = alpha;
+  assign target.beta  = '0;
 
   // ---------------------------------------------------------------------------
   // Write sequence

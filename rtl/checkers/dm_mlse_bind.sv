@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind dm_mlse dm_mlse_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .STATES(STATES)
 ) u_mlse_checker (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -24,7 +25,7 @@ bind dm_mlse dm_mlse_checker #(
     .vectors   (csr.mlse_vectors),
     .out_merges(merges),
 `ifndef DM_MLSE_LIB
-    .stage_pm  (g_block[0].u_block.stage_pm)
+    .stage_pm  (g_block[0].g_body.u_block.stage_pm)
 `else
     // A block linked from the library has no reachable internals
     .stage_pm  ('{default: '0})

@@ -6,20 +6,23 @@ module dm_mlse_checker
   import dm_pkg::*;
 #(
     parameter  int LANES   = LANE_WIDTH_DEFAULT,
-    localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
+    parameter  int STATES  = MLSE_STATES,
+    localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1),
+    localparam int ENTRIES = mlse_entries(STATES),
+    localparam int PM_W    = mlse_pm_width(STATES)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Input side
-    input logic                                   in_valid,
-    input logic                                   enable,
-    input logic                                   clear,
-    input logic      [        LANES-1:0][Y_W-1:0] in_y,
-    input logic      [        LANES-1:0][Y_W-1:0] in_y_q,
-    input logic      [  MLSE_WARMUP-1:0][Y_W-1:0] in_tail_q,
-    input logic      [LEVEL_ENTRIES-1:0][Y_W-1:0] in_table_q,
-    input mlse_cfg_t                              in_cfg_q,
+    input logic                                 in_valid,
+    input logic                                 enable,
+    input logic                                 clear,
+    input logic      [      LANES-1:0][Y_W-1:0] in_y,
+    input logic      [      LANES-1:0][Y_W-1:0] in_y_q,
+    input logic      [MLSE_WARMUP-1:0][Y_W-1:0] in_tail_q,
+    input logic      [    ENTRIES-1:0][Y_W-1:0] in_table_q,
+    input mlse_cfg_t                            in_cfg_q,
 
     // Output side
     input logic                          out_valid,
@@ -32,7 +35,7 @@ module dm_mlse_checker
     input logic [MERGE_W-1:0]            out_merges,
 
     // Path metrics of the first block
-    input logic [MLSE_STATES-1:0][MLSE_PM_W-1:0] stage_pm[MLSE_STEPS/2]
+    input logic [STATES-1:0][PM_W-1:0] stage_pm[MLSE_STEPS/2]
 );
 
   localparam int BLOCKS = LANES / MLSE_BLOCK;
@@ -162,7 +165,7 @@ module dm_mlse_checker
   // The metric of state 0 grows by less than half its range from one stage to
   // the next, so a top bit that falls between stages marks a wrap.
   localparam int STAGES = MLSE_STEPS / 2;
-  localparam int PM_TOP = MLSE_PM_W - 1;
+  localparam int PM_TOP = PM_W - 1;
 
   logic [STAGES-1:0] pm_top_q;
   logic              metric_wrap;

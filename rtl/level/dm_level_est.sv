@@ -5,7 +5,8 @@
 module dm_level_est
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input logic                clk,
     input logic                rst_n,

@@ -1,20 +1,24 @@
 // =============================================================================
-// dm_mlse.sv : sliding-block four-state Viterbi detector
+// dm_mlse.sv : sliding-block Viterbi detector
 // =============================================================================
 
 module dm_mlse
   import dm_pkg::*;
 #(
     parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
     localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-           dm_ffe_if.snk                    ffe_in,
-           dm_level_if.mlse                 level,
-           dm_csr_if.mlse                   csr,
-           dm_decision_if.src               mlse_out,
-    output logic              [MERGE_W-1:0] merges
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+           dm_ffe_if.snk                                       ffe_in,
+           dm_level_if.mlse                                    level,
+           dm_csr_if.mlse                                      csr,
+           dm_decision_if.src                                  mlse_out,
+    output logic              [          MERGE_W-1:0]          merges,
+    // The level interface has 16 entries, so an eight-state build takes its
+    // table here until the interface is widened. The lane leaves it open.
+    input  logic              [MLSE_WIDE_ENTRIES-1:0][Y_W-1:0] table_wide = '0
 );
 
   // ---------------------------------------------------------------------------
@@ -22,6 +26,7 @@ module dm_mlse
   // ---------------------------------------------------------------------------
   localparam int BLOCKS = LANES / MLSE_BLOCK;
   localparam int STAGES = MLSE_STEPS / 2;
+  localparam int ENTRIES = mlse_entries(STATES);
 
   // Settings in cycle c apply to the vector at the FFE output in cycle
   // c + CFG_STAGES, as in the slicer core.
@@ -44,8 +49,11 @@ module dm_mlse
   if (OUT_DELAY < 1) begin : g_latency_check
     $error("MLSE pipeline exceeds its latency budget");
   end
+  if (STATES != MLSE_STATES && STATES != MLSE_WIDE_STATES) begin : g_states_check
+    $error("STATES must be 4 or 8");
+  end
 
-  typedef logic [LEVEL_ENTRIES-1:0][Y_W-1:0] level_table_t;
+  typedef logic [ENTRIES-1:0][Y_W-1:0] level_table_t;
 
   typedef struct packed {
     logic [MERGE_W-1:0]          merges;
@@ -53,9 +61,20 @@ module dm_mlse
     logic [LANES-1:0]            rel;
   } result_t;
 
-  logic in_ok;
+  logic         in_ok;
+  level_table_t table_y;
 
   assign in_ok = ffe_in.valid && csr.mlse_en;
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_wide_table
+    logic unused_table;
+    assign unused_table = ^level.table_y;
+    assign table_y      = table_wide;
+  end else begin : g_level_table
+    logic unused_table;
+    assign unused_table = ^table_wide;
+    assign table_y      = level.table_y;
+  end
 
   // ---------------------------------------------------------------------------
   // Settings pipeline
@@ -91,7 +110,7 @@ module dm_mlse
     if (csr.mlse_en) begin
       in_y_q     <= ffe_in.y;
       in_tail_q  <= in_y_q[LANES-MLSE_WARMUP+:MLSE_WARMUP];
-      in_table_q <= level.table_y;
+      in_table_q <= table_y;
       in_cfg_q   <= cfg_pipe[CFG_STAGES-1];
     end
   end
@@ -122,7 +141,7 @@ module dm_mlse
   // ---------------------------------------------------------------------------
   // Branch metric group g of a vector is computed g cycles after the block
   // wait, and ACS stage k one cycle after group k.
-  logic [STAGES-1:1][LEVEL_ENTRIES-1:0][Y_W-1:0] table_travel_q;
+  logic [STAGES-1:1][      ENTRIES-1:0][Y_W-1:0] table_travel_q;
   logic [STAGES-1:1][ MLSE_SHIFT_W-1:0]          shift_travel_q;
   logic [STAGES-1:0][MLSE_MARGIN_W-1:0]          margin_travel_q;
 
@@ -139,8 +158,8 @@ module dm_mlse
     end
   end
 
-  logic [STAGES-1:0][LEVEL_ENTRIES-1:0][Y_W-1:0] group_table;
-  logic [STAGES-1:0][ MLSE_SHIFT_W-1:0]          group_shift;
+  logic [STAGES-1:0][     ENTRIES-1:0][Y_W-1:0] group_table;
+  logic [STAGES-1:0][MLSE_SHIFT_W-1:0]          group_shift;
 
   assign group_table = {table_travel_q, in_table_q};
   assign group_shift = {shift_travel_q, in_cfg_q.bm_shift};
@@ -152,18 +171,36 @@ module dm_mlse
   logic [BLOCKS-1:0][MLSE_BLOCK-1:0]            block_rel;
   logic [BLOCKS-1:0]                            block_merge;
 
+  // A four-state block gets no parameter, so the lane simulations can link
+  // a prebuilt block library in its place.
   for (genvar b = 0; b < BLOCKS; b++) begin : g_block
-    dm_mlse_block u_block (
-        .clk         (clk),
-        .load        (csr.mlse_en),
-        .window      (window[b]),
-        .group_table (group_table),
-        .group_shift (group_shift),
-        .stage_margin(margin_travel_q),
-        .sym         (block_sym[b]),
-        .rel         (block_rel[b]),
-        .merge       (block_merge[b])
-    );
+    if (STATES == MLSE_STATES) begin : g_body
+      dm_mlse_block u_block (
+          .clk         (clk),
+          .load        (csr.mlse_en),
+          .window      (window[b]),
+          .group_table (group_table),
+          .group_shift (group_shift),
+          .stage_margin(margin_travel_q),
+          .sym         (block_sym[b]),
+          .rel         (block_rel[b]),
+          .merge       (block_merge[b])
+      );
+    end else begin : g_body
+      dm_mlse_block #(
+          .STATES(STATES)
+      ) u_block (
+          .clk         (clk),
+          .load        (csr.mlse_en),
+          .window      (window[b]),
+          .group_table (group_table),
+          .group_shift (group_shift),
+          .stage_margin(margin_travel_q),
+          .sym         (block_sym[b]),
+          .rel         (block_rel[b]),
+          .merge       (block_merge[b])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------

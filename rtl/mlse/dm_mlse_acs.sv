@@ -1,24 +1,29 @@
 // =============================================================================
-// dm_mlse_acs.sv : four-state add-compare-select step
+// dm_mlse_acs.sv : four-way add-compare-select step
 // =============================================================================
 
 module dm_mlse_acs
   import dm_pkg::*;
 #(
-    parameter int LOW_MARGIN_W = MLSE_BM_W
+    parameter  int STATES       = MLSE_STATES,
+    parameter  int LOW_MARGIN_W = MLSE_BM_W,
+    localparam int PM_W         = mlse_pm_width(STATES),
+    localparam int ENTRIES      = mlse_entries(STATES)
 ) (
-    input  logic [ MLSE_STATES-1:0][  MLSE_PM_W-1:0]                pm_in,
-    input  logic [ MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm,
-    input  logic [LOW_MARGIN_W-1:0]                                 margin,
-    output logic [ MLSE_STATES-1:0][  MLSE_PM_W-1:0]                pm_out,
-    output logic [ MLSE_STATES-1:0][      SYM_W-1:0]                decision,
-    output logic [ MLSE_STATES-1:0]                                 low_margin
+    input  logic [      STATES-1:0][     PM_W-1:0] pm_in,
+    input  logic [      STATES-1:0]                last_in,
+    input  logic [     ENTRIES-1:0][MLSE_BM_W-1:0] bm,
+    input  logic [LOW_MARGIN_W-1:0]                margin,
+    output logic [      STATES-1:0][     PM_W-1:0] pm_out,
+    output logic [      STATES-1:0][    SYM_W-1:0] decision,
+    output logic [      STATES-1:0]                low_margin
 );
 
+  localparam int WAYS = 4;
   localparam int PAIRS = 6;
-  localparam int TOP = MLSE_PM_W - 1;
+  localparam int TOP = PM_W - 1;
 
-  // Candidate pairs, first operand always the lower state
+  // Candidate pairs, first operand always the lower candidate
   localparam int PAIR_LEFT[PAIRS] = '{0, 2, 0, 0, 1, 1};
   localparam int PAIR_RIGHT[PAIRS] = '{1, 3, 2, 3, 2, 3};
   localparam int P01 = 0;
@@ -34,10 +39,10 @@ module dm_mlse_acs
     return (a & b) | (a & c) | (b & c);
   endfunction
 
-  if (MLSE_STATES != 4) begin : g_states_check
-    $error("dm_mlse_acs is written for four trellis states");
+  if (STATES != MLSE_STATES && STATES != MLSE_WIDE_STATES) begin : g_states_check
+    $error("dm_mlse_acs is written for four or eight trellis states");
   end
-  if (LOW_MARGIN_W >= MLSE_PM_W) begin : g_margin_check
+  if (LOW_MARGIN_W >= PM_W) begin : g_margin_check
     $error("margin must be narrower than the path metric");
   end
 
@@ -45,26 +50,56 @@ module dm_mlse_acs
   // Negated margin terms
   // ---------------------------------------------------------------------------
   // The margin is static, so both negations sit off the metric path.
-  logic [MLSE_PM_W-1:0] margin_neg;
-  logic [MLSE_PM_W-1:0] margin_neg_plus2;
+  logic [PM_W-1:0] margin_neg;
+  logic [PM_W-1:0] margin_neg_plus2;
 
-  assign margin_neg       = MLSE_PM_W'(0) - MLSE_PM_W'(margin);
-  assign margin_neg_plus2 = MLSE_PM_W'(2) - MLSE_PM_W'(margin);
+  assign margin_neg       = PM_W'(0) - PM_W'(margin);
+  assign margin_neg_plus2 = PM_W'(2) - PM_W'(margin);
 
-  for (genvar ns = 0; ns < MLSE_STATES; ns++) begin : g_state
+  if (STATES == MLSE_STATES) begin : g_no_survivor
+    logic unused_last;
+    assign unused_last = ^last_in;
+  end
 
-    logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0] candidate;
-    logic [      PAIRS-1:0]                  le;
-    logic [MLSE_STATES-1:0][MLSE_STATES-1:0] near;
-    logic [MLSE_STATES-1:0]                  win;
-    logic [MLSE_STATES-1:0]                  win_near;
+  for (genvar ns = 0; ns < STATES; ns++) begin : g_state
+
+    logic [ WAYS-1:0][     PM_W-1:0] source_pm;
+    logic [ WAYS-1:0][MLSE_BM_W-1:0] source_bm;
+    logic [ WAYS-1:0][     PM_W-1:0] candidate;
+    logic [PAIRS-1:0]                le;
+    logic [ WAYS-1:0][     WAYS-1:0] near;
+    logic [ WAYS-1:0]                win;
+    logic [ WAYS-1:0]                win_near;
+
+    // -------------------------------------------------------------------------
+    // Sources of the four candidates
+    // -------------------------------------------------------------------------
+    for (genvar k = 0; k < WAYS; k++) begin : g_source
+      if (STATES == MLSE_STATES) begin : g_full
+        assign source_pm[k] = pm_in[k];
+        assign source_bm[k] = bm[WAYS*ns+k];
+      end else begin : g_reduced
+        // State 2a + u takes 4m + 2u + t as candidate 2m + t. The survivor
+        // bit of the source picks the member of the oldest symbol's subset.
+        localparam int SYMBOL = ns / 2;
+        localparam int SUBSET = ns % 2;
+        localparam int MEMBER = k / 2;
+        localparam int OLDEST = k % 2;
+        localparam int SOURCE = 4 * MEMBER + 2 * SUBSET + OLDEST;
+        localparam int PREVIOUS = 2 * MEMBER + SUBSET;
+        localparam int ENTRY = 16 * SYMBOL + 4 * PREVIOUS + OLDEST;
+
+        assign source_pm[k] = pm_in[SOURCE];
+        assign source_bm[k] = last_in[SOURCE] ? bm[ENTRY+2] : bm[ENTRY];
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Candidate metrics
     // -------------------------------------------------------------------------
-    for (genvar os = 0; os < MLSE_STATES; os++) begin : g_candidate
-      assign candidate[os] = pm_in[os] + MLSE_PM_W'(bm[ns][os]);
-      assign near[os][os]  = 1'b0;
+    for (genvar k = 0; k < WAYS; k++) begin : g_candidate
+      assign candidate[k] = source_pm[k] + PM_W'(source_bm[k]);
+      assign near[k][k]   = 1'b0;
     end
 
     // -------------------------------------------------------------------------
@@ -74,34 +109,34 @@ module dm_mlse_acs
       localparam int L = PAIR_LEFT[p];
       localparam int R = PAIR_RIGHT[p];
 
-      logic [MLSE_PM_W-1:0] op_pm_left;
-      logic [MLSE_PM_W-1:0] op_pm_right;
-      logic [MLSE_PM_W-1:0] op_bm_left;
-      logic [MLSE_PM_W-1:0] op_bm_right;
-      logic [MLSE_PM_W-1:0] row1_sum;
-      logic [MLSE_PM_W-1:0] row1_carry;
-      logic [      TOP-1:0] row1_major;
-      logic [MLSE_PM_W-1:0] diff_sum;
-      logic [MLSE_PM_W-1:0] diff_carry;
-      logic [      TOP-1:0] diff_major;
-      logic [MLSE_PM_W-1:0] diff;
-      logic [MLSE_PM_W-1:0] zero_bit;
-      logic                 diff_zero;
-      logic [MLSE_PM_W-1:0] fwd_sum;
-      logic [MLSE_PM_W-1:0] fwd_carry;
-      logic [      TOP-1:0] fwd_major;
-      logic [MLSE_PM_W-1:0] fwd;
-      logic [MLSE_PM_W-1:0] rev_sum;
-      logic [MLSE_PM_W-1:0] rev_carry;
-      logic [      TOP-1:0] rev_major;
-      logic [MLSE_PM_W-1:0] rev;
+      logic [PM_W-1:0] op_pm_left;
+      logic [PM_W-1:0] op_pm_right;
+      logic [PM_W-1:0] op_bm_left;
+      logic [PM_W-1:0] op_bm_right;
+      logic [PM_W-1:0] row1_sum;
+      logic [PM_W-1:0] row1_carry;
+      logic [ TOP-1:0] row1_major;
+      logic [PM_W-1:0] diff_sum;
+      logic [PM_W-1:0] diff_carry;
+      logic [ TOP-1:0] diff_major;
+      logic [PM_W-1:0] diff;
+      logic [PM_W-1:0] zero_bit;
+      logic            diff_zero;
+      logic [PM_W-1:0] fwd_sum;
+      logic [PM_W-1:0] fwd_carry;
+      logic [ TOP-1:0] fwd_major;
+      logic [PM_W-1:0] fwd;
+      logic [PM_W-1:0] rev_sum;
+      logic [PM_W-1:0] rev_carry;
+      logic [ TOP-1:0] rev_major;
+      logic [PM_W-1:0] rev;
 
       // left minus right: pm_l + ~pm_r + bm_l + ~bm_r + 2, the two ones
       // entering through the free carry slots
-      assign op_pm_left = pm_in[L];
-      assign op_pm_right = ~pm_in[R];
-      assign op_bm_left = MLSE_PM_W'(bm[ns][L]);
-      assign op_bm_right = ~MLSE_PM_W'(bm[ns][R]);
+      assign op_pm_left = source_pm[L];
+      assign op_pm_right = ~source_pm[R];
+      assign op_bm_left = PM_W'(source_bm[L]);
+      assign op_bm_right = ~PM_W'(source_bm[R]);
 
       assign row1_sum = op_pm_left ^ op_pm_right ^ op_bm_left;
       assign row1_major = majority(op_pm_left[TOP-1:0], op_pm_right[TOP-1:0], op_bm_left[TOP-1:0]);
@@ -116,7 +151,7 @@ module dm_mlse_acs
 
       // Zero test straight from the carry-save pair, in parallel with the sign
       assign zero_bit[0] = ~(diff_sum[0] ^ diff_carry[0]);
-      for (genvar b = 1; b < MLSE_PM_W; b++) begin : g_zero
+      for (genvar b = 1; b < PM_W; b++) begin : g_zero
         assign zero_bit[b] = (diff_sum[b] ^ diff_carry[b]) == (diff_sum[b-1] | diff_carry[b-1]);
       end
       assign diff_zero = &zero_bit;
@@ -153,9 +188,9 @@ module dm_mlse_acs
 
     always_comb begin
       pm_out[ns] = '0;
-      for (int os = 0; os < MLSE_STATES; os++) begin
-        pm_out[ns] |= candidate[os] & {MLSE_PM_W{win[os]}};
-        win_near[os] = win[os] & (|near[os]);
+      for (int k = 0; k < WAYS; k++) begin
+        pm_out[ns] |= candidate[k] & {PM_W{win[k]}};
+        win_near[k] = win[k] & (|near[k]);
       end
     end
 

@@ -4,11 +4,14 @@
 
 module dm_mlse_block
   import dm_pkg::*;
-(
+#(
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
+) (
     input  logic                                                clk,
     input  logic                                                load,
     input  logic [  MLSE_STEPS-1:0][          Y_W-1:0]          window,
-    input  logic [MLSE_STEPS/2-1:0][LEVEL_ENTRIES-1:0][Y_W-1:0] group_table,
+    input  logic [MLSE_STEPS/2-1:0][      ENTRIES-1:0][Y_W-1:0] group_table,
     input  logic [MLSE_STEPS/2-1:0][ MLSE_SHIFT_W-1:0]          group_shift,
     input  logic [MLSE_STEPS/2-1:0][MLSE_MARGIN_W-1:0]          stage_margin,
     output logic [  MLSE_BLOCK-1:0][        SYM_W-1:0]          sym,
@@ -20,24 +23,42 @@ module dm_mlse_block
   localparam int STAGES = MLSE_STEPS / STAGE_STEPS;
   localparam int TRACE_FIRST = MLSE_WARMUP + MLSE_BLOCK;
   localparam int MAP_STAGES = MLSE_TRACEBACK / 2 - 1;
+  localparam int PM_W = mlse_pm_width(STATES);
+  localparam int STATE_W = $clog2(STATES);
 
-  typedef logic [MLSE_STATES-1:0][MLSE_PM_W-1:0] pm_set_t;
-  typedef logic [MLSE_STATES-1:0][SYM_W-1:0] state_map_t;
-  typedef logic [MLSE_STATES-1:0] flag_set_t;
+  typedef logic [STATES-1:0][PM_W-1:0] pm_set_t;
+  typedef logic [STATES-1:0][SYM_W-1:0] decision_set_t;
+  typedef logic [STATES-1:0][STATE_W-1:0] state_map_t;
+  typedef logic [STATES-1:0] flag_set_t;
+
+  // State one step back from every state. A four-state decision is that
+  // state, an eight-state one supplies all but the subset bit.
+  function automatic state_map_t step_map(input decision_set_t decision);
+    state_map_t result;
+    for (int s = 0; s < STATES; s++) begin
+      result[s][0]         = decision[s][0];
+      result[s][STATE_W-1] = decision[s][1];
+      if (STATES == MLSE_WIDE_STATES) begin
+        result[s][1] = s[0];
+      end
+    end
+    return result;
+  endfunction
 
   // outer[inner[s]], the inner map being the later step
   function automatic state_map_t follow(input state_map_t outer, input state_map_t inner);
     state_map_t result;
-    for (int s = 0; s < MLSE_STATES; s++) begin
+    for (int s = 0; s < STATES; s++) begin
       result[s] = outer[inner[s]];
     end
     return result;
   endfunction
 
-  logic       [Y_W-1:0] step_y       [MLSE_STEPS];
-  state_map_t           step_decision[MLSE_STEPS];
-  flag_set_t            step_low     [MLSE_STEPS];
-  pm_set_t              stage_pm     [    STAGES];
+  logic          [Y_W-1:0] step_y       [MLSE_STEPS];
+  decision_set_t           step_decision[MLSE_STEPS];
+  flag_set_t               step_low     [MLSE_STEPS];
+  pm_set_t                 stage_pm     [    STAGES];
+  flag_set_t               stage_last   [    STAGES];
 
   // ---------------------------------------------------------------------------
   // Symbol travel
@@ -69,20 +90,24 @@ module dm_mlse_block
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
-  // The path metrics start from zero at step 0.
+  // The path metrics and survivor bits start from zero at step 0.
   for (genvar k = 0; k < STAGES; k++) begin : g_stage
-    pm_set_t                                              pm_in;
-    logic    [STAGE_STEPS-1:0][MLSE_STATES-1:0][SYM_W-1:0] decision;
-    logic    [STAGE_STEPS-1:0][MLSE_STATES-1:0]            low_margin;
+    pm_set_t                                            pm_in;
+    flag_set_t                                          last_in;
+    logic      [STAGE_STEPS-1:0][STATES-1:0][SYM_W-1:0] decision;
+    logic      [STAGE_STEPS-1:0][STATES-1:0]            low_margin;
 
     if (k == 0) begin : g_first
-      assign pm_in = '0;
+      assign pm_in   = '0;
+      assign last_in = '0;
     end else begin : g_next
-      assign pm_in = stage_pm[k-1];
+      assign pm_in   = stage_pm[k-1];
+      assign last_in = stage_last[k-1];
     end
 
     dm_mlse_stage #(
-        .FRONT(k == 0)
+        .STATES(STATES),
+        .FRONT (k == 0)
     ) u_stage (
         .clk       (clk),
         .load      (load),
@@ -91,7 +116,9 @@ module dm_mlse_block
         .shift     (group_shift[k]),
         .margin    (stage_margin[k]),
         .pm_in     (pm_in),
+        .last_in   (last_in),
         .pm        (stage_pm[k]),
+        .last      (stage_last[k]),
         .decision  (decision),
         .low_margin(low_margin)
     );
@@ -102,14 +129,17 @@ module dm_mlse_block
     assign step_low[2*k+1]      = low_margin[1];
   end
 
+  logic unused_last;
+  assign unused_last = ^stage_last[STAGES-1];
+
   // ---------------------------------------------------------------------------
   // Decided region storage
   // ---------------------------------------------------------------------------
   // Decisions and low-margin bits wait until the last stage is done. The
   // decisions of the first decided step are never followed, so they are
   // dropped.
-  logic [MLSE_BLOCK-1:1][MLSE_STATES-1:0][SYM_W-1:0] path_decision;
-  logic [MLSE_BLOCK-1:0][MLSE_STATES-1:0]            path_low;
+  logic [MLSE_BLOCK-1:1][STATES-1:0][STATE_W-1:0] path_map;
+  logic [MLSE_BLOCK-1:0][STATES-1:0]              path_low;
 
   for (genvar i = 0; i < MLSE_BLOCK; i++) begin : g_decided
     localparam int STEP = MLSE_WARMUP + i;
@@ -127,7 +157,7 @@ module dm_mlse_block
     assign path_low[i] = low_q[DEPTH-1];
 
     if (i > 0) begin : g_decision
-      state_map_t decision_q[DEPTH];
+      decision_set_t decision_q[DEPTH];
 
       always_ff @(posedge clk) begin
         decision_q[0] <= step_decision[STEP];
@@ -136,7 +166,7 @@ module dm_mlse_block
         end
       end
 
-      assign path_decision[i] = decision_q[DEPTH-1];
+      assign path_map[i] = step_map(decision_q[DEPTH-1]);
     end
   end
 
@@ -145,9 +175,9 @@ module dm_mlse_block
   // ---------------------------------------------------------------------------
   // The traceback steps are folded as they arrive into one map from the
   // state at the newest step to the state at the last decided step.
-  state_map_t trace_q [MLSE_TRACEBACK];
-  state_map_t map_q   [    MAP_STAGES];
-  state_map_t end_map;
+  decision_set_t trace_q [MLSE_TRACEBACK];
+  state_map_t    map_q   [    MAP_STAGES];
+  state_map_t    end_map;
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < MLSE_TRACEBACK; t++) begin
@@ -156,28 +186,32 @@ module dm_mlse_block
   end
 
   always_ff @(posedge clk) begin
-    map_q[0] <= follow(trace_q[0], trace_q[1]);
+    map_q[0] <= follow(step_map(trace_q[0]), step_map(trace_q[1]));
     for (int m = 1; m < MAP_STAGES; m++) begin
-      map_q[m] <= follow(map_q[m-1], follow(trace_q[2*m], trace_q[2*m+1]));
+      map_q[m] <= follow(map_q[m-1], follow(step_map(trace_q[2*m]), step_map(trace_q[2*m+1])));
     end
   end
 
   assign end_map = follow(
-      map_q[MAP_STAGES-1], follow(trace_q[MLSE_TRACEBACK-2], trace_q[MLSE_TRACEBACK-1])
+      map_q[MAP_STAGES-1],
+      follow(
+          step_map(trace_q[MLSE_TRACEBACK-2]), step_map(trace_q[MLSE_TRACEBACK-1]))
   );
 
   // ---------------------------------------------------------------------------
   // Traceback
   // ---------------------------------------------------------------------------
-  dm_mlse_traceback u_traceback (
-      .clk          (clk),
-      .pm           (stage_pm[STAGES-1]),
-      .end_map      (end_map),
-      .path_decision(path_decision),
-      .path_low     (path_low),
-      .sym          (sym),
-      .rel          (rel),
-      .merge        (merge)
+  dm_mlse_traceback #(
+      .STATES(STATES)
+  ) u_traceback (
+      .clk     (clk),
+      .pm      (stage_pm[STAGES-1]),
+      .end_map (end_map),
+      .path_map(path_map),
+      .path_low(path_low),
+      .sym     (sym),
+      .rel     (rel),
+      .merge   (merge)
   );
 
 endmodule

@@ -4,11 +4,14 @@
 
 module dm_mlse_bm
   import dm_pkg::*;
-(
-    input  logic [LEVEL_ENTRIES-1:0][        Y_W-1:0]                table_y,
-    input  logic [ MLSE_SHIFT_W-1:0]                                 shift,
-    input  logic [          Y_W-1:0]                                 y,
-    output logic [  MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm
+#(
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
+) (
+    input  logic [     ENTRIES-1:0][      Y_W-1:0] table_y,
+    input  logic [MLSE_SHIFT_W-1:0]                shift,
+    input  logic [         Y_W-1:0]                y,
+    output logic [     ENTRIES-1:0][MLSE_BM_W-1:0] bm
 );
 
   localparam int DIFF_W = Y_W + 1;
@@ -16,27 +19,24 @@ module dm_mlse_bm
 
   typedef logic signed [DIFF_W-1:0] diff_t;
 
-  for (genvar ns = 0; ns < MLSE_STATES; ns++) begin : g_state
-    for (genvar os = 0; os < MLSE_STATES; os++) begin : g_previous
-      diff_t                   above;
-      diff_t                   below;
-      diff_t                   distance;
-      logic  [MLSE_DIFF_W-1:0] clipped;
-      logic  [   SQUARE_W-1:0] square;
-      logic  [   SQUARE_W-1:0] scaled;
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    diff_t                   above;
+    diff_t                   below;
+    diff_t                   distance;
+    logic  [MLSE_DIFF_W-1:0] clipped;
+    logic  [   SQUARE_W-1:0] square;
+    logic  [   SQUARE_W-1:0] scaled;
 
-      // Both differences at once, so the sign only steers a mux
-      assign above = diff_t'(signed'(y)) - diff_t'(signed'(table_y[MLSE_STATES*ns+os]));
-      assign below = diff_t'(signed'(table_y[MLSE_STATES*ns+os])) - diff_t'(signed'(y));
-      assign distance = above[DIFF_W-1] ? below : above;
+    // Both differences at once, so the sign only steers a mux
+    assign above = diff_t'(signed'(y)) - diff_t'(signed'(table_y[i]));
+    assign below = diff_t'(signed'(table_y[i])) - diff_t'(signed'(y));
+    assign distance = above[DIFF_W-1] ? below : above;
 
-      assign clipped = |distance[DIFF_W-1:MLSE_DIFF_W] ? '1 : distance[MLSE_DIFF_W-1:0];
-      assign square = clipped * clipped;
-      assign scaled = square >> shift;
+    assign clipped = |distance[DIFF_W-1:MLSE_DIFF_W] ? '1 : distance[MLSE_DIFF_W-1:0];
+    assign square = clipped * clipped;
+    assign scaled = square >> shift;
 
-      assign bm[ns][os] = |scaled[SQUARE_W-1:MLSE_BM_W] ? MLSE_BM_W'(MLSE_BM_MAX) :
-                                                          scaled[MLSE_BM_W-1:0];
-    end
+    assign bm[i] = |scaled[SQUARE_W-1:MLSE_BM_W] ? MLSE_BM_W'(MLSE_BM_MAX) : scaled[MLSE_BM_W-1:0];
   end
 
 endmodule

@@ -7,6 +7,7 @@ module dm_monitor
   import dm_monitor_pkg::*;
 #(
     parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
     localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
     input logic                                              clk,

@@ -63,7 +63,7 @@ package dm_pkg;
   localparam int MLSE_WARMUP    = 16;
   localparam int MLSE_TRACEBACK = 16;
   localparam int MLSE_STEPS     = MLSE_WARMUP + MLSE_BLOCK + MLSE_TRACEBACK;
-  localparam int MLSE_PM_W      = 13;  // modulo path metric
+  localparam int MLSE_PM_W      = 13;  // modulo path metric, four states
   localparam int MLSE_BM_W      = 11;  // branch metric, below 2**(PM_W-2)
   localparam int MLSE_BM_MAX    = (1 << MLSE_BM_W) - 1;
   localparam int MLSE_DIFF_W    = 7;   // |y - level| saturates at 127
@@ -75,6 +75,19 @@ package dm_pkg;
     logic [MLSE_SHIFT_W-1:0]   bm_shift;
   } mlse_cfg_t;
 
+  // Eight-state build on the two-tap target
+  localparam int MLSE_WIDE_STATES  = 8;
+  localparam int MLSE_WIDE_PM_W    = 14;  // 3 * BM_MAX below 2**(PM_W-1)
+  localparam int MLSE_WIDE_ENTRIES = 64;  // index 16*current + 4*previous + one before
+
+  function automatic int mlse_pm_width(input int states);
+    return states == MLSE_WIDE_STATES ? MLSE_WIDE_PM_W : MLSE_PM_W;
+  endfunction
+
+  function automatic int mlse_entries(input int states);
+    return states == MLSE_WIDE_STATES ? MLSE_WIDE_ENTRIES : MLSE_STATES * MLSE_STATES;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Level estimator
   // ---------------------------------------------------------------------------
@@ -84,6 +97,8 @@ package dm_pkg;
   localparam int LEVEL_ACC_W   = Y_W + LEVEL_FRAC;
   localparam int LEVEL_STEP_W  = 3;
   localparam int ALPHA_W       = 8;   // target alpha, 256 = 1.0
+  localparam int BETA_W        = 8;   // target beta, signed, 256 = 1.0
+  localparam int LEVEL_WIDE_INDEX_W = $clog2(MLSE_WIDE_ENTRIES);
 
   // ---------------------------------------------------------------------------
   // Clock recovery
@@ -118,6 +133,7 @@ package dm_pkg;
   localparam int TARGET_FRAC       = 8;
   localparam int TARGET_SCALE_W    = SCALE_W + TARGET_FRAC; // LA
   localparam int TARGET_ALPHA_W    = ALPHA_W + TARGET_FRAC; // AA
+  localparam int TARGET_BETA_W     = BETA_W + TARGET_FRAC;  // BA, signed
   localparam int ADAPT_MU_W        = 4;
   localparam int ADAPT_LOG2_W      = 4;
   localparam int ADAPT_COMMIT_MIN  = 6;                     // COMMIT_LOG2 floor
@@ -146,6 +162,7 @@ package dm_pkg;
     logic [ADAPT_GEAR_W-1:0]    gear_time;
     logic [SCALE_W-1:0]         init_scale;
     logic [ALPHA_W-1:0]         init_alpha;
+    logic [BETA_W-1:0]          init_beta;
   } adapt_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -343,6 +360,11 @@ package dm_pkg;
   // margin above the winner, (c - c_win - margin) mod 2**PM_W negative.
   // MLSE merge check: an event when the four end-state tracebacks do not all
   // reach one state at the last decided step.
+  // Eight-state MLSE: candidates in the order of their source states, the
+  // same trees, and a best-state tree of pairs (0,1) (2,3) (4,5) (6,7), then
+  // the pair winners two by two.
+  // Eight-state target: t = round(L (256 a + alpha a' + beta a'') / 256),
+  // beta = BA >>> TARGET_FRAC, 0 in a four-state build.
   // Level update: the sign of 2**LEVEL_FRAC * y - entry, zero when equal.
   // Adaptation error sign: sign(y - t), zero when equal.
   // Loop shifts: round(z / 2**k) adds 2**(k-1) and shifts right, k = 0 is z.

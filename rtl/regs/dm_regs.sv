@@ -5,7 +5,9 @@
 module dm_regs
   import dm_pkg::*;
   import dm_regs_pkg::*;
-(
+#(
+    parameter int STATES = MLSE_STATES
+) (
     input  logic                                               clk,
     input  logic                                               presetn,
     input  logic                                               rst_n,
@@ -528,6 +530,7 @@ module dm_regs
   assign level_host.step            = level_step_q;
   assign level_host.init_scale      = level_scale_q;
   assign level_host.init_alpha      = level_alpha_q;
+  assign level_host.init_beta       = '0;
 
   // ---------------------------------------------------------------------------
   // Interrupts

@@ -644,7 +644,8 @@ package dm_regs_pkg;
       gear_target: 4'd3,
       gear_time: 8'd56,
       init_scale: 9'd64,
-      init_alpha: 8'd0
+      init_alpha: 8'd0,
+      init_beta: 8'd0
   };
 
   // The ranking and early-fail values are provisional. They are set once the

@@ -5,7 +5,8 @@
 module dm_seq
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -700,6 +701,7 @@ module dm_seq
   assign level.seq_init = (mlse_start && coef.owner != OWNER_HOST) || host_init;
   assign level.seq_scale = target.scale;
   assign level.seq_alpha = loop_csr.adapt_cfg.init_alpha;
+  assign level.seq_beta  = loop_csr.adapt_cfg.init_beta;
 
   // ---------------------------------------------------------------------------
   // Status

@@ -5,7 +5,8 @@
 module dm_lane
   import dm_pkg::*;
 #(
-    parameter int LANE_WIDTH = LANE_WIDTH_DEFAULT
+    parameter int LANE_WIDTH  = LANE_WIDTH_DEFAULT,
+    parameter int MLSE_STATES = dm_pkg::MLSE_STATES
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -30,6 +31,12 @@ module dm_lane
     output logic                                 irq
 );
 
+  localparam int LEVEL_TABLE_ENTRIES = mlse_entries(MLSE_STATES);
+
+  if (MLSE_STATES != 4 && MLSE_STATES != MLSE_WIDE_STATES) begin : g_states_check
+    $error("MLSE_STATES must be 4 or 8");
+  end
+
   // ---------------------------------------------------------------------------
   // Interfaces
   // ---------------------------------------------------------------------------
@@ -45,8 +52,8 @@ module dm_lane
   dm_coef_if coef_loops ();
   dm_phase_if phase ();
   dm_cal_if cal ();
-  dm_level_host_if level_host ();
-  dm_level_if level ();
+  dm_level_host_if #(.ENTRIES(LEVEL_TABLE_ENTRIES)) level_host ();
+  dm_level_if #(.ENTRIES(LEVEL_TABLE_ENTRIES)) level ();
   dm_seq_if seq ();
   dm_target_if target ();
   dm_loop_csr_if loop_csr ();
@@ -91,7 +98,8 @@ module dm_lane
   );
 
   dm_mlse #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_mlse (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -142,7 +150,8 @@ module dm_lane
   // Loops
   // ---------------------------------------------------------------------------
   dm_cdr #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_cdr (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -157,7 +166,8 @@ module dm_lane
   );
 
   dm_adapt #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_adapt (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -170,7 +180,8 @@ module dm_lane
   );
 
   dm_seq #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_seq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -195,7 +206,8 @@ module dm_lane
   assign level_follow = seq.active && seq.mlse_mode && loop_csr.adapt_cfg.alpha_en;
 
   dm_level_est #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_level_est (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -237,7 +249,8 @@ module dm_lane
   assign los_event = csr.los & ~los_q;
 
   dm_monitor #(
-      .LANES(LANE_WIDTH)
+      .LANES (LANE_WIDTH),
+      .STATES(MLSE_STATES)
   ) u_monitor (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -253,7 +266,9 @@ module dm_lane
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  dm_regs u_regs (
+  dm_regs #(
+      .STATES(MLSE_STATES)
+  ) u_regs (
       .clk        (clk),
       .presetn    (presetn),
       .rst_n      (rst_n),

@@ -4,26 +4,34 @@
 
 module dm_mlse_acs_two
   import dm_pkg::*;
-(
-    input  logic                                                                    clk,
-    input  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_in,
-    input  logic [            1:0][MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm,
-    input  logic [  MLSE_BM_W-1:0]                                                  margin,
-    output logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_out,
-    output logic [            1:0][MLSE_STATES-1:0][      SYM_W-1:0]                decision,
-    output logic [            1:0][MLSE_STATES-1:0]                                 low_margin
+#(
+    parameter  int STATES  = MLSE_STATES,
+    localparam int PM_W    = mlse_pm_width(STATES),
+    localparam int ENTRIES = mlse_entries(STATES)
+) (
+    input  logic                                             clk,
+    input  logic [   STATES-1:0][   PM_W-1:0]                pm_in,
+    input  logic [   STATES-1:0]                             last_in,
+    input  logic [          1:0][ENTRIES-1:0][MLSE_BM_W-1:0] bm,
+    input  logic [MLSE_BM_W-1:0]                             margin,
+    output logic [   STATES-1:0][   PM_W-1:0]                pm_out,
+    output logic [          1:0][ STATES-1:0][    SYM_W-1:0] decision,
+    output logic [          1:0][ STATES-1:0]                low_margin
 );
 
-  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_q;
-  logic [            1:0][MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm_q;
-  logic [  MLSE_BM_W-1:0]                                                  margin_q;
-  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_middle;
-  logic [MLSE_STATES-1:0][  MLSE_PM_W-1:0]                                 pm_next;
-  logic [            1:0][MLSE_STATES-1:0][      SYM_W-1:0]                decision_next;
-  logic [            1:0][MLSE_STATES-1:0]                                 low_margin_next;
+  logic [   STATES-1:0][   PM_W-1:0]                pm_q;
+  logic [   STATES-1:0]                             last_q;
+  logic [          1:0][ENTRIES-1:0][MLSE_BM_W-1:0] bm_q;
+  logic [MLSE_BM_W-1:0]                             margin_q;
+  logic [   STATES-1:0][   PM_W-1:0]                pm_middle;
+  logic [   STATES-1:0]                             last_middle;
+  logic [   STATES-1:0][   PM_W-1:0]                pm_next;
+  logic [          1:0][ STATES-1:0][    SYM_W-1:0] decision_next;
+  logic [          1:0][ STATES-1:0]                low_margin_next;
 
   always_ff @(posedge clk) begin
     pm_q       <= pm_in;
+    last_q     <= last_in;
     bm_q       <= bm;
     margin_q   <= margin;
     pm_out     <= pm_next;
@@ -31,8 +39,11 @@ module dm_mlse_acs_two
     low_margin <= low_margin_next;
   end
 
-  dm_mlse_acs u_first (
+  dm_mlse_acs #(
+      .STATES(STATES)
+  ) u_first (
       .pm_in     (pm_q),
+      .last_in   (last_q),
       .bm        (bm_q[0]),
       .margin    (margin_q),
       .pm_out    (pm_middle),
@@ -40,8 +51,17 @@ module dm_mlse_acs_two
       .low_margin(low_margin_next[0])
   );
 
-  dm_mlse_acs u_second (
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      last_middle[s] = decision_next[0][s][1];
+    end
+  end
+
+  dm_mlse_acs #(
+      .STATES(STATES)
+  ) u_second (
       .pm_in     (pm_middle),
+      .last_in   (last_middle),
       .bm        (bm_q[1]),
       .margin    (margin_q),
       .pm_out    (pm_next),

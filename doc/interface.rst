@@ -1658,8 +1658,10 @@ Adaptation
 
 The position ``p(v)`` steps through 2 to ``LANE_WIDTH - 1`` and back to 2,
 starting at 2 after ``rst_n``. The error sign ``s`` of an update uses the
-target above, and so do ``s'`` of the ``alpha`` step, which takes
-``a''' = sym[p-3]`` as its ``beta`` term and needs ``p`` of at least 3.
+target above, the step of ``LA`` takes ``sign(256 a + alpha a' + beta a'')``,
+and ``s'`` of the ``alpha`` step takes ``sym[p-3]`` as its ``beta`` term and
+needs ``p`` of at least 3. The immediate tap update leaves out taps ``C - 1``
+to ``C + 2``.
 
 ``beta`` steps beside ``alpha``. On the right target the error of the FFE
 output is uncorrelated two symbols apart, so the step is the sign product of

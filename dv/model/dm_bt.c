@@ -2,6 +2,7 @@
 // dm_bt.c : lane data path, coefficient banks and output stream
 // =============================================================================
 #include "dm_bt_int.h"
+#include "dm_bt_mlse8.h"
 #include "dm_presets.h"
 
 #include <stdlib.h>
@@ -125,6 +126,9 @@ dm_bt_t *dm_bt_create(int lanes) {
     return NULL;
   }
   m->lanes = lanes;
+  m->states = 4;
+  m->level_entries = DM_LEVEL_ENTRIES;
+  m->first_position = 1;
   for (int i = 0; i < VEC_RING; i++) m->vec[i].number = -1;
   for (int i = 0; i < CYC_RING; i++) m->last_low[i] = -1;
   m->rst_n = 1;
@@ -136,7 +140,7 @@ dm_bt_t *dm_bt_create(int lanes) {
   bt_loops_create(m);
   bt_tical_create(m);
   bt_monitor_create(m);
-  m->level_position = 1;
+  m->level_position = m->first_position;
   for (int i = 0; i < HIST_RING; i++) bt_level_table(m, m->table_hist[i]);
   m->last_commit_req = -1000;
   m->los = 1;
@@ -166,6 +170,22 @@ void dm_bt_free(dm_bt_t *m) {
 int dm_bt_lanes(const dm_bt_t *m) { return m->lanes; }
 
 void dm_bt_set_options(dm_bt_t *m, uint32_t options) { m->options = options; }
+
+// The eight-state build widens the level table and starts every position
+// that reads sym[p-2] at 2. Both are reset state, so they are set again here.
+void dm_bt_set_states(dm_bt_t *m, int states) {
+  if (states != 4 && states != 8) return;
+  m->states = states;
+  m->level_entries = states == 8 ? BT_LEVEL_WIDE_ENTRIES : DM_LEVEL_ENTRIES;
+  m->first_position = states == 8 ? 2 : 1;
+  bt_level_reset(m);
+  m->level_position = m->first_position;
+  for (int i = 0; i < HIST_RING; i++) bt_level_table(m, m->table_hist[i]);
+  m->loop.position = m->first_position;
+  bt_monitor_restart(m);
+}
+
+int dm_bt_states(const dm_bt_t *m) { return m->states; }
 
 int64_t dm_bt_cycle(const dm_bt_t *m) { return m->cycle; }
 
@@ -361,8 +381,12 @@ static void mlse_vector(dm_bt_t *m, bt_vec_t *e, const bt_vec_t *prev, const bt_
       y[j] = q < 0 ? prev->y[q + lanes] : q >= lanes ? next->y[q - lanes] : e->y[q];
     }
     int merge;
-    dm_bt_mlse_block(y, table, e->cfg.mlse_shift, e->cfg.mlse_margin,
-                     &e->mlse_sym[MLSE_BLOCK * b], &e->mlse_rel[MLSE_BLOCK * b], &merge);
+    uint8_t *sym = &e->mlse_sym[MLSE_BLOCK * b];
+    uint8_t *rel = &e->mlse_rel[MLSE_BLOCK * b];
+    if (m->states == 8)
+      dm_bt_mlse8_block(y, table, e->cfg.mlse_shift, e->cfg.mlse_margin, sym, rel, &merge);
+    else
+      dm_bt_mlse_block(y, table, e->cfg.mlse_shift, e->cfg.mlse_margin, sym, rel, &merge);
     e->mlse_merges += merge;
   }
   e->mlse_ran = 1;

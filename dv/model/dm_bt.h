@@ -91,6 +91,11 @@ void     dm_bt_free(dm_bt_t *m);
 int      dm_bt_lanes(const dm_bt_t *m);
 void     dm_bt_set_options(dm_bt_t *m, uint32_t options);
 
+// MLSE_STATES of the build, 4 (the default) or 8. Call once right after
+// dm_bt_create, before cycle 0. Any other value leaves the model unchanged.
+void     dm_bt_set_states(dm_bt_t *m, int states);
+int      dm_bt_states(const dm_bt_t *m);
+
 // -----------------------------------------------------------------------------
 // Cycle protocol
 // -----------------------------------------------------------------------------
@@ -235,6 +240,7 @@ uint32_t dm_bt_prbs_beats(const dm_bt_t *m);
 uint32_t dm_bt_mlse_merges(const dm_bt_t *m);
 uint32_t dm_bt_mlse_vectors(const dm_bt_t *m);
 int      dm_bt_level_entry(const dm_bt_t *m, int index);   // accumulator E[i]
+int      dm_bt_level_entries(const dm_bt_t *m);            // 16, or 64 with 8 states
 
 // -----------------------------------------------------------------------------
 // Loops, current cycle
@@ -261,6 +267,7 @@ int      dm_bt_cdr_phase(const dm_bt_t *m);
 int      dm_bt_cdr_freq(const dm_bt_t *m);
 int      dm_bt_target_scale(const dm_bt_t *m);
 int      dm_bt_target_alpha(const dm_bt_t *m);
+int      dm_bt_target_beta(const dm_bt_t *m);              // BA >> 8, 0 with 4 states
 uint32_t dm_bt_adapt_updates(const dm_bt_t *m);
 int      dm_bt_adapt_acquire(const dm_bt_t *m);
 int32_t  dm_bt_adapt_acc(const dm_bt_t *m, int tap);
@@ -299,8 +306,10 @@ int      dm_bt_slice(int y, int thr_lo, int thr_mid, int thr_hi, int margin,
 void     dm_bt_derived_thresholds(int scale, int *lo, int *mid, int *hi);
 int      dm_bt_gray(int level);   // (MSB << 1) | LSB
 
-// Level estimator
+// Level estimator. The wide entry is index 16a + 4a' + a'' of the 64-entry
+// table of the eight-state build.
 int      dm_bt_level_init_entry(int scale, int alpha, int index);
+int      dm_bt_level_init_wide(int scale, int alpha, int beta, int index);
 int      dm_bt_level_round(int entry);                  // T from E
 int      dm_bt_level_learn(int entry, int y, int step);
 
@@ -324,10 +333,16 @@ int      dm_bt_mlse_deficit(const int16_t y[64], const int16_t table[16], int sh
 int64_t  dm_bt_round_shift(int64_t value, int shift);
 int64_t  dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes,
                           const int16_t *table, int scale, int carry[3], int offset);
+// Eight-state build: d = table[16 a[p] + 4 a[p-1] + a[p-2]] on the late tap,
+// with carry[3] the symbol a[-2]
+int64_t  dm_bt_cdr_detect_wide(const int16_t *y, const uint8_t *sym, int lanes,
+                               const int16_t *table, int scale, int carry[4], int offset);
 void     dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step,
                           int *freq, int32_t *phase);
 int      dm_bt_freq_preset(int bin, int step);
 int      dm_bt_adapt_target(int scale, int alpha, int sym, int sym_prev);
+int      dm_bt_adapt_target_beta(int scale, int alpha, int beta, int sym, int sym_prev,
+                                 int sym_prev2);
 int32_t  dm_bt_adapt_step(int32_t acc, int sign, int sample, int mu);
 int      dm_bt_adapt_coef(int32_t acc);
 

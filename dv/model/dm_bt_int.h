@@ -63,6 +63,20 @@
 #define BT_ADAPT_TARGET_MASK   (DM_ADAPT_SCALE_MASK | DM_ADAPT_ALPHA_MASK)
 
 // -----------------------------------------------------------------------------
+// Eight-state build
+// -----------------------------------------------------------------------------
+// BETA shares bits 31:24 in ADAPT_INIT, ADAPT_TARGET and LEVEL_INIT. The
+// fields exist only in the eight-state build, the other two in both.
+#define BT_BETA_LSB            24
+#define BT_BETA_MASK           0xFF000000u
+#define BT_INIT_BETA           BT_BETA_LSB, BT_BETA_MASK
+#define BT_MLSE_STATES_LSB     8
+#define BT_MLSE_STATES_MASK    0x00000F00u
+#define BT_LEVEL_WIDE(i)       (0xB00u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define BT_LEVEL_WIDE_ENTRIES  64
+#define BT_LEVEL_ENTRIES_MAX   BT_LEVEL_WIDE_ENTRIES
+
+// -----------------------------------------------------------------------------
 // Sizes
 // -----------------------------------------------------------------------------
 #define VEC_RING       256
@@ -229,6 +243,7 @@ typedef struct {
   int      y;                       // last FFE output of the previous vector
   int      d;                       // its expected value
   int      sym;                     // its symbol, 0..3
+  int      sym2;                    // the symbol before it
 } bt_carry_t;
 
 typedef struct {
@@ -274,13 +289,15 @@ typedef struct {
   uint32_t acq_cycles;
   uint32_t lock_time;
   int      relock_irq;
-  int      lock_target[16];         // lock-test targets by (a, a'), from L and alpha
+  int      lock_target[BT_LEVEL_ENTRIES_MAX]; // lock-test targets by table index
   int      lock_limit;              // largest |y - t| of a reliable position
   int      lock_sym;                // last symbol of the selected tap, a' of position 0
+  int      lock_sym2;               // the symbol before it, a'' of position 0
   int      lock_slicer_scale;       // SLICER_CFG.SCALE as the sequencer sees it
   int      lock_slicer_follow;
   int      lock_scale;              // scale and alpha registered for the bounds
   int      lock_alpha;
+  int      lock_beta;
   int      lock_drift;              // SEQ_LOCK.DRIFT of the cycle before
   int      hold;                    // bank hold flag of this cycle
 
@@ -322,6 +339,11 @@ typedef struct {
   int32_t  alpha_acc;               // AA
   int      alpha_step;              // AA step decided in the last cycle, -1, 0 or +1
   int64_t  tied_pending;            // step and pull of CA[C + 1] for the next edge
+  int32_t  beta_acc;                // BA, signed
+  int      beta_step;               // BA step decided in the last cycle, -1, 0 or +1
+  int      beta_ramp;               // the BA step decided in the last cycle is a dither ramp
+  int64_t  tied2_pending;           // step and pull of CA[C + 2] for the next edge
+  int      dither_beta;             // the dither round counts and decides on BA
   int      gear_count;              // cycles left at the acquisition step
   int      alpha_ramp;              // the AA step decided in the last cycle is a dither ramp
   int      dither_phase;
@@ -343,6 +365,9 @@ typedef struct {
 // -----------------------------------------------------------------------------
 struct dm_bt {
   int      lanes;
+  int      states;                  // MLSE_STATES of the build, 4 or 8
+  int      level_entries;           // 16 or 64
+  int      first_position;          // learning, adaptation and SNR positions start here
   uint32_t options;
   int64_t  cycle;
   int      rst_n;
@@ -465,15 +490,15 @@ struct dm_bt {
   // table per cycle, index cycle
   int      enable_hist[HIST_RING];
   int      path_hist[HIST_RING];
-  int16_t  table_hist[HIST_RING][DM_LEVEL_ENTRIES];
+  int16_t  table_hist[HIST_RING][BT_LEVEL_ENTRIES_MAX];
 
   // level estimator
-  int      level_e[DM_LEVEL_ENTRIES];
+  int      level_e[BT_LEVEL_ENTRIES_MAX];
   int      level_position;
   int      level_init_req;          // INIT in this cycle
   int      level_init_armed;        // loads at the edge ending this cycle
-  int      level_init_next[DM_LEVEL_ENTRIES];
-  int      level_init_values[DM_LEVEL_ENTRIES];
+  int      level_init_next[BT_LEVEL_ENTRIES_MAX];
+  int      level_init_values[BT_LEVEL_ENTRIES_MAX];
   struct {
     int      valid;
     int      index;
@@ -520,7 +545,8 @@ void     bt_level_table(const dm_bt_t *m, int16_t *table);
 void     bt_level_host_write(dm_bt_t *m, int index, uint32_t wdata, uint32_t strb);
 void     bt_level_init_request(dm_bt_t *m);
 void     bt_level_edge(dm_bt_t *m, const bt_vec_t *late);
-void     bt_level_init_from(dm_bt_t *m, int scale, int alpha);
+void     bt_level_init_from(dm_bt_t *m, int scale, int alpha, int beta);
+int      bt_level_register(const dm_bt_t *m, uint32_t addr);
 
 void     bt_loops_create(dm_bt_t *m);
 void     bt_loops_regs_reset(dm_bt_t *m);
@@ -542,6 +568,7 @@ int      bt_tical_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata, uint
 int      bt_tical_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen, int *ok);
 
 void     bt_monitor_create(dm_bt_t *m);
+void     bt_monitor_restart(dm_bt_t *m);
 void     bt_monitor_free(dm_bt_t *m);
 void     bt_monitor_begin(dm_bt_t *m);
 void     bt_monitor_edge(dm_bt_t *m);

@@ -21,6 +21,17 @@ int dm_bt_level_init_entry(int scale, int alpha, int index) {
   return sat16((scale * target + 2) >> 2);
 }
 
+int dm_bt_level_init_wide(int scale, int alpha, int beta, int index) {
+  int64_t target = 256 * level_of(index >> 4) + (int64_t)alpha * level_of(index >> 2) +
+                   (int64_t)beta * level_of(index);
+  return sat16((scale * target + 2) >> 2);
+}
+
+static int init_entry(const dm_bt_t *m, int scale, int alpha, int beta, int index) {
+  if (m->states == 8) return dm_bt_level_init_wide(scale, alpha, beta, index);
+  return dm_bt_level_init_entry(scale, alpha, index);
+}
+
 int dm_bt_level_round(int entry) {
   int value = (entry + 32) >> 6;
   if (value > 511) return 511;
@@ -38,18 +49,31 @@ int dm_bt_level_learn(int entry, int y, int step) {
 // State
 // -----------------------------------------------------------------------------
 void bt_level_reset(dm_bt_t *m) {
-  for (int i = 0; i < DM_LEVEL_ENTRIES; i++) m->level_e[i] = dm_bt_level_init_entry(64, 0, i);
+  for (int i = 0; i < m->level_entries; i++) m->level_e[i] = init_entry(m, 64, 0, 0, i);
   m->level_init_armed = 0;
   m->level_init_req = 0;
   m->level_wr.valid = 0;
 }
 
 void bt_level_table(const dm_bt_t *m, int16_t *table) {
-  for (int i = 0; i < DM_LEVEL_ENTRIES; i++) table[i] = (int16_t)dm_bt_level_round(m->level_e[i]);
+  for (int i = 0; i < m->level_entries; i++) table[i] = (int16_t)dm_bt_level_round(m->level_e[i]);
 }
 
 int dm_bt_level_entry(const dm_bt_t *m, int index) {
-  return m->level_e[index & (DM_LEVEL_ENTRIES - 1)];
+  return m->level_e[index & (m->level_entries - 1)];
+}
+
+int dm_bt_level_entries(const dm_bt_t *m) { return m->level_entries; }
+
+// Entry reached by a table register, -1 for none. LEVEL_TABLE reaches entries
+// 0 to 15 in both builds. LEVEL_WIDE is mapped in both builds, but in the
+// four-state build only its first 16 words hold entries.
+int bt_level_register(const dm_bt_t *m, uint32_t addr) {
+  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES))
+    return (int)(addr - DM_LEVEL_TABLE(0)) / 4;
+  if (addr >= BT_LEVEL_WIDE(0) && addr < BT_LEVEL_WIDE(m->level_entries))
+    return (int)(addr - BT_LEVEL_WIDE(0)) / 4;
+  return -1;
 }
 
 // -----------------------------------------------------------------------------
@@ -65,9 +89,9 @@ void bt_level_host_write(dm_bt_t *m, int index, uint32_t wdata, uint32_t strb) {
   m->level_wr.strb = strb & 3;
 }
 
-void bt_level_init_from(dm_bt_t *m, int scale, int alpha) {
-  for (int i = 0; i < DM_LEVEL_ENTRIES; i++)
-    m->level_init_next[i] = dm_bt_level_init_entry(scale, alpha, i);
+void bt_level_init_from(dm_bt_t *m, int scale, int alpha, int beta) {
+  for (int i = 0; i < m->level_entries; i++)
+    m->level_init_next[i] = init_entry(m, scale, alpha, beta, i);
   m->level_init_req = 1;
 }
 
@@ -75,7 +99,8 @@ void bt_level_init_from(dm_bt_t *m, int scale, int alpha) {
 void bt_level_init_request(dm_bt_t *m) {
   int scale = (int)((m->level_init & DM_LEVEL_INIT_SCALE_MASK) >> DM_LEVEL_INIT_SCALE_LSB);
   int alpha = (int)((m->level_init & DM_LEVEL_INIT_ALPHA_MASK) >> DM_LEVEL_INIT_ALPHA_LSB);
-  bt_level_init_from(m, scale, alpha);
+  int beta = bt_sext(m->level_init >> BT_BETA_LSB, 8);
+  bt_level_init_from(m, scale, alpha, beta);
 }
 
 // -----------------------------------------------------------------------------
@@ -84,7 +109,7 @@ void bt_level_init_request(dm_bt_t *m) {
 // The learning update staged at the last edge reads the entry as it is now.
 // A host write beats an INIT load, and both beat learning.
 void bt_level_edge(dm_bt_t *m, const bt_vec_t *late) {
-  int next[DM_LEVEL_ENTRIES];
+  int next[BT_LEVEL_ENTRIES_MAX];
   memcpy(next, m->level_e, sizeof(next));
 
   // learning
@@ -116,7 +141,7 @@ void bt_level_edge(dm_bt_t *m, const bt_vec_t *late) {
   // rst_n restarts the position and drops a tap seen in its own cycle, as it
   // clears every data path register at this edge
   if (!m->rst_n) {
-    m->level_position = 1;
+    m->level_position = m->first_position;
     return;
   }
   if (!late) return;
@@ -126,8 +151,9 @@ void bt_level_edge(dm_bt_t *m, const bt_vec_t *late) {
   if (!(m->level_ctrl_seen & DM_LEVEL_CTRL_FREEZE) || follow) {
     m->level_stage.valid = 1;
     m->level_stage.index = 4 * late->sym[p] + late->sym[p - 1];
+    if (m->states == 8) m->level_stage.index = 4 * m->level_stage.index + late->sym[p - 2];
     m->level_stage.y = late->y[p];
     m->level_stage.step = (int)((m->level_ctrl_seen & DM_LEVEL_CTRL_STEP_MASK) >> DM_LEVEL_CTRL_STEP_LSB);
   }
-  m->level_position = p + 1 < m->lanes ? p + 1 : 1;
+  m->level_position = p + 1 < m->lanes ? p + 1 : m->first_position;
 }

@@ -39,6 +39,26 @@ int64_t dm_bt_cdr_detect(const int16_t *y, const uint8_t *sym, int lanes,
   return dm_bt_round_shift(sum, CDR_DET_SHIFT) + offset;
 }
 
+int64_t dm_bt_cdr_detect_wide(const int16_t *y, const uint8_t *sym, int lanes,
+                              const int16_t *table, int scale, int carry[4], int offset) {
+  int64_t sum = 0;
+  int y_prev = carry[0], d_prev = carry[1], sym_prev = carry[2], sym_before = carry[3];
+  for (int p = 0; p < lanes; p++) {
+    int a = sym[p] & 3;
+    int d = table ? table[16 * a + 4 * sym_prev + sym_before] : scale * level_of(a);
+    sum += (int64_t)y[p] * d_prev - (int64_t)y_prev * d;
+    y_prev = y[p];
+    d_prev = d;
+    sym_before = sym_prev;
+    sym_prev = a;
+  }
+  carry[0] = y_prev;
+  carry[1] = d_prev;
+  carry[2] = sym_prev;
+  carry[3] = sym_before;
+  return dm_bt_round_shift(sum, CDR_DET_SHIFT) + offset;
+}
+
 void dm_bt_cdr_update(int64_t sum, int kp, int ki, int period, int max_step, int *freq,
                       int32_t *phase) {
   int64_t proportional = dm_bt_round_shift(sum, kp);
@@ -57,6 +77,13 @@ int dm_bt_freq_preset(int bin, int step) {
 
 int dm_bt_adapt_target(int scale, int alpha, int sym, int sym_prev) {
   int64_t level = 256 * level_of(sym) + (int64_t)alpha * level_of(sym_prev);
+  return (int)dm_bt_round_shift(scale * level, 8);
+}
+
+int dm_bt_adapt_target_beta(int scale, int alpha, int beta, int sym, int sym_prev,
+                            int sym_prev2) {
+  int64_t level = 256 * level_of(sym) + (int64_t)alpha * level_of(sym_prev) +
+                  (int64_t)beta * level_of(sym_prev2);
   return (int)dm_bt_round_shift(scale * level, 8);
 }
 
@@ -129,7 +156,10 @@ int bt_loops_write(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     case DM_CDR_GAIN:   r->cdr_gain = merge(r->cdr_gain, wdata, strb, DM_CDR_GAIN_MASK); break;
     case DM_CDR_OFFSET: r->cdr_offset = merge(r->cdr_offset, wdata, strb, DM_CDR_OFFSET_MASK); break;
     case DM_ADAPT_CTRL: r->adapt_ctrl = merge(r->adapt_ctrl, wdata, strb, DM_ADAPT_CTRL_MASK); break;
-    case DM_ADAPT_INIT: r->adapt_init = merge(r->adapt_init, wdata, strb, DM_ADAPT_INIT_MASK); break;
+    case DM_ADAPT_INIT:
+      r->adapt_init = merge(r->adapt_init, wdata, strb,
+                            DM_ADAPT_INIT_MASK | (m->states == 8 ? BT_BETA_MASK : 0));
+      break;
     case DM_SEQ_CTRL:   r->seq_ctrl = merge(r->seq_ctrl, wdata, strb, DM_SEQ_CTRL_MASK); break;
     case DM_SEQ_LOCK:   r->seq_lock = merge(r->seq_lock, wdata, strb, BT_SEQ_LOCK_MASK); break;
     case DM_SEQ_FREQ:   r->seq_freq = merge(r->seq_freq, wdata, strb, BT_SEQ_FREQ_MASK); break;
@@ -150,7 +180,8 @@ void bt_loops_image(const dm_bt_t *m, bt_img_t *im) {
   const bt_loops_t *l = &m->loop;
   im->cdr_freq = (uint32_t)l->freq & 0xFFFFu;
   im->cdr_phase = (uint32_t)l->phase;
-  im->adapt_target = (uint32_t)(l->scale_acc >> 8) | (uint32_t)(l->alpha_acc >> 8) << 16;
+  im->adapt_target = (uint32_t)(l->scale_acc >> 8) | (uint32_t)(l->alpha_acc >> 8) << 16 |
+                     ((uint32_t)(l->beta_acc >> 8) & 0xFFu) << BT_BETA_LSB;
   im->adapt_updates = l->updates;
   uint32_t order = 0;
   for (int i = 0; i < PRESETS; i++) order |= (uint32_t)l->order[i] << (2 * i);
@@ -220,7 +251,7 @@ void bt_loops_sample(dm_bt_t *m) {
   bt_loops_t *l = &m->loop;
   if (!m->rst_n) return;
   l->position_of[m->cycle & LOOP_MASK] = (uint8_t)l->position;
-  l->position = l->position + 1 < m->lanes ? l->position + 1 : 1;
+  l->position = l->position + 1 < m->lanes ? l->position + 1 : m->first_position;
 }
 
 // -----------------------------------------------------------------------------
@@ -241,24 +272,29 @@ static int64_t detector(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late,
 
   const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
   const int16_t *table = l->late ? m->table_hist[m->cycle & HIST_MASK] : NULL;
-  int carry[3] = {l->carry.y, l->carry.d, l->carry.sym};
-  int64_t det = dm_bt_cdr_detect(e->y, sym, m->lanes, table, scale, carry, offset);
+  int carry[4] = {l->carry.y, l->carry.d, l->carry.sym, l->carry.sym2};
+  int64_t det = m->states == 8
+                    ? dm_bt_cdr_detect_wide(e->y, sym, m->lanes, table, scale, carry, offset)
+                    : dm_bt_cdr_detect(e->y, sym, m->lanes, table, scale, carry, offset);
   l->carry.y = carry[0];
   l->carry.d = carry[1];
   l->carry.sym = carry[2];
+  l->carry.sym2 = carry[3];
   return bt_cdr_hold(l) ? 0 : det;
 }
 
 // A position counts when its reliability flag is 0 or its FFE output lies
 // more than S - 3S/8 from the target of its decisions, with S and alpha the
 // slicer's scale (L with SLICER_CFG.FOLLOW) and 0 on the early tap and L and
-// alpha on the late tap.
+// alpha on the late tap. The eight-state build adds beta, 0 on the early tap,
+// and takes a[-2] from the previous vector as well.
 // The scale and alpha are registered and then the bounds, so the bounds use
 // the tap selection and values of two cycles before. The active SLICER_CFG
 // reaches the sequencer in the cycle after the apply, which the model has
 // already made here.
 static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   bt_loops_t *l = &m->loop;
+  int wide = m->states == 8;
   int slicer_scale = l->lock_slicer_scale;
   int slicer_follow = l->lock_slicer_follow;
   l->lock_slicer_scale = (int)((m->act_slicer_cfg & DM_SLICER_CFG_SCALE_MASK) >> DM_SLICER_CFG_SCALE_LSB);
@@ -267,8 +303,10 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
     memset(l->lock_target, 0, sizeof(l->lock_target));
     l->lock_limit = 0;
     l->lock_sym = 0;
+    l->lock_sym2 = 0;
     l->lock_scale = 0;
     l->lock_alpha = 0;
+    l->lock_beta = 0;
     return 0;
   }
 
@@ -278,21 +316,31 @@ static int lock_count(dm_bt_t *m, const bt_vec_t *early, const bt_vec_t *late) {
   if (e) {
     const uint8_t *rel = l->late ? e->rel : e->slicer_rel;
     const uint8_t *sym = l->late ? e->sym : e->slicer_sym;
-    int previous = l->lock_sym;
+    int previous = l->lock_sym, before = l->lock_sym2;
     for (int p = 0; p < 32; p++) {
-      int error = e->y[p] - l->lock_target[(sym[p] & 3) << 2 | (previous & 3)];
+      int a = sym[p] & 3;
+      int index = wide ? 16 * a + 4 * previous + before : 4 * a + previous;
+      int error = e->y[p] - l->lock_target[index];
       count += rel[p] == 0 || error > l->lock_limit || error < -l->lock_limit;
-      previous = sym[p] & 3;
+      before = previous;
+      previous = a;
     }
     l->lock_sym = sym[m->lanes - 1] & 3;
+    l->lock_sym2 = sym[m->lanes - 2] & 3;
   }
 
-  // bounds for the next cycle, then the scale and alpha of this one
-  int scale = l->lock_scale, alpha = l->lock_alpha;
-  for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
+  // bounds for the next cycle, then the scale, alpha and beta of this one
+  int scale = l->lock_scale, alpha = l->lock_alpha, beta = l->lock_beta;
+  if (wide) {
+    for (int k = 0; k < BT_LEVEL_WIDE_ENTRIES; k++)
+      l->lock_target[k] = dm_bt_adapt_target_beta(scale, alpha, beta, k >> 4, (k >> 2) & 3, k & 3);
+  } else {
+    for (int k = 0; k < 16; k++) l->lock_target[k] = dm_bt_adapt_target(scale, alpha, k >> 2, k & 3);
+  }
   l->lock_limit = scale - ((3 * scale) >> 3);
   l->lock_scale = l->late || slicer_follow ? l->scale_acc >> 8 : slicer_scale;
   l->lock_alpha = l->late ? l->alpha_acc >> 8 : 0;
+  l->lock_beta = l->late ? l->beta_acc >> 8 : 0;
   return count;
 }
 
@@ -335,17 +383,35 @@ static int dither_last(int phase) {
   }
 }
 
-// AA step request of the dither in this cycle, then its state at the edge
+// Dither step request on AA or BA in this cycle
+static void dither_request(bt_loops_t *l, int on_beta, int step, int ramp) {
+  if (on_beta) {
+    l->beta_step = step;
+    l->beta_ramp = ramp;
+  } else {
+    l->alpha_step = step;
+    l->alpha_ramp = ramp;
+  }
+}
+
+// Step request of the dither in this cycle, then its state at the edge. The
+// eight-state build dithers AA and BA in turn: the second half of ramp up
+// moves the other accumulator up, which the next round counts and decides on.
 static void dither_edge(dm_bt_t *m, const bt_vec_t *late, int dithering) {
   bt_loops_t *l = &m->loop;
   int phase = l->dither_phase;
   int last = l->dither_timer == dither_last(phase);
+  int wide = m->states == 8;
+  int round = l->dither_beta;
 
   if (dithering) {
-    if (phase == DITHER_FIRST || phase == DITHER_RAMP_UP) l->alpha_step = 1, l->alpha_ramp = 1;
-    if (phase == DITHER_RAMP_DOWN) l->alpha_step = -1, l->alpha_ramp = 1;
+    if (phase == DITHER_FIRST) dither_request(l, round, 1, 1);
+    if (phase == DITHER_RAMP_UP)
+      dither_request(l, wide && l->dither_timer >= DITHER_RAMP ? !round : round, 1, 1);
+    if (phase == DITHER_RAMP_DOWN) dither_request(l, round, -1, 1);
     if (phase == DITHER_COUNT_LOW && last)
-      l->alpha_step = l->count_high < l->count_low ? 1 : (l->count_low < l->count_high ? -1 : 0);
+      dither_request(l, round,
+                     l->count_high < l->count_low ? 1 : (l->count_low < l->count_high ? -1 : 0), 0);
   }
 
   if (!m->rst_n) {
@@ -365,7 +431,9 @@ static void dither_edge(dm_bt_t *m, const bt_vec_t *late, int dithering) {
   if (!m->rst_n || !dithering) {
     l->dither_phase = DITHER_IDLE;
     l->dither_timer = 0;
+    l->dither_beta = 0;
   } else if (last) {
+    if (wide && phase == DITHER_RAMP_UP) l->dither_beta = !round;
     static const int next[] = {DITHER_FIRST, DITHER_SETTLE_HIGH, DITHER_COUNT_HIGH, DITHER_RAMP_DOWN,
                                DITHER_SETTLE_LOW, DITHER_COUNT_LOW, DITHER_RAMP_UP,
                                DITHER_SETTLE_HIGH};
@@ -376,7 +444,7 @@ static void dither_edge(dm_bt_t *m, const bt_vec_t *late, int dithering) {
   }
 }
 
-static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
+static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha, int beta) {
   bt_loops_t *l = &m->loop;
   const bt_loop_regs_t *r = &l->seen;
   int running = m->owner_eff == 1 && l->allow && !BT_FIELD(r->adapt_ctrl, BT_ADAPT_FREEZE) &&
@@ -433,10 +501,26 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   }
   int64_t pending = tie ? (int64_t)tie * (l->acc[l->cursor] >> 16) * move : 0;
 
-  // Tap C + 1 takes the step and pull of the last cycle, one saturation for both
+  // BA step decided in the last cycle, which pulls tap C + 2 in the same way
+  int wide = m->states == 8;
+  int beta_move = l->beta_ramp ? 256 : target_move;
+  int32_t next_beta = l->beta_acc;
+  int tie2 = 0;
+  if (alpha_moves && l->beta_step) {
+    int64_t want = l->beta_acc + (int64_t)l->beta_step * beta_move;
+    next_beta = (int32_t)clamp64(want, -(1 << 15), (1 << 15) - 1);
+    tie2 = next_beta == want ? l->beta_step : 0;
+  }
+  int64_t pending2 = tie2 ? (int64_t)tie2 * (l->acc[l->cursor] >> 16) * beta_move : 0;
+
+  // Taps C + 1 and C + 2 take the step and pull of the last cycle, one
+  // saturation for both
   int tied = l->cursor + 1;
+  int tied2 = wide ? l->cursor + 2 : DM_BT_TAPS;
   if (tied < DM_BT_TAPS && m->rst_n)
     l->acc[tied] = (int32_t)clamp64(l->acc[tied] + l->tied_pending, -(1 << 25), (1 << 25) - 1);
+  if (tied2 < DM_BT_TAPS && m->rst_n)
+    l->acc[tied2] = (int32_t)clamp64(l->acc[tied2] + l->tied2_pending, -(1 << 25), (1 << 25) - 1);
 
   // update from the late tap
   int update = running && late && quiet;
@@ -445,30 +529,44 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
                   BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && dither_mode;
   l->alpha_step = 0;
   l->alpha_ramp = 0;
+  l->beta_step = 0;
+  l->beta_ramp = 0;
   if (update) {
     int64_t v = m->cycle - DM_BT_AT_LATE_TAP;
     int p = l->position_of[v & LOOP_MASK];
-    int a = late->sym[p], a_prev = late->sym[p - 1];
-    int target = dm_bt_adapt_target(scale, alpha, a, a_prev);
+    const uint8_t *sym = late->sym;
+    int a = sym[p], a_prev = sym[p - 1];
+    int target = wide ? dm_bt_adapt_target_beta(scale, alpha, beta, a, a_prev, sym[p - 2])
+                      : dm_bt_adapt_target(scale, alpha, a, a_prev);
     int s = sign_of(late->y[p] - target);
     const int8_t *w = l->window[v & LOOP_MASK];
     for (int k = 0; k < DM_BT_TAPS; k++)
-      if (k != l->cursor && k != l->cursor - 1 && k != tied)
+      if (k != l->cursor && k != l->cursor - 1 && k != tied && k != tied2)
         l->acc[k] = dm_bt_adapt_step(l->acc[k], s, w[k], mu);
     if (tied < DM_BT_TAPS) pending -= (int64_t)s * w[tied] * ((int64_t)1 << (16 - mu));
+    if (tied2 < DM_BT_TAPS) pending2 -= (int64_t)s * w[tied2] * ((int64_t)1 << (16 - mu));
     int level = 256 * level_of(a) + alpha * level_of(a_prev);
+    if (wide) level += beta * level_of(sym[p - 2]);
     l->scale_acc = (int32_t)clamp64(l->scale_acc + s * sign_of(level) * target_move, 0, (1 << 17) - 1);
 
     // alpha from the error signs at p - 1 and p, which are uncorrelated on
-    // the right target
-    if (l->mlse_mode && l->mlse_mode_prev && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) && p >= 2 &&
-        late->mlse && !dither_mode) {
-      int target_prev = dm_bt_adapt_target(scale, alpha, a_prev, late->sym[p - 2]);
+    // the right target, and beta from those at p - 2 and p
+    if (l->mlse_mode && l->mlse_mode_prev && BT_FIELD(r->adapt_ctrl, BT_ADAPT_ALPHA_EN) &&
+        p >= (wide ? 3 : 2) && late->mlse && !dither_mode) {
+      int target_prev = wide ? dm_bt_adapt_target_beta(scale, alpha, beta, a_prev, sym[p - 2],
+                                                       sym[p - 3])
+                             : dm_bt_adapt_target(scale, alpha, a_prev, sym[p - 2]);
       l->alpha_step = -s * sign_of(late->y[p - 1] - target_prev);
+      if (wide && p >= 4) {
+        int target_before = dm_bt_adapt_target_beta(scale, alpha, beta, sym[p - 2], sym[p - 3],
+                                                    sym[p - 4]);
+        l->beta_step = -s * sign_of(late->y[p - 2] - target_before);
+      }
     }
     if (l->updates != 0xFFFFFFFFu) l->updates++;
   }
   l->tied_pending = m->rst_n ? pending : 0;
+  l->tied2_pending = m->rst_n ? pending2 : 0;
   dither_edge(m, late, dithering);
 
   // target accumulators
@@ -477,6 +575,9 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
   if (!m->rst_n || !l->mlse_mode) l->alpha_acc = 0;
   else if (!l->mlse_mode_prev) l->alpha_acc = 256 * BT_FIELD(r->adapt_init, BT_INIT_ALPHA);
   else l->alpha_acc = next_alpha;
+  if (!m->rst_n || !l->mlse_mode) l->beta_acc = 0;
+  else if (!l->mlse_mode_prev) l->beta_acc = 256 * bt_sext(r->adapt_init >> BT_BETA_LSB, 8);
+  else l->beta_acc = next_beta;
 
   // reload from the active set as it stands in this cycle
   if (l->reload) {
@@ -488,7 +589,7 @@ static void adapt_edge(dm_bt_t *m, const bt_vec_t *late, int scale, int alpha) {
     l->commit_count = 0;
     l->sequence = 0;
     l->updates = 0;
-    l->position = 1;
+    l->position = m->first_position;
     memset(l->window, 0, sizeof(l->window));
   } else {
     l->commit_count = (l->commit_count + 1) & 0xFFFF;
@@ -855,6 +956,7 @@ void bt_loops_edge(dm_bt_t *m) {
   const bt_vec_t *late = bt_point(m, DM_BT_AT_LATE_TAP);
   int scale = l->scale_acc >> 8;
   int alpha = l->alpha_acc >> 8;
+  int beta = l->beta_acc >> 8;
 
   if (l->relock_irq) {
     m->irq_events |= DM_IRQ_RELOCK;
@@ -897,7 +999,8 @@ void bt_loops_edge(dm_bt_t *m) {
   int host_init = l->state == DM_STATE_MLSE_ENABLE && !l->moved && l->timer == SET_AT_FFE &&
                   l->host_set;
   if ((l->first && l->state == DM_STATE_MLSE_ENABLE && m->owner_eff != 0) || host_init)
-    bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA));
+    bt_level_init_from(m, scale, BT_FIELD(l->seen.adapt_init, BT_INIT_ALPHA),
+                       bt_sext(l->seen.adapt_init >> BT_BETA_LSB, 8));
   if (!m->rst_n) l->host_set = 0;
 
   // L follows the scale tracker in ranking, frequency search and phase lock
@@ -907,7 +1010,7 @@ void bt_loops_edge(dm_bt_t *m) {
   int track_scale = l->track_acc >> 8;
   track_edge(m, early, tracking);
 
-  adapt_edge(m, late, scale, alpha);
+  adapt_edge(m, late, scale, alpha, beta);
   if (tracking) l->scale_acc = 256 * track_scale;
   if (host_commit) l->scale_acc = 256 * BT_FIELD(l->seen.adapt_init, BT_INIT_SCALE);
   cdr_edge(m, det);
@@ -975,6 +1078,8 @@ int dm_bt_cdr_freq(const dm_bt_t *m) { return m->loop.freq; }
 int dm_bt_target_scale(const dm_bt_t *m) { return m->loop.scale_acc >> 8; }
 
 int dm_bt_target_alpha(const dm_bt_t *m) { return m->loop.alpha_acc >> 8; }
+
+int dm_bt_target_beta(const dm_bt_t *m) { return m->loop.beta_acc >> 8; }
 
 uint32_t dm_bt_adapt_updates(const dm_bt_t *m) { return m->loop.updates; }
 

@@ -65,6 +65,7 @@ struct bt_monitor {
   // inputs of the current cycle
   int      scale;
   int      alpha;
+  int      beta;
   int      relock;
   int      los_event;
   int      los_prev;
@@ -155,10 +156,10 @@ static void regs_reset(struct bt_monitor *u) {
   u->reg.snr_cfg = DM_SNR_CFG_RESET;
 }
 
-static void lane_reset(struct bt_monitor *u) {
+static void lane_reset(struct bt_monitor *u, int first_position) {
   u->hist_index = 0;
   u->state = DM_HIST_IDLE;
-  u->snr_position = 1;
+  u->snr_position = first_position;
   u->snr_count = 0;
   u->signal_sum = 0;
   u->error_sum = 0;
@@ -175,12 +176,15 @@ void bt_monitor_create(dm_bt_t *m) {
   if (!u) abort();
   regs_reset(u);
   u->seen = u->reg;
-  lane_reset(u);
+  lane_reset(u, m->first_position);
   u->los_prev = 1;
   u->data_cycle = -1;
   for (int i = 0; i < MON_IMG_RING; i++) u->img[i].cycle = -1;
   m->monitor = u;
 }
+
+// The SNR position of the eight-state build starts at 2
+void bt_monitor_restart(dm_bt_t *m) { m->monitor->snr_position = m->first_position; }
 
 void bt_monitor_free(dm_bt_t *m) {
   free(m->monitor);
@@ -196,6 +200,7 @@ void bt_monitor_begin(dm_bt_t *m) {
   struct bt_monitor *u = m->monitor;
   u->scale = dm_bt_target_scale(m);
   u->alpha = dm_bt_target_alpha(m);
+  u->beta = dm_bt_target_beta(m);
   u->relock = m->loop.relock_irq;
   u->los_event = m->los && !u->los_prev;
   u->los_prev = m->los;
@@ -280,11 +285,13 @@ static void snr_edge(dm_bt_t *m, struct bt_monitor *u, const bt_vec_t *late) {
     u->snr_log2 = log2 < SNR_LOG2_MIN ? SNR_LOG2_MIN : (log2 > SNR_LOG2_MAX ? SNR_LOG2_MAX : log2);
   }
   int p = u->snr_position;
-  int target = dm_bt_mon_target(u->scale, u->alpha, late->sym[p], late->sym[p - 1]);
+  int target = m->states == 8 ? dm_bt_adapt_target_beta(u->scale, u->alpha, u->beta, late->sym[p],
+                                                        late->sym[p - 1], late->sym[p - 2])
+                              : dm_bt_mon_target(u->scale, u->alpha, late->sym[p], late->sym[p - 1]);
   int64_t error = late->y[p] - target;
   u->signal_sum += (uint64_t)((int64_t)target * target);
   u->error_sum += (uint64_t)(error * error);
-  u->snr_position = p + 1 < m->lanes ? p + 1 : 1;
+  u->snr_position = p + 1 < m->lanes ? p + 1 : m->first_position;
   if (++u->snr_count < ((uint64_t)1 << u->snr_log2)) return;
 
   int due = (int)((m->cycle + SNR_LAG) & PEND_MASK);
@@ -339,7 +346,7 @@ void bt_monitor_edge(dm_bt_t *m) {
   struct bt_monitor *u = m->monitor;
 
   if (!m->rst_n) {
-    lane_reset(u);
+    lane_reset(u, m->first_position);
     u->snapshot_req = u->clear_req = u->start_req = 0;
     return;
   }

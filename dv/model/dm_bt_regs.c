@@ -69,6 +69,12 @@ void bt_regs_snapshot(const dm_bt_t *m, bt_cfg_t *cfg) {
 // -----------------------------------------------------------------------------
 enum { KIND_NONE, KIND_RW, KIND_RO, KIND_WO, KIND_W1C, KIND_UNIT_ABSENT };
 
+// LEVEL_WIDE lies inside the monitor's range but is mapped in both builds,
+// with or without the monitor
+static int level_wide(uint32_t addr) {
+  return addr >= BT_LEVEL_WIDE(0) && addr < BT_LEVEL_WIDE(BT_LEVEL_WIDE_ENTRIES);
+}
+
 static int kind_of(uint32_t addr) {
   switch (addr) {
     case DM_ID:             return KIND_RO;
@@ -132,6 +138,7 @@ static int kind_of(uint32_t addr) {
     default:                break;
   }
   if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) return KIND_RW;
+  if (level_wide(addr)) return KIND_RW;
   if (addr >= 0x100 && addr < 0x200) return KIND_RW;
   if (addr >= 0x200 && addr < 0x300) return KIND_RW;
   if (addr >= 0x300 && addr < 0x400) return KIND_RO;
@@ -203,7 +210,7 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
     case DM_PI_MANUAL:      return m->pi_manual;
     case DM_SHADOW_CURSOR:  return (uint32_t)m->shadow.cursor;
     case DM_STAGING_CURSOR: return (uint32_t)m->staging.cursor;
-    case DM_MLSE_CTRL:      return m->mlse_ctrl;
+    case DM_MLSE_CTRL:      return m->mlse_ctrl | (uint32_t)m->states << BT_MLSE_STATES_LSB;
     case DM_MLSE_CFG:       return m->mlse_cfg;
     case DM_MLSE_MERGES:    return m->mlse_merges;
     case DM_MLSE_VECTORS:   return m->mlse_vectors;
@@ -212,8 +219,9 @@ static uint32_t read_value(const dm_bt_t *m, uint32_t addr) {
     case DM_PRESET_SEL:     return (uint32_t)m->preset_sel;
     default:                break;
   }
-  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES))
-    return (uint32_t)m->level_e[(addr - DM_LEVEL_TABLE(0)) / 4];
+  int entry = bt_level_register(m, addr);
+  if (entry >= 0) return (uint32_t)m->level_e[entry];
+  if (level_wide(addr)) return 0;
   if (addr >= DM_LOOP_RANGE_BASE && addr < DM_LOOP_RANGE_END) return bt_loops_read(m, addr);
   if (addr >= 0x100 && addr < 0x180) return m->slice[(addr - 0x100) / 4];
   if (addr >= 0x180 && addr < 0x200) return m->skew[(addr - 0x180) / 4];
@@ -328,7 +336,8 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
       m->level_ctrl = merge(m->level_ctrl, wdata, strb) & DM_LEVEL_CTRL_MASK;
       return 0;
     case DM_LEVEL_INIT:
-      m->level_init = merge(m->level_init, wdata, strb) & DM_LEVEL_INIT_MASK;
+      m->level_init = merge(m->level_init, wdata, strb) &
+                      (DM_LEVEL_INIT_MASK | (m->states == 8 ? BT_BETA_MASK : 0));
       return 0;
     case DM_LEVEL_CMD:
       if (wdata & bm & DM_LEVEL_CMD_INIT) bt_level_init_request(m);
@@ -361,8 +370,9 @@ static int write_reg(dm_bt_t *m, uint32_t addr, uint32_t wdata, uint32_t strb) {
     default:
       break;
   }
-  if (addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) {
-    bt_level_host_write(m, (int)(addr - DM_LEVEL_TABLE(0)) / 4, wdata, strb);
+  if ((addr >= DM_LEVEL_TABLE(0) && addr < DM_LEVEL_TABLE(DM_LEVEL_ENTRIES)) || level_wide(addr)) {
+    int entry = bt_level_register(m, addr);
+    if (entry >= 0) bt_level_host_write(m, entry, wdata, strb);
     return 0;
   }
   if (addr >= 0x100 && addr < 0x180) {
@@ -411,10 +421,11 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
 
   addr &= 0xFFCu;
   strb &= 0xFu;
-  if (((m->options & DM_BT_OPT_TICAL) &&
-       bt_tical_apb(m, write, addr, wdata, strb, &rdata, &mask, &err)) ||
-      ((m->options & DM_BT_OPT_MONITOR) &&
-       bt_monitor_apb(m, write, addr, wdata, strb, &rdata, &mask, &err))) {
+  if (!level_wide(addr) &&
+      (((m->options & DM_BT_OPT_TICAL) &&
+        bt_tical_apb(m, write, addr, wdata, strb, &rdata, &mask, &err)) ||
+       ((m->options & DM_BT_OPT_MONITOR) &&
+        bt_monitor_apb(m, write, addr, wdata, strb, &rdata, &mask, &err)))) {
     if (prdata) *prdata = rdata;
     if (prdata_mask) *prdata_mask = mask;
     if (pslverr) *pslverr = err;
@@ -459,8 +470,10 @@ int dm_bt_apb(dm_bt_t *m, int write, uint32_t addr, uint32_t wdata,
 int dm_bt_read_ok(const dm_bt_t *m, uint32_t addr, uint32_t seen) {
   addr &= 0xFFCu;
   int ok;
-  if ((m->options & DM_BT_OPT_TICAL) && bt_tical_read_ok(m, addr, seen, &ok)) return ok;
-  if ((m->options & DM_BT_OPT_MONITOR) && bt_monitor_read_ok(m, addr, seen, &ok)) return ok;
+  if (!level_wide(addr)) {
+    if ((m->options & DM_BT_OPT_TICAL) && bt_tical_read_ok(m, addr, seen, &ok)) return ok;
+    if ((m->options & DM_BT_OPT_MONITOR) && bt_monitor_read_ok(m, addr, seen, &ok)) return ok;
+  }
   int kind = kind_of(addr);
   if (kind == KIND_NONE || kind == KIND_UNIT_ABSENT) return seen == 0;
   int vol;

@@ -180,13 +180,34 @@ int tb_chan_bit_errors(int64_t first, const svBitVecVal *data) {
 // -----------------------------------------------------------------------------
 static dm_bt_t *model;
 static int      model_lanes;
+static int      model_states = 4;
 
 int tb_bt_open(int lanes) {
   dm_bt_free(model);
   model       = dm_bt_create(lanes);
   model_lanes = lanes;
+  if (model) dm_bt_set_states(model, model_states);
   return model ? 0 : -1;
 }
+
+// MLSE_STATES of the lane under test. The value is kept for every model that
+// tb_bt_open creates, and applied at once to an open model that has not yet
+// run a cycle.
+void dm_dpi_set_states(int states) {
+  if (states != 4 && states != 8) {
+    fprintf(stderr, "dm_dpi_set_states: MLSE_STATES %d is not 4 or 8\n", states);
+    abort();
+  }
+  model_states = states;
+  if (model && dm_bt_cycle(model) < 0) dm_bt_set_states(model, states);
+  if (model && dm_bt_cycle(model) >= 0 && dm_bt_states(model) != states) {
+    fprintf(stderr, "dm_dpi_set_states: the model has already run with %d states\n",
+            dm_bt_states(model));
+    abort();
+  }
+}
+
+int tb_bt_states(void) { return model ? dm_bt_states(model) : model_states; }
 
 dm_bt_t *dm_dpi_model(void) { return model; }
 
@@ -314,6 +335,7 @@ int      tb_bt_commit_count(void) { return dm_bt_commit_count(model); }
 unsigned tb_bt_mlse_merges(void) { return dm_bt_mlse_merges(model); }
 unsigned tb_bt_mlse_vectors(void) { return dm_bt_mlse_vectors(model); }
 int      tb_bt_level_entry(int index) { return dm_bt_level_entry(model, index); }
+int      tb_bt_level_entries(void) { return dm_bt_level_entries(model); }
 
 int tb_bt_active_cursor(void) {
   int16_t coef[DM_BT_TAPS];
@@ -339,6 +361,7 @@ int tb_bt_cdr_phase(void) { return dm_bt_cdr_phase(model); }
 int tb_bt_cdr_freq(void) { return dm_bt_cdr_freq(model); }
 int tb_bt_target_scale(void) { return dm_bt_target_scale(model); }
 int tb_bt_target_alpha(void) { return dm_bt_target_alpha(model); }
+int tb_bt_target_beta(void) { return dm_bt_target_beta(model); }
 int tb_bt_adapt_updates(void) { return (int)dm_bt_adapt_updates(model); }
 
 // TI-ADC calibration ports and status, monitor counters, SNR and histogram

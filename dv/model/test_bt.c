@@ -1660,12 +1660,16 @@ static void test_mlse_lane(void) {
 // -----------------------------------------------------------------------------
 // MLSE and level registers
 // -----------------------------------------------------------------------------
+// MLSE_CTRL.STATES, bits 11:8, reads the build's MLSE_STATES
+#define MLSE_CTRL_STATES_4  0x00000400u
+#define MLSE_CTRL_STATES_8  0x00000800u
+
 static void test_regs_mlse(void) {
   rig_t r;
   int err;
   rig_open(&r, 32);
 
-  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == DM_MLSE_CTRL_RESET && !err, "MLSE_CTRL reset");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == MLSE_CTRL_STATES_4 && !err, "MLSE_CTRL reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_CFG, &err) == 0x00030040u && !err, "MLSE_CFG reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_MERGES, &err) == 0 && !err, "MLSE_MERGES reset");
   CHECK(rig_read(&r, NULL, DM_MLSE_VECTORS, &err) == 0 && !err, "MLSE_VECTORS reset");
@@ -1695,7 +1699,8 @@ static void test_regs_mlse(void) {
   rig_write(&r, NULL, DM_LEVEL_INIT, 0xFFFFFFFFu);
   CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == DM_LEVEL_INIT_MASK, "LEVEL_INIT bits");
   rig_write(&r, NULL, DM_MLSE_CTRL, 0xFFFFFFFFu);
-  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == DM_MLSE_CTRL_MASK, "MLSE_CTRL bits");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == (MLSE_CTRL_STATES_4 | DM_MLSE_CTRL_ENABLE),
+        "MLSE_CTRL bits");
 
   // everything accepted while rst_n is low
   r.rst_n = 0;
@@ -1711,7 +1716,7 @@ static void test_regs_mlse(void) {
   rig_idle(&r, NULL, 1);
   r.presetn = 1;
   CHECK(rig_read(&r, NULL, DM_MLSE_CFG, NULL) == DM_MLSE_CFG_RESET, "MLSE_CFG after presetn");
-  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == 0, "MLSE_CTRL after presetn");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == MLSE_CTRL_STATES_4, "MLSE_CTRL after presetn");
   dm_bt_free(r.m);
 }
 
@@ -2401,7 +2406,7 @@ static void test_regs_units(void) {
                                 DM_CAL_VALUE(31), DM_HIST_STATUS, DM_HIST_DATA, DM_MON_VECTORS,
                                 DM_MON_LOS_EVENTS, DM_SNR_SIGNAL_LO, DM_SNR_ERROR_HI, DM_SNR_RESULT};
   static const uint32_t holes[] = {0x814, 0x87C, 0x980, 0x9FC, 0xA18, 0xA1C, 0xA24,
-                                   0xA3C, 0xA78, 0xBFC};
+                                   0xA3C, 0xA78, 0xAFC};
 
   // kept ranges until the units are in the lane
   CHECK(rig_read(&r, NULL, DM_CAL_CTRL, &err) == 0 && err, "calibration range kept");
@@ -3180,6 +3185,475 @@ static void test_mon_hist(void) {
   dm_bt_free(r.m);
 }
 
+// -----------------------------------------------------------------------------
+// Eight-state build
+// -----------------------------------------------------------------------------
+// Target with beta, worked from the definition with floor division so that
+// the reference does not share the model's shifts
+static int64_t floor_div(int64_t z, int64_t d) {
+  int64_t q = z / d;
+  return (z % d != 0 && (z < 0) != (d < 0)) ? q - 1 : q;
+}
+
+static int ref_target(int scale, int alpha, int beta, int a, int a1, int a2) {
+  int64_t level = 256 * level_value(a) + alpha * level_value(a1) + beta * level_value(a2);
+  return (int)floor_div(scale * level + 128, 256);
+}
+
+static int ref_sign(int64_t value) { return value > 0 ? 1 : (value < 0 ? -1 : 0); }
+
+static int64_t ref_clamp(int64_t value, int64_t lo, int64_t hi) {
+  return value < lo ? lo : (value > hi ? hi : value);
+}
+
+// LEVEL_WIDE[64], the table of the eight-state build, mapped in both builds
+#define LEVEL_WIDE(i)  (0xB00u + 4u * (unsigned)(i))
+
+static void open_states(rig_t *r, int lanes, int states) {
+  rig_open(r, lanes);
+  dm_bt_set_states(r->m, states);
+}
+
+static void test_wide_arithmetic(void) {
+  // INIT entries, index 16a + 4a' + a''
+  CHECK(dm_bt_level_init_wide(100, 128, -64, 52) == 20800, "(100 * (768 - 128 + 192) + 2) >> 2");
+  CHECK(dm_bt_level_init_wide(100, 128, -64, 0) == -24000, "(100 * (-768 - 384 + 192) + 2) >> 2");
+  CHECK(dm_bt_level_init_wide(3, 1, -1, 0) == -576, "-575.5 rounds down to -576");
+  CHECK(dm_bt_level_init_wide(3, 1, 1, 0) == -580, "(3 * -774 + 2) >> 2");
+  CHECK(dm_bt_level_init_wide(511, 255, 127, 63) == 32767, "INIT saturates high");
+  CHECK(dm_bt_level_init_wide(511, 255, 127, 0) == -32768, "INIT saturates low");
+  int reset_ok = 1, four_ok = 1;
+  for (int i = 0; i < 64; i++) {
+    reset_ok &= dm_bt_level_init_wide(64, 0, 0, i) == 4096 * level_value(i >> 4);
+    four_ok &= dm_bt_level_init_wide(90, 77, 0, i) == dm_bt_level_init_entry(90, 77, i >> 2);
+  }
+  CHECK(reset_ok, "presetn entries 4096 lev(i >> 4)");
+  CHECK(four_ok, "beta 0 repeats the four-state entry of (a, a')");
+
+  // target t = round(L (256 a + alpha a' + beta a'') / 256)
+  CHECK(dm_bt_adapt_target_beta(100, 64, -32, 3, 0, 1) == 238, "60800 / 256 = 237.5 rounds up");
+  CHECK(dm_bt_adapt_target_beta(1, 0, 128, 1, 0, 2) == 0, "-0.5 rounds up to 0");
+  CHECK(dm_bt_adapt_target_beta(1, 0, -128, 1, 3, 0) == 1, "+0.5 rounds up to 1");
+  CHECK(dm_bt_adapt_target_beta(64, 0, 0, 3, 2, 1) == 192, "t = 3L");
+  CHECK(dm_bt_adapt_target_beta(511, 255, -128, 0, 0, 3) == -3827, "-1914 * 511 / 256");
+  int same = 1;
+  for (int i = 0; i < 200; i++) {
+    int scale = (int)(rng() % 512), alpha = (int)(rng() % 256), beta = (int)(rng() % 256) - 128;
+    int a = (int)(rng() & 3), a1 = (int)(rng() & 3), a2 = (int)(rng() & 3);
+    same &= dm_bt_adapt_target_beta(scale, alpha, beta, a, a1, a2) ==
+            ref_target(scale, alpha, beta, a, a1, a2);
+    same &= dm_bt_adapt_target_beta(scale, alpha, 0, a, a1, a2) ==
+            dm_bt_adapt_target(scale, alpha, a, a1);
+  }
+  CHECK(same, "target against floor division and against the four-state target");
+
+  // late-tap detector on the 64-entry table T[i] = 5i - 160: d is 65, -105,
+  // 90 and -20 from entries 45, 11, 50 and 28, the sum is 75 and 1.17
+  // rounds to 1
+  static const int16_t y[4] = {10, -30, 50, 20};
+  static const uint8_t sym[4] = {2, 0, 3, 1};
+  int16_t wide[64];
+  for (int i = 0; i < 64; i++) wide[i] = (int16_t)(5 * i - 160);
+  int carry[4] = {-5, 40, 3, 1};
+  int64_t det = dm_bt_cdr_detect_wide(y, sym, 4, wide, 70, carry, -2);
+  CHECK(det == 1 - 2, "wide late-tap detector %lld", (long long)det);
+  CHECK(carry[0] == 20 && carry[1] == -20 && carry[2] == 1 && carry[3] == 3,
+        "wide late-tap carried values");
+
+  // a[-2] of 2 takes entry 46 at position 0, the sum is -50 and -0.78 rounds to -1
+  int carry2[4] = {-5, 40, 3, 2};
+  det = dm_bt_cdr_detect_wide(y, sym, 4, wide, 70, carry2, -2);
+  CHECK(det == -1 - 2, "carried a[-2] reaches d[0], %lld", (long long)det);
+
+  // the early tap is the four-state detector
+  int early4[3] = {-5, 40, 3}, early8[4] = {-5, 40, 3, 0};
+  CHECK(dm_bt_cdr_detect_wide(y, sym, 4, NULL, 70, early8, 3) ==
+            dm_bt_cdr_detect(y, sym, 4, NULL, 70, early4, 3) &&
+        early8[3] == 3, "wide early-tap detector");
+}
+
+// Register file of both builds
+static void test_wide_regs(void) {
+  rig_t r;
+  int err;
+
+  // eight-state build
+  open_states(&r, 32, 8);
+  CHECK(dm_bt_states(r.m) == 8 && dm_bt_level_entries(r.m) == 64, "eight states, 64 entries");
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == MLSE_CTRL_STATES_8 && !err, "MLSE_CTRL.STATES 8");
+  rig_write(&r, NULL, DM_MLSE_CTRL, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, NULL) == (MLSE_CTRL_STATES_8 | DM_MLSE_CTRL_ENABLE),
+        "STATES ignores writes");
+  rig_write(&r, NULL, DM_MLSE_CTRL, 0);
+  int reset_ok = 1;
+  for (int i = 0; i < 64; i++)
+    reset_ok &= rig_read(&r, NULL, LEVEL_WIDE(i), &err) == (uint32_t)(4096 * level_value(i >> 4)) && !err;
+  CHECK(reset_ok, "LEVEL_WIDE reset 4096 lev(i >> 4), sign-extended");
+  reset_ok = 1;
+  for (int i = 0; i < 16; i++) reset_ok &= rig_read(&r, NULL, DM_LEVEL_TABLE(i), NULL) == (uint32_t)-12288;
+  CHECK(reset_ok, "LEVEL_TABLE reaches entries 0 to 15, a = 0");
+  rig_write(&r, NULL, DM_ADAPT_INIT, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_ADAPT_INIT, NULL) == 0xFFFF01FFu, "ADAPT_INIT.BETA");
+  rig_write(&r, NULL, DM_LEVEL_INIT, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == 0xFFFF01FFu, "LEVEL_INIT.BETA");
+  CHECK(rig_read(&r, NULL, DM_ADAPT_TARGET, NULL) == 64, "ADAPT_TARGET, beta 0 in slicer mode");
+
+  // INIT with L 100, alpha 0.5, beta -0.25, read through both registers
+  rig_write(&r, NULL, DM_LEVEL_INIT, 100 | 128u << 16 | 0xC0u << 24);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == (100 | 128u << 16 | 0xC0u << 24), "LEVEL_INIT");
+  rig_write(&r, NULL, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT);
+  rig_idle(&r, NULL, 1);
+  CHECK(dm_bt_level_entry(r.m, 52) == 20800, "INIT entry 52 with beta");
+  CHECK(rig_read(&r, NULL, LEVEL_WIDE(0), NULL) == (uint32_t)-24000, "LEVEL_WIDE[0] after INIT");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_TABLE(0), NULL) == (uint32_t)-24000, "LEVEL_TABLE[0] alias");
+  int init_ok = 1;
+  for (int i = 0; i < 64; i++) init_ok &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_wide(100, 128, -64, i);
+  CHECK(init_ok, "every entry from the INIT");
+
+  // writes by entry number, bytes 0 and 1
+  rig_write(&r, NULL, LEVEL_WIDE(40), 0x1234);
+  CHECK(dm_bt_level_entry(r.m, 40) == 0x1234, "LEVEL_WIDE[40] write");
+  apb_strobed(&r, LEVEL_WIDE(40), 0x0000AB00u, 0x2, &err);
+  CHECK(rig_read(&r, NULL, LEVEL_WIDE(40), NULL) == 0xFFFFAB34u && !err, "byte 1, sign-extended");
+  rig_write(&r, NULL, DM_LEVEL_TABLE(5), 777);
+  CHECK(dm_bt_level_entry(r.m, 5) == 777 && rig_read(&r, NULL, LEVEL_WIDE(5), NULL) == 777,
+        "LEVEL_TABLE[5] writes entry 5");
+  CHECK(!rig_write(&r, NULL, LEVEL_WIDE(63), 5) && dm_bt_level_entry(r.m, 63) == 5,
+        "LEVEL_WIDE[63] at 0xBFC");
+
+  // the range stays mapped whether or not the monitor is
+  dm_bt_set_options(r.m, UNITS);
+  CHECK(rig_read(&r, NULL, LEVEL_WIDE(63), &err) == 5 && !err, "LEVEL_WIDE with the monitor");
+  CHECK(rig_read(&r, NULL, 0xAFC, &err) == 0 && err, "0xAFC stays a hole");
+
+  // presetn restores the wide reset table and clears BETA
+  r.presetn = 0;
+  rig_idle(&r, NULL, 1);
+  r.presetn = 1;
+  reset_ok = 1;
+  for (int i = 0; i < 64; i++) reset_ok &= dm_bt_level_entry(r.m, i) == 4096 * level_value(i >> 4);
+  CHECK(reset_ok, "presetn entries");
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == DM_LEVEL_INIT_RESET &&
+        rig_read(&r, NULL, DM_ADAPT_INIT, NULL) == DM_ADAPT_INIT_RESET, "BETA fields reset");
+  dm_bt_free(r.m);
+
+  // four-state build: LEVEL_WIDE 0 to 15 are LEVEL_TABLE, 16 to 63 read 0
+  open_states(&r, 32, 4);
+  CHECK(rig_read(&r, NULL, DM_MLSE_CTRL, &err) == MLSE_CTRL_STATES_4 && !err, "MLSE_CTRL.STATES 4");
+  reset_ok = 1;
+  for (int i = 0; i < 64; i++) {
+    uint32_t want = i < 16 ? (uint32_t)(4096 * level_value(i >> 2)) : 0;
+    reset_ok &= rig_read(&r, NULL, LEVEL_WIDE(i), &err) == want && !err;
+  }
+  CHECK(reset_ok, "four-state LEVEL_WIDE reset");
+  CHECK(!rig_write(&r, NULL, LEVEL_WIDE(3), 0x2345) && dm_bt_level_entry(r.m, 3) == 0x2345 &&
+        rig_read(&r, NULL, DM_LEVEL_TABLE(3), NULL) == 0x2345, "LEVEL_WIDE[3] is LEVEL_TABLE[3]");
+  CHECK(!rig_write(&r, NULL, LEVEL_WIDE(20), 0x1111) && rig_read(&r, NULL, LEVEL_WIDE(20), &err) == 0 &&
+        !err, "LEVEL_WIDE[20] ignores writes");
+  int kept = 1;
+  for (int i = 0; i < 16; i++) kept &= dm_bt_level_entry(r.m, i) == (i == 3 ? 0x2345 : 4096 * level_value(i >> 2));
+  CHECK(kept, "no other entry changed");
+  rig_write(&r, NULL, DM_ADAPT_INIT, 0xFFFFFFFFu);
+  CHECK(rig_read(&r, NULL, DM_ADAPT_INIT, NULL) == DM_ADAPT_INIT_MASK, "ADAPT_INIT.BETA reads 0");
+  rig_write(&r, NULL, DM_LEVEL_INIT, 100 | 128u << 16 | 0xC0u << 24);
+  CHECK(rig_read(&r, NULL, DM_LEVEL_INIT, NULL) == (100 | 128u << 16), "LEVEL_INIT.BETA reads 0");
+  rig_write(&r, NULL, DM_LEVEL_CMD, DM_LEVEL_CMD_INIT);
+  rig_idle(&r, NULL, 1);
+  init_ok = 1;
+  for (int i = 0; i < 16; i++) init_ok &= dm_bt_level_entry(r.m, i) == dm_bt_level_init_entry(100, 128, i);
+  CHECK(init_ok, "four-state INIT without beta");
+  CHECK(dm_bt_target_beta(r.m) == 0, "beta 0");
+  dm_bt_free(r.m);
+}
+
+// One learning position per late-tap vector, from 2, at entry 16a + 4a' + a''
+static void test_wide_learning(void) {
+  rig_t r;
+  int lanes = 32;
+  int8_t s[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX];
+  int expected[64];
+  int pending = -1, position = 2, updates = 0, first_index = -1;
+  const int64_t thaw = 40, freeze = 150;
+  open_states(&r, lanes, 8);
+  for (int p = 0; p < lanes; p++) s[p] = learn_sample[p & 3];
+  for (int i = 0; i < 64; i++) expected[i] = 4096 * level_value(i >> 4);
+
+  for (int64_t c = 0; c < 220; c++) {
+    uint32_t prdata, mask;
+    int err, known, mismatch = 0;
+    int64_t v;
+    dm_bt_begin(r.m, 1, 1);
+    if (c == thaw || c == freeze)
+      dm_bt_apb(r.m, 1, DM_LEVEL_CTRL, c == thaw ? 0 : DM_LEVEL_CTRL_FREEZE, 0xF, &prdata, &mask,
+                &err, &known);
+    dm_bt_sample(r.m, s);
+    for (int i = 0; i < 64; i++) mismatch |= dm_bt_level_entry(r.m, i) != expected[i];
+    CHECK(!mismatch, "wide entries in cycle %lld", (long long)c);
+    int late = dm_bt_late_tap(r.m, &v, NULL, sym, NULL, NULL);
+    dm_bt_end(r.m, 1);
+
+    if (pending >= 0) {
+      expected[pending]++;
+      updates++;
+    }
+    pending = -1;
+    if (late) {
+      CHECK(sym[position] == (position & 3), "late tap symbol");
+      if (c > thaw && c <= freeze) {
+        pending = 16 * (position & 3) + 4 * ((position - 1) & 3) + ((position - 2) & 3);
+        if (first_index < 0) first_index = pending;
+      }
+      position = position + 1 < lanes ? position + 1 : 2;
+    }
+  }
+  CHECK(updates == (int)(freeze - 59), "wide updates while thawed (%d)", updates);
+
+  // the first update, from vector 0 at position 2, is entry 16 * 2 + 4 * 1 + 0
+  CHECK(first_index == 36, "first learned entry %d", first_index);
+  dm_bt_free(r.m);
+}
+
+// Noiseless MLSE on the reset table: the eight-state trellis decides every
+// symbol of y = 64 lev(a) right, with full margin
+static void test_wide_mlse_lane(void) {
+  rig_t r;
+  int lanes = 64;
+  static uint8_t sent[256][DM_BT_LANES_MAX];
+  int8_t s[DM_BT_LANES_MAX];
+  uint8_t sym[DM_BT_LANES_MAX], rel[DM_BT_LANES_MAX];
+  const int64_t enable = 20, disable = 170, cycles = 260;
+  int64_t first_decided = enable - 7, last_decided = disable - 10;
+  int decided = 0, right = 1;
+  open_states(&r, lanes, 8);
+  for (int64_t c = 0; c < cycles; c++) {
+    uint32_t prdata, mask, addr = 0, wdata = 0;
+    int err, known;
+    int64_t v;
+    for (int p = 0; p < lanes; p++) {
+      sent[c & 255][p] = rng() & 3;
+      s[p] = mlse_sample[sent[c & 255][p]];
+    }
+    if (c == enable) addr = DM_MLSE_CTRL, wdata = DM_MLSE_CTRL_ENABLE;
+    if (c == disable) addr = DM_MLSE_CTRL, wdata = 0;
+    dm_bt_begin(r.m, 1, 1);
+    if (addr) dm_bt_apb(r.m, 1, addr, wdata, 0xF, &prdata, &mask, &err, &known);
+    dm_bt_sample(r.m, s);
+    int valid = dm_bt_mlse_out(r.m, &v, sym, rel);
+    v = c - DM_BT_AT_MLSE_OUT;
+    CHECK(valid == (v >= first_decided && v <= last_decided), "wide mlse_out valid for vector %lld",
+          (long long)v);
+    if (valid) {
+      decided++;
+      for (int p = 0; p < lanes; p++) right &= sym[p] == sent[v & 255][p] && rel[p];
+    }
+    dm_bt_end(r.m, 1);
+  }
+  CHECK(decided == (int)(last_decided - first_decided + 1) && right, "wide noiseless decisions");
+  CHECK(dm_bt_mlse_vectors(r.m) == (uint32_t)decided && dm_bt_mlse_merges(r.m) == 0,
+        "MLSE_VECTORS %u", dm_bt_mlse_vectors(r.m));
+  dm_bt_free(r.m);
+}
+
+// Adaptation in MLSE mode with the sequencer disabled, against a reference of
+// the rules worked from the fed samples. y = 64 lev(a) with L 64 moving and
+// alpha and beta starting from 64 and 32, so every error sign is set by the
+// target. The cursor is 0, so taps 1 and 2 take their step one edge late with
+// the pull of a full AA and BA step by the main tap, 256.
+static void test_wide_adaptation(void) {
+  rig_t r;
+  const int mu_step = 16, move = 16;
+  open_states(&r, 32, 8);
+  loop_cycle(&r, DM_ADAPT_INIT, 64 | 64u << 16 | 32u << 24);
+  loop_cycle(&r, DM_ADAPT_CTRL, (15u << 12) | (4u << 8) | (12u << 4) | 2u);
+  loop_cycle(&r, DM_MLSE_CTRL, DM_MLSE_CTRL_ENABLE);
+  loop_cycle(&r, DM_DP_CTRL, DM_DP_CTRL_PATH_MLSE);
+  loop_cycle(&r, DM_UPDATE, DM_UPDATE_APPLY);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_COEF_OWNER);
+  r.rst_n = 0;
+  loop_cycle(&r, 0, 0);
+  loop_cycle(&r, 0, 0);
+  r.rst_n = 1;
+  int64_t first = dm_bt_cycle(r.m) + 1;
+
+  int64_t scale_acc = 64 * 256, alpha_acc = 0, beta_acc = 0;
+  int64_t acc[32] = {256 * 65536};
+  int64_t pend1 = 0, pend2 = 0;
+  int step_a = 0, step_b = 0, beta_steps = 0, beta_pulls = 0;
+  uint32_t updates = 0;
+  int target_ok = 1, acc_ok = 1, count_ok = 1, path_ok = 1;
+  for (int64_t c = first; c < first + 700; c++) {
+    // AA and BA steps decided in the last cycle, and the pulls they make
+    int64_t next_alpha = alpha_acc, next_beta = beta_acc, new1 = 0, new2 = 0;
+    if (c > first && step_a) {
+      next_alpha = ref_clamp(alpha_acc + step_a * move, 0, 65535);
+      if (next_alpha == alpha_acc + step_a * move) new1 = step_a * 256 * move;
+    }
+    if (c > first && step_b) {
+      next_beta = ref_clamp(beta_acc + step_b * move, -32768, 32767);
+      if (next_beta == beta_acc + step_b * move) new2 = step_b * 256 * move, beta_pulls++;
+    }
+    acc[1] = ref_clamp(acc[1] + pend1, -(1 << 25), (1 << 25) - 1);
+    acc[2] = ref_clamp(acc[2] + pend2, -(1 << 25), (1 << 25) - 1);
+
+    // update from vector c - 60 at position 2 + (v - first) mod 30
+    step_a = step_b = 0;
+    if (c - first >= 64) {
+      int64_t v = c - 60;
+      int p = 2 + (int)((v - first) % 30);
+      const int8_t *x = fed[v & 127], *before = fed[(v - 1) & 127];
+      int a[5];
+      for (int i = 0; i < 5; i++) a[i] = p - i >= 0 ? (x[p - i] + 48) / 32 : 0;
+      int scale = (int)(scale_acc >> 8), alpha = (int)(alpha_acc >> 8);
+      int beta = (int)floor_div(beta_acc, 256);
+      int s = ref_sign(64 * level_value(a[0]) - ref_target(scale, alpha, beta, a[0], a[1], a[2]));
+      for (int k = 1; k < 32; k++) {
+        int q = p - k;
+        int w = q >= 0 ? x[q] : before[q + 32];
+        if (k == 1) new1 -= s * w * mu_step;
+        else if (k == 2) new2 -= s * w * mu_step;
+        else acc[k] = ref_clamp(acc[k] - s * w * mu_step, -(1 << 25), (1 << 25) - 1);
+      }
+      int level = 256 * level_value(a[0]) + alpha * level_value(a[1]) + beta * level_value(a[2]);
+      scale_acc = ref_clamp(scale_acc + s * ref_sign(level) * move, 0, (1 << 17) - 1);
+      if (p >= 3) {
+        int t1 = ref_target(scale, alpha, beta, a[1], a[2], a[3]);
+        step_a = -s * ref_sign(64 * level_value(a[1]) - t1);
+      }
+      if (p >= 4) {
+        int t2 = ref_target(scale, alpha, beta, a[2], a[3], a[4]);
+        step_b = -s * ref_sign(64 * level_value(a[2]) - t2);
+        beta_steps += step_b != 0;
+      }
+      updates++;
+    }
+    pend1 = new1;
+    pend2 = new2;
+
+    // AA and BA load at the edge ending the first cycle of MLSE mode
+    alpha_acc = c == first ? 64 * 256 : next_alpha;
+    beta_acc = c == first ? 32 * 256 : next_beta;
+
+    uint8_t sym[DM_BT_LANES_MAX];
+    int64_t late_v;
+    int mlse;
+    if (dm_bt_late_tap(r.m, &late_v, NULL, sym, NULL, &mlse)) {
+      path_ok &= mlse == (late_v > first);
+      for (int p = 0; p < 32; p++) path_ok &= sym[p] == (fed[late_v & 127][p] + 48) / 32;
+    }
+    loop_cycle(&r, 0, 0);
+    target_ok &= dm_bt_target_scale(r.m) == (int)(scale_acc >> 8) &&
+                 dm_bt_target_alpha(r.m) == (int)(alpha_acc >> 8) &&
+                 dm_bt_target_beta(r.m) == (int)floor_div(beta_acc, 256);
+    for (int k = 1; k < 32; k++) acc_ok &= dm_bt_adapt_acc(r.m, k) == acc[k];
+    count_ok &= dm_bt_adapt_updates(r.m) == updates;
+  }
+  CHECK(path_ok, "late tap carries the MLSE decisions from vector first + 1");
+  CHECK(target_ok, "L, alpha and beta");
+  CHECK(acc_ok, "tap accumulators, taps 1 and 2 one edge late");
+  CHECK(count_ok, "ADAPT_UPDATES");
+  CHECK(beta_steps > 100 && beta_pulls > 100, "reference made %d beta steps, %d pulls", beta_steps,
+        beta_pulls);
+  uint32_t word = rig_read(&r, NULL, DM_ADAPT_TARGET, NULL);
+  CHECK(word >> 24 == ((uint32_t)dm_bt_target_beta(r.m) & 0xFF) && (word & 0x1FF) ==
+        (uint32_t)dm_bt_target_scale(r.m), "ADAPT_TARGET 0x%08x", word);
+
+  // slicer mode clears AA and BA
+  loop_cycle(&r, DM_MLSE_CTRL, 0);
+  loop_cycle(&r, 0, 0);
+  CHECK(dm_bt_target_alpha(r.m) == 0 && dm_bt_target_beta(r.m) == 0, "slicer mode clears beta");
+  dm_bt_free(r.m);
+}
+
+// Step of AA or BA decided in cycle j of the dither run, j = 0 being its idle
+// cycle, without decision steps. Each round is 8720 cycles from settle +.
+static void dither_schedule(int64_t j, int wide, int *da, int *db) {
+  *da = *db = 0;
+  if (j <= 0) return;
+  if (j <= 4) {
+    *da = 1;
+    return;
+  }
+  int64_t k = (j - 5) % 8720;
+  int on_beta = wide && ((j - 5) / 8720) % 2;
+  int step = 0, beta = on_beta;
+  if (k >= 4352 && k < 4360) step = -1;
+  if (k >= 8712) {
+    step = 1;
+    if (wide && k >= 8716) beta = !on_beta;
+  }
+  if (beta) *db = step;
+  else *da = step;
+}
+
+// The dither in turn on AA and BA, from alpha 100 and beta 10. The noiseless
+// late tap has no low-margin flag, so every decision is 0 and only the ramps
+// move the accumulators, by one alpha or beta LSB each.
+static void test_wide_dither(int states) {
+  rig_t r;
+  open_states(&r, 32, states);
+  loop_cycle(&r, DM_ADAPT_INIT, 64 | 100u << 16 | 10u << 24);
+  loop_cycle(&r, DM_ADAPT_CTRL, (15u << 12) | (6u << 8) | (12u << 4) | 6u);
+  loop_cycle(&r, DM_MLSE_CTRL, DM_MLSE_CTRL_ENABLE);
+  loop_cycle(&r, DM_DP_CTRL, DM_DP_CTRL_PATH_MLSE);
+  loop_cycle(&r, DM_UPDATE, DM_UPDATE_APPLY);
+  loop_cycle(&r, DM_CTRL, DM_CTRL_COEF_OWNER);
+  r.rst_n = 0;
+  loop_cycle(&r, 0, 0);
+  r.rst_n = 1;
+  int64_t first = dm_bt_cycle(r.m) + 1;
+  int wide = states == 8;
+  int alpha = 100, beta = wide ? 10 : 0, da = 0, db = 0, ok = 1, beta_moves = 0;
+  int64_t bad = -1;
+  for (int64_t c = first; c < first + 2 * 8720 + 40; c++) {
+    if (c > first + 1) {
+      alpha += da;
+      beta += db;
+      beta_moves += db != 0;
+    }
+    dither_schedule(c - (first + 1), wide, &da, &db);
+    loop_cycle(&r, 0, 0);
+    int got = dm_bt_target_alpha(r.m) == (c == first ? 100 : alpha) &&
+              dm_bt_target_beta(r.m) == (c == first ? beta : beta);
+    if (!got && bad < 0) bad = c - first;
+    ok &= got;
+  }
+  CHECK(ok, "%d-state dither ramps, first miss at cycle %lld (alpha %d beta %d)", states,
+        (long long)bad, dm_bt_target_alpha(r.m), dm_bt_target_beta(r.m));
+  CHECK(beta_moves == (wide ? 16 : 0), "%d BA ramp steps", beta_moves);
+  CHECK(alpha == 104 && beta == (wide ? 10 : 0), "third round starts on AA at +4");
+  dm_bt_free(r.m);
+}
+
+// SNR estimate of the eight-state build: positions from 2 and the target with
+// beta. The host owns the shadow bank, so L, alpha and beta stay at their loads.
+static void test_wide_snr(void) {
+  rig_t r;
+  open_states(&r, 32, 8);
+  dm_bt_set_options(r.m, UNITS);
+  mon_cycle(&r, 6, 1, DM_SNR_CFG, 4);
+  mon_cycle(&r, 6, 1, DM_ADAPT_INIT, 64 | 40u << 16 | 0xECu << 24);
+  mon_cycle(&r, 6, 1, DM_MLSE_CTRL, DM_MLSE_CTRL_ENABLE);
+  mon_cycle(&r, 6, 0, 0, 0);
+  CHECK(dm_bt_target_alpha(r.m) == 40 && dm_bt_target_beta(r.m) == -20, "alpha 40, beta -20 loaded");
+  CHECK(mon_cycle(&r, 6, 0, DM_ADAPT_TARGET, 0) == (64 | 40u << 16 | 0xECu << 24), "ADAPT_TARGET");
+  while (dm_bt_cycle(r.m) < 87) mon_cycle(&r, 6, 0, 0, 0);
+  uint64_t signal = 0, error = 0;
+  for (int v = 0; v < 16; v++) {
+    int p = v + 2;
+    int t = ref_target(64, 40, -20, mon_sent[v][p], mon_sent[v][p - 1], mon_sent[v][p - 2]);
+    int y = 4 * mon_fed[v][p];
+    signal += (uint64_t)(t * t);
+    error += (uint64_t)((y - t) * (y - t));
+  }
+  CHECK(dm_bt_mon_snr_windows(r.m) == 1, "first wide window in cycle 88");
+  CHECK(dm_bt_mon_snr_signal(r.m) == signal && dm_bt_mon_snr_error(r.m) == error,
+        "wide S %llu E %llu, expected %llu %llu", (unsigned long long)dm_bt_mon_snr_signal(r.m),
+        (unsigned long long)dm_bt_mon_snr_error(r.m), (unsigned long long)signal,
+        (unsigned long long)error);
+  dm_bt_free(r.m);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -3219,6 +3693,14 @@ int main(void) {
   test_mon_counters();
   test_mon_snr();
   test_mon_hist();
+  test_wide_arithmetic();
+  test_wide_regs();
+  test_wide_learning();
+  test_wide_mlse_lane();
+  test_wide_adaptation();
+  test_wide_dither(4);
+  test_wide_dither(8);
+  test_wide_snr();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

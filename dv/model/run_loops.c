@@ -78,6 +78,8 @@ typedef struct {
   int         preset_profile;
   int         only;
   int         common_scale;
+  int         states;
+  int         points_given;
   long        event_after;
   double      event_ppm;
   double      event_jump;
@@ -125,7 +127,8 @@ static void usage(void) {
           "usage: run_loops [options]\n"
           "  --profile N        channel profile 0 short, 1 long, 2 jittery (0)\n"
           "  --snr DB           SNR, default the profile's point in --points\n"
-          "  --points FILE      SNR points (dv/tests/cases/snr_points.txt)\n"
+          "  --points FILE      SNR points (dv/tests/cases/snr_points.txt, or\n"
+          "                     dv/tests/cases/snr_points_8.txt with --states 8)\n"
           "  --ppm X            clock offset (0)\n"
           "  --phase UI         start phase of the channel (0)\n"
           "  --seed N           channel seed, 0 for the profile's own (1)\n"
@@ -153,6 +156,7 @@ static void usage(void) {
           "  --part K/N         only the runs of a sweep whose number is K modulo N\n"
           "  --summary PATTERN  figures of the sweep logs that PATTERN names, from their run lines\n"
           "  --lanes N          lane width, 224 or a reduced width as the lane tests use (224)\n"
+          "  --states N         MLSE_STATES of the build, 4 or 8 (4)\n"
           "  --event N          cycles after lock of a channel event (0, none)\n"
           "  --event-ppm X      clock offset from the event on\n"
           "  --event-jump UI    phase jump of the channel at the event\n");
@@ -183,6 +187,7 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->small = 3;
   s->parts = 1;
   s->lanes = LANES_MAX;
+  s->states = 4;
   s->preset_profile = -1;
   s->only = -1;
   for (int i = 1; i < argc; i++) {
@@ -195,7 +200,7 @@ static void parse(settings_t *s, int argc, char **argv) {
     const char *value = argv[++i];
     if (!strcmp(key, "--profile")) s->profile = atoi(value);
     else if (!strcmp(key, "--snr")) s->snr_db = atof(value), s->snr_given = 1;
-    else if (!strcmp(key, "--points")) s->points = value;
+    else if (!strcmp(key, "--points")) s->points = value, s->points_given = 1;
     else if (!strcmp(key, "--ppm")) s->ppm = atof(value);
     else if (!strcmp(key, "--phase")) s->phase_ui = atof(value);
     else if (!strcmp(key, "--seed")) s->seed = (unsigned)strtoul(value, NULL, 0);
@@ -213,6 +218,7 @@ static void parse(settings_t *s, int argc, char **argv) {
         usage();
     }
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
+    else if (!strcmp(key, "--states")) s->states = atoi(value);
     else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
     else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
     else if (!strcmp(key, "--only")) s->only = atoi(value) & (DM_BT_PRESETS - 1);
@@ -254,6 +260,8 @@ static void parse(settings_t *s, int argc, char **argv) {
     } else usage();
   }
   if (s->lanes < 32 || s->lanes > LANES_MAX || s->lanes % 32) usage();
+  if (s->states != 4 && s->states != 8) usage();
+  if (s->states == 8 && !s->points_given) s->points = "dv/tests/cases/snr_points_8.txt";
 }
 
 static double read_point(const char *path, int profile) {
@@ -372,6 +380,7 @@ static const char *state_names[] = {"disabled", "wait", "search", "phase", "trai
 static int run_once(settings_t s, result_t *result, int quiet) {
   dm_chan_t *chan = dm_chan_create(s.profile, s.seed, s.lanes);
   dm_bt_t *model = dm_bt_create(s.lanes);
+  if (model) dm_bt_set_states(model, s.states);
   if (!chan || !model) {
     fprintf(stderr, "run_loops: cannot open the channel or the model\n");
     return -1;
@@ -561,7 +570,13 @@ static int run_once(settings_t s, result_t *result, int quiet) {
         if (s.stop_bits && bits >= s.stop_bits && end_cycle > cycle + 1) end_cycle = cycle + 1;
       }
     }
-    if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0)
+    if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0 &&
+        s.states == 8)
+      printf("cycle %7lld  %-8s alpha %3d  beta %4d  L %3d  BER %.3e over %lld bits\n",
+             (long long)(cycle - enable_cycle), state_names[state & 7], dm_bt_target_alpha(model),
+             dm_bt_target_beta(model), dm_bt_target_scale(model),
+             bits ? (double)errors / (double)bits : 0.0, (long long)bits);
+    else if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0)
       printf("cycle %7lld  %-8s alpha %3d  L %3d  BER %.3e over %lld bits\n",
              (long long)(cycle - enable_cycle), state_names[state & 7], dm_bt_target_alpha(model),
              dm_bt_target_scale(model), bits ? (double)errors / (double)bits : 0.0,

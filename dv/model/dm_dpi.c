@@ -192,7 +192,8 @@ int tb_bt_open(int lanes) {
 
 // MLSE_STATES of the lane under test. The value is kept for every model that
 // tb_bt_open creates, and applied at once to an open model that has not yet
-// run a cycle.
+// run a cycle. A model that has run keeps its states, and tb_bt_begin stops
+// the simulation if it is driven after a change.
 void dm_dpi_set_states(int states) {
   if (states != 4 && states != 8) {
     fprintf(stderr, "dm_dpi_set_states: MLSE_STATES %d is not 4 or 8\n", states);
@@ -200,11 +201,6 @@ void dm_dpi_set_states(int states) {
   }
   model_states = states;
   if (model && dm_bt_cycle(model) < 0) dm_bt_set_states(model, states);
-  if (model && dm_bt_cycle(model) >= 0 && dm_bt_states(model) != states) {
-    fprintf(stderr, "dm_dpi_set_states: the model has already run with %d states\n",
-            dm_bt_states(model));
-    abort();
-  }
 }
 
 int tb_bt_states(void) { return model ? dm_bt_states(model) : model_states; }
@@ -213,7 +209,14 @@ dm_bt_t *dm_dpi_model(void) { return model; }
 
 void tb_bt_set_options(int options) { dm_bt_set_options(model, (uint32_t)options); }
 
-void tb_bt_begin(int rst_n, int presetn) { dm_bt_begin(model, rst_n, presetn); }
+void tb_bt_begin(int rst_n, int presetn) {
+  if (dm_bt_states(model) != model_states) {
+    fprintf(stderr, "tb_bt_begin: the model runs with %d states, the lane is built with %d\n",
+            dm_bt_states(model), model_states);
+    abort();
+  }
+  dm_bt_begin(model, rst_n, presetn);
+}
 
 int tb_bt_apb(int write, int addr, unsigned wdata, int strb, unsigned *prdata,
               unsigned *prdata_mask, int *pslverr, int *pslverr_known) {
@@ -510,6 +513,8 @@ static const reg_entry_t regs[] = {
   {"SNR_ERROR_LO",   DM_SNR_ERROR_LO,     1,         ACC_RO,  0xFFFFFFFFu, DM_SNR_ERROR_LO_RESET, 0, 0},
   {"SNR_ERROR_HI",   DM_SNR_ERROR_HI,     1,         ACC_RO,  0x0000FFFFu, DM_SNR_ERROR_HI_RESET, 0, 0},
   {"SNR_RESULT",     DM_SNR_RESULT,       1,         ACC_RO,  0xFFFFFFFFu, DM_SNR_RESULT_RESET, 0, 0},
+  {"LEVEL_WIDE",     BT_LEVEL_WIDE(0),    BT_LEVEL_WIDE_ENTRIES, ACC_RW, DM_LEVEL_TABLE_MASK,
+   DM_LEVEL_TABLE_RESET(0), DM_LEVEL_TABLE_RESET(0), DM_LEVEL_TABLE_BITS},
 };
 
 #define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
@@ -657,6 +662,11 @@ static const field_entry_t fields[] = {
   {"MON_CMD.SNAPSHOT",           DM_MON_CMD_SNAPSHOT},
   {"MON_CMD.CLEAR",              DM_MON_CMD_CLEAR},
   {"MON_CMD.HIST_START",         DM_MON_CMD_HIST_START},
+  {"MLSE_CTRL.STATES",           BT_MLSE_STATES_MASK},
+  {"ADAPT_INIT.BETA",            BT_BETA_MASK},
+  {"ADAPT_TARGET.BETA",          BT_BETA_MASK},
+  {"LEVEL_INIT.BETA",            BT_BETA_MASK},
+  {"LEVEL_WIDE.ENTRY",           DM_LEVEL_TABLE_MASK},
 };
 
 #define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
@@ -686,14 +696,22 @@ int tb_reg_entries(const char *name) {
   return r ? r->entries : 0;
 }
 
-// The level table and the preset that PRESET_SEL selects at reset are the
-// arrays whose entries reset to different values
+// The level tables and the preset that PRESET_SEL selects at reset are the
+// arrays whose entries reset to different values. LEVEL_TABLE reaches entries
+// 0 to 15 of the table in either build, which is 16a + 4a' + a'' with eight
+// states, and LEVEL_WIDE 16 to 63 read 0 with four.
+static unsigned level_reset(int entry) {
+  if (model_states == 8) return (unsigned)(4096 * (2 * ((entry & 63) >> 4) - 3));
+  return entry < (int)DM_LEVEL_ENTRIES ? DM_LEVEL_TABLE_RESET(entry) : 0;
+}
+
 unsigned tb_reg_reset(const char *name, int entry) {
   const reg_entry_t *r = reg_find(name);
   if (!r) return 0;
-  if (r->addr == DM_LEVEL_TABLE(0)) return DM_LEVEL_TABLE_RESET(entry);
+  if (r->addr == DM_LEVEL_TABLE(0) || r->addr == BT_LEVEL_WIDE(0)) return level_reset(entry);
   if (r->addr == DM_PRESET_COEF(0)) return (unsigned)dm_preset_reset[0][entry & (DM_TAPS - 1)];
   if (r->addr == DM_PRESET_CURSOR) return (unsigned)dm_preset_reset[0][DM_TAPS];
+  if (r->addr == DM_MLSE_CTRL) return r->reset | (unsigned)model_states << BT_MLSE_STATES_LSB;
   return entry ? r->reset_rest : r->reset;
 }
 
@@ -702,9 +720,22 @@ int tb_reg_access(const char *name) {
   return r ? r->access : -1;
 }
 
+// The BETA fields hold state only with eight states. MLSE_CTRL.STATES is a
+// constant, so it is left out of the mask of MLSE_CTRL and in its reset.
 unsigned tb_reg_mask(const char *name) {
   const reg_entry_t *r = reg_find(name);
-  return r ? r->mask : 0;
+  if (!r) return 0;
+  int beta = r->addr == DM_ADAPT_INIT || r->addr == DM_ADAPT_TARGET || r->addr == DM_LEVEL_INIT;
+  return r->mask | (beta && model_states == 8 ? BT_BETA_MASK : 0);
+}
+
+// Mask of one entry of an array, 0 for an entry that reads 0 and ignores
+// writes (LEVEL_WIDE 16 to 63 with four states)
+unsigned tb_reg_entry_mask(const char *name, int entry) {
+  const reg_entry_t *r = reg_find(name);
+  if (!r || entry < 0 || entry >= r->entries) return 0;
+  if (r->addr == BT_LEVEL_WIDE(0) && model_states != 8 && entry >= (int)DM_LEVEL_ENTRIES) return 0;
+  return tb_reg_mask(name);
 }
 
 int tb_reg_sign_bits(const char *name) {
@@ -826,6 +857,12 @@ void tb_viterbi_push(int64_t vector, const svBitVecVal *y, const svBitVecVal *la
 
 int tb_viterbi_finish(int64_t *blocks, int64_t *deficit_events, int64_t *merge_events,
                       int64_t *mismatched_blocks) {
+  // The check runs the four-state trellis on a 16-entry table
+  if (model_states != 4) {
+    printf("ERROR   full-length Viterbi check is not available with %d states\n", model_states);
+    *blocks = *deficit_events = *merge_events = *mismatched_blocks = 0;
+    return 1;
+  }
   viterbi_check_run();
   *blocks = vit.blocks;
   *deficit_events = vit.deficits;

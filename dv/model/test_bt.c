@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_bt.h"
 #include "dm_chan.h"
+#include "dm_dpi.h"
 #include "dm_presets.h"
 #include "../../sw/dm_lane_regs.h"
 
@@ -3654,6 +3655,77 @@ static void test_wide_snr(void) {
   dm_bt_free(r.m);
 }
 
+// Register table of the lane testbench against the model's register file:
+// every RW entry resets to the table's value and reads back the table's mask
+// of an all-ones write, in both builds
+int         tb_bt_open(int lanes);
+int         tb_reg_count(void);
+const char *tb_reg_name(int index);
+int         tb_reg_addr(const char *name);
+int         tb_reg_entries(const char *name);
+unsigned    tb_reg_reset(const char *name, int entry);
+int         tb_reg_access(const char *name);
+unsigned    tb_reg_entry_mask(const char *name, int entry);
+int         tb_reg_sign_bits(const char *name);
+int         tb_reg_mapped(int addr);
+unsigned    tb_field_mask(const char *name);
+
+static void test_wide_dpi_table(int states) {
+  rig_t r;
+  memset(&r, 0, sizeof(r));
+  dm_dpi_set_states(states);
+  CHECK(tb_bt_open(32) == 0, "DPI model opens");
+  r.m = dm_dpi_model();
+  r.lanes = 32;
+  r.rst_n = r.presetn = r.tready = 1;
+  dm_bt_set_options(r.m, UNITS);
+  CHECK(dm_bt_states(r.m) == states, "DPI model has %d states", states);
+  // resets first, since LEVEL_TABLE and LEVEL_WIDE share entries 0 to 15
+  int resets = 0, masks = 0, entries = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    for (int i = 0; i < tb_reg_count(); i++) {
+      const char *name = tb_reg_name(i);
+      if (tb_reg_access(name) != 0) continue;
+      uint32_t base = (uint32_t)tb_reg_addr(name);
+      int bits = tb_reg_sign_bits(name);
+      for (int e = 0; e < tb_reg_entries(name); e++) {
+        uint32_t addr = base + 4u * (uint32_t)e;
+        if (pass == 0) {
+          uint32_t reset = rig_read(&r, NULL, addr, NULL);
+          uint32_t want = tb_reg_reset(name, e);
+          if (!strcmp(name, "PRESET_COEF") || !strcmp(name, "PRESET_CURSOR")) want = reset;
+          if (bits && (want >> (bits - 1) & 1)) want |= ~((1u << bits) - 1);
+          resets += reset == want;
+          CHECK(reset == want, "%d states: %s[%d] resets to 0x%08x, table 0x%08x", states, name,
+                e, reset, want);
+          entries++;
+          continue;
+        }
+
+        // the lane's side effects are left off as the testbench leaves them
+        uint32_t value = 0xFFFFFFFFu;
+        if (!strcmp(name, "CTRL")) value &= ~DM_CTRL_COEF_OWNER;
+        if (!strcmp(name, "SEQ_CTRL")) value &= ~DM_SEQ_CTRL_AUTO;
+        rig_write(&r, NULL, addr, value);
+        uint32_t mask = tb_reg_entry_mask(name, e) & value;
+        if (!strcmp(name, "MLSE_CTRL")) mask |= (uint32_t)states << 8;
+        if (bits && (mask >> (bits - 1) & 1)) mask |= ~((1u << bits) - 1);
+        uint32_t seen = rig_read(&r, NULL, addr, NULL);
+        masks += seen == mask;
+        CHECK(seen == mask, "%d states: %s[%d] reads 0x%08x after all ones, table 0x%08x", states,
+              name, e, seen, mask);
+      }
+    }
+  }
+  CHECK(resets == entries && masks == entries, "%d resets and %d masks of %d entries", resets,
+        masks, entries);
+  CHECK(tb_reg_mapped(0xB00) && tb_reg_mapped(0xBFC) && !tb_reg_mapped(0xAFC), "LEVEL_WIDE mapped");
+  CHECK(tb_field_mask("MLSE_CTRL.STATES") == 0xF00u && tb_field_mask("ADAPT_INIT.BETA") == 0xFF000000u,
+        "field masks");
+  tb_bt_open(32);
+  dm_dpi_set_states(4);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -3701,6 +3773,8 @@ int main(void) {
   test_wide_dither(4);
   test_wide_dither(8);
   test_wide_snr();
+  test_wide_dpi_table(4);
+  test_wide_dpi_table(8);
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

@@ -11,6 +11,7 @@
 
 #include "dm_bt.h"
 #include "dm_bt_int.h"
+#include "dm_bt_mlse8.h"
 #include "dm_chan.h"
 #include "dm_dpi.h"
 #include "dm_presets.h"
@@ -773,7 +774,7 @@ unsigned tb_field_mask(const char *name) {
 // their blocks reach into them.
 typedef struct {
   int      shift;
-  int16_t  table[16];
+  int16_t  table[BT_LEVEL_WIDE_ENTRIES];
   int      lanes;
   int64_t  first;
   int64_t  count;
@@ -790,7 +791,112 @@ typedef struct {
 
 static viterbi_t vit;
 
+// -----------------------------------------------------------------------------
+// Eight-state full-length run
+// -----------------------------------------------------------------------------
+// The trellis state after each symbol, metrics less the lowest, is kept so
+// that each block can be started from the full-length run's state ahead of
+// its window. New state s = 2a + u takes candidate k = 2m + t from
+// p = 4m + 2u + t, with a' = 2m + u and a'' = 2 h[p] + t.
+typedef struct {
+  int     pm[DM_BT_MLSE8_STATES];
+  uint8_t member;
+} viterbi8_state_t;
+
+static int viterbi8_source(int s, int k) { return 4 * (k >> 1) + 2 * (s & 1) + (k & 1); }
+
+static int viterbi8_entry(int s, int k, int member) {
+  return 16 * (s >> 1) + 4 * (2 * (k >> 1) + (s & 1)) + 2 * member + (k & 1);
+}
+
+static int viterbi8_le(const int64_t *c, int x, int y) { return c[x] <= c[y]; }
+
+static int viterbi8_tree(const int64_t *c) {
+  int w01 = viterbi8_le(c, 0, 1) ? 0 : 1;
+  int w23 = viterbi8_le(c, 2, 3) ? 2 : 3;
+  return viterbi8_le(c, w01, w23) ? w01 : w23;
+}
+
+static void viterbi8_full(int64_t n, uint8_t *sym, viterbi8_state_t *after) {
+  uint16_t *decision = (uint16_t *)malloc((size_t)n * sizeof(uint16_t));
+  if (!decision) abort();
+  int64_t pm[DM_BT_MLSE8_STATES] = {0};
+  uint8_t member = 0;
+  for (int64_t q = 0; q < n; q++) {
+    int bm[BT_LEVEL_WIDE_ENTRIES];
+    int64_t next[DM_BT_MLSE8_STATES];
+    uint8_t next_member = 0;
+    for (int i = 0; i < BT_LEVEL_WIDE_ENTRIES; i++) bm[i] = dm_bt_mlse_bm(vit.y[q], vit.table[i], vit.shift);
+    decision[q] = 0;
+    for (int s = 0; s < DM_BT_MLSE8_STATES; s++) {
+      int64_t c[4];
+      for (int k = 0; k < 4; k++) {
+        int p = viterbi8_source(s, k);
+        c[k] = pm[p] + bm[viterbi8_entry(s, k, member >> p & 1)];
+      }
+      int win = viterbi8_tree(c);
+      next[s] = c[win];
+      next_member |= (uint8_t)((win >> 1) << s);
+      decision[q] |= (uint16_t)(win << (2 * s));
+    }
+    int64_t lowest = next[0];
+    for (int s = 1; s < DM_BT_MLSE8_STATES; s++)
+      if (next[s] < lowest) lowest = next[s];
+    for (int s = 0; s < DM_BT_MLSE8_STATES; s++) {
+      pm[s] = next[s] - lowest;
+      after[q].pm[s] = (int)pm[s];
+    }
+    member = next_member;
+    after[q].member = member;
+  }
+
+  // best state by the tree over pairs, the lower state on a tie
+  int left = viterbi8_tree(pm), right = 4 + viterbi8_tree(pm + 4);
+  int state = pm[left] <= pm[right] ? left : right;
+  for (int64_t q = n - 1; q >= 0; q--) {
+    sym[q] = (uint8_t)(state >> 1);
+    state = viterbi8_source(state, decision[q] >> (2 * state) & 3);
+  }
+  free(decision);
+}
+
+// A block is an overlap-deficit event when it fails the merge check or when
+// its zero start leaves step 16 in another state than the full-length run
+static void viterbi8_check_run(void) {
+  int     lanes = vit.lanes;
+  int64_t n = vit.count * lanes;
+  uint8_t *full = (uint8_t *)malloc((size_t)n);
+  viterbi8_state_t *after = (viterbi8_state_t *)malloc((size_t)n * sizeof(viterbi8_state_t));
+  if (!full || !after) abort();
+  viterbi8_full(n, full, after);
+  vit.runs++;
+
+  for (int64_t k = 1; k + 1 < vit.count; k++) {
+    if (!vit.mlse[k]) continue;
+    for (int b = 0; b < lanes / 32; b++) {
+      int64_t start = k * lanes + 32 * b;
+      const int16_t *y = &vit.y[start - 16];
+      uint8_t block_sym[32], block_rel[32];
+      int merge;
+      dm_bt_mlse8_block(y, vit.table, vit.shift, 0, block_sym, block_rel, &merge);
+      int deficit = merge || !dm_bt_mlse8_from(y, vit.table, vit.shift, after[start - 17].pm,
+                                               after[start - 17].member);
+      vit.blocks++;
+      vit.merges += merge;
+      vit.deficits += deficit;
+      if (!deficit && memcmp(&vit.sym[start], &full[start], 32)) vit.mismatches++;
+    }
+  }
+  free(after);
+  free(full);
+  vit.count = 0;
+}
+
 static void viterbi_check_run(void) {
+  if (model_states == 8 && vit.count >= 3) {
+    viterbi8_check_run();
+    return;
+  }
   int     lanes = vit.lanes;
   int64_t n = vit.count * lanes;
   if (vit.count < 3) {
@@ -831,7 +937,11 @@ void tb_viterbi_reset(int shift) {
   vit.lanes = model_lanes ? model_lanes : chan_lanes;
 }
 
-void tb_viterbi_table(int index, int value) { vit.table[index & 15] = (int16_t)value; }
+// Rounded level table entry, 0 to 15, or 0 to 63 in the eight-state build
+void tb_viterbi_table(int index, int value) {
+  vit.table[index & (model_states == 8 ? BT_LEVEL_WIDE_ENTRIES - 1 : DM_LEVEL_ENTRIES - 1)] =
+      (int16_t)value;
+}
 
 void tb_viterbi_push(int64_t vector, const svBitVecVal *y, const svBitVecVal *lane_sym,
                      int lane_mlse) {
@@ -857,12 +967,6 @@ void tb_viterbi_push(int64_t vector, const svBitVecVal *y, const svBitVecVal *la
 
 int tb_viterbi_finish(int64_t *blocks, int64_t *deficit_events, int64_t *merge_events,
                       int64_t *mismatched_blocks) {
-  // The check runs the four-state trellis on a 16-entry table
-  if (model_states != 4) {
-    printf("ERROR   full-length Viterbi check is not available with %d states\n", model_states);
-    *blocks = *deficit_events = *merge_events = *mismatched_blocks = 0;
-    return 1;
-  }
   viterbi_check_run();
   *blocks = vit.blocks;
   *deficit_events = vit.deficits;

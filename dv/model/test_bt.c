@@ -3,6 +3,7 @@
 // =============================================================================
 #include "dm_bt.h"
 #include "dm_chan.h"
+#include "dm_bt_mlse8.h"
 #include "dm_dpi.h"
 #include "dm_presets.h"
 #include "../../sw/dm_lane_regs.h"
@@ -3726,6 +3727,72 @@ static void test_wide_dpi_table(int states) {
   dm_dpi_set_states(4);
 }
 
+// Full-length check of the testbench in the eight-state build against the
+// trellis invariant of the reference model on a random table and uniform y
+// with SHIFT 0, where metrics cap and events are common. The stream opens
+// with 64 noiseless symbols, so both full-length runs, one from symbol 0 and
+// one from symbol 16, are in one state before the first block of uniform y.
+void tb_viterbi_reset(int shift);
+void tb_viterbi_table(int index, int value);
+void tb_viterbi_push(int64_t vector, const uint32_t *y, const uint32_t *lane_sym, int lane_mlse);
+int  tb_viterbi_finish(int64_t *blocks, int64_t *deficit_events, int64_t *merge_events,
+                       int64_t *mismatched_blocks);
+
+static void pack(uint32_t *words, int lsb, int width, unsigned value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if (value >> i & 1) words[bit >> 5] |= 1u << (bit & 31);
+  }
+}
+
+static void test_wide_viterbi(void) {
+  enum { LANES = 32, VECTORS = 3000, N = 16 + LANES * VECTORS };
+  static int16_t y[N];
+  static uint8_t sym[N];
+  int16_t table[64];
+  for (int i = 0; i < 64; i++) table[i] = (int16_t)((int)(rng() % 601) - 300);
+  uint8_t a[N + 2] = {0};
+  for (int q = 0; q < N; q++) {
+    a[q + 2] = (uint8_t)(rng() & 3);
+    y[q] = (int16_t)(q < 64 ? table[16 * a[q + 2] + 4 * a[q + 1] + a[q]] : (int)(rng() % 601) - 300);
+  }
+
+  // the lane's decisions are the model's blocks, cut from symbol 16 on
+  for (int k = 1; k + 1 < VECTORS; k++) {
+    int merge;
+    uint8_t rel[32];
+    dm_bt_mlse8_block(&y[16 + LANES * k - 16], table, 0, 0, &sym[16 + LANES * k], rel, &merge);
+  }
+  dm_dpi_set_states(8);
+  tb_bt_open(LANES);
+  tb_viterbi_reset(0);
+  for (int i = 0; i < 64; i++) tb_viterbi_table(i, table[i]);
+  for (int k = 0; k < VECTORS; k++) {
+    uint32_t y_words[10] = {0}, sym_words[2] = {0};
+    for (int p = 0; p < LANES; p++) {
+      pack(y_words, 10 * p, 10, (uint16_t)y[16 + LANES * k + p] & 0x3FFu);
+      pack(sym_words, 2 * p, 2, sym[16 + LANES * k + p]);
+    }
+    tb_viterbi_push(k, y_words, sym_words, 1);
+  }
+  int64_t blocks, events, merges, mismatched;
+  int failed = tb_viterbi_finish(&blocks, &events, &merges, &mismatched);
+  dm_bt_mlse8_stats_t stats;
+  dm_bt_mlse8_invariant(y, N, table, 0, &stats);
+  CHECK(!failed && mismatched == 0, "eight-state full-length check, %lld mismatched blocks",
+        (long long)mismatched);
+  CHECK(blocks == VECTORS - 2 && stats.blocks == VECTORS - 1, "blocks %lld and %lld",
+        (long long)blocks, (long long)stats.blocks);
+  CHECK(events == stats.events && merges == stats.merge_events && events > 0,
+        "events %lld (merge %lld), invariant %lld (merge %lld)", (long long)events,
+        (long long)merges, (long long)stats.events, (long long)stats.merge_events);
+  CHECK(stats.clean_differs == 0, "invariant holds");
+  printf("INFO    eight-state full-length check: %lld blocks, %lld events, %lld merge events\n",
+         (long long)blocks, (long long)events, (long long)merges);
+  tb_bt_open(LANES);
+  dm_dpi_set_states(4);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -3775,6 +3842,7 @@ int main(void) {
   test_wide_snr();
   test_wide_dpi_table(4);
   test_wide_dpi_table(8);
+  test_wide_viterbi();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

@@ -397,6 +397,8 @@ static void dither_request(bt_loops_t *l, int on_beta, int step, int ramp) {
 // Step request of the dither in this cycle, then its state at the edge. The
 // eight-state build dithers AA and BA in turn: the second half of ramp up
 // moves the other accumulator up, which the next round counts and decides on.
+// The turn returns to AA with the phase whenever the dither stops, so every
+// run starts on AA.
 static void dither_edge(dm_bt_t *m, const bt_vec_t *late, int dithering) {
   bt_loops_t *l = &m->loop;
   int phase = l->dither_phase;

@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind dm_level_est dm_level_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .STATES(STATES)
 ) u_level_checker (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -20,6 +21,7 @@ bind dm_level_est dm_level_checker #(
     .step      (host.step),
     .init_scale(host.seq_init ? host.seq_scale : host.init_scale),
     .init_alpha(host.seq_init ? host.seq_alpha : host.init_alpha),
+    .init_beta (host.seq_init ? host.seq_beta : host.init_beta),
     .entry     (entry_q),
     .table_y   (level.table_y),
     .position  (position_q)

@@ -5,27 +5,33 @@
 module dm_level_checker
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      presetn,
-    input logic                                      late_valid,
-    input logic [        LANES-1:0][        Y_W-1:0] late_y,
-    input logic [        LANES-1:0][      SYM_W-1:0] late_sym,
-    input logic                                      wr,
-    input logic [LEVEL_INDEX_W-1:0]                  wr_index,
-    input logic [  LEVEL_ACC_W-1:0]                  wr_data,
-    input logic [              1:0]                  wr_bytes,
-    input logic                                      init,
-    input logic                                      freeze,
-    input logic [ LEVEL_STEP_W-1:0]                  step,
-    input logic [      SCALE_W-1:0]                  init_scale,
-    input logic [      ALPHA_W-1:0]                  init_alpha,
-    input logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0] entry,
-    input logic [LEVEL_ENTRIES-1:0][        Y_W-1:0] table_y,
-    input logic [$clog2(LANES)-1:0]                  position
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           presetn,
+    input logic                                           late_valid,
+    input logic [             LANES-1:0][        Y_W-1:0] late_y,
+    input logic [             LANES-1:0][      SYM_W-1:0] late_sym,
+    input logic                                           wr,
+    input logic [LEVEL_WIDE_INDEX_W-1:0]                  wr_index,
+    input logic [       LEVEL_ACC_W-1:0]                  wr_data,
+    input logic [                   1:0]                  wr_bytes,
+    input logic                                           init,
+    input logic                                           freeze,
+    input logic [      LEVEL_STEP_W-1:0]                  step,
+    input logic [           SCALE_W-1:0]                  init_scale,
+    input logic [           ALPHA_W-1:0]                  init_alpha,
+    input logic [            BETA_W-1:0]                  init_beta,
+    input logic [           ENTRIES-1:0][LEVEL_ACC_W-1:0] entry,
+    input logic [           ENTRIES-1:0][        Y_W-1:0] table_y,
+    input logic [     $clog2(LANES)-1:0]                  position
 );
+
+  localparam bit WIDE = STATES == MLSE_WIDE_STATES;
+  localparam int FIRST = WIDE ? 2 : 1;
 
   localparam int ENTRY_MAX = (1 << (LEVEL_ACC_W - 1)) - 1;
   localparam int Y_MAX = (1 << (Y_W - 1)) - 1;
@@ -43,9 +49,22 @@ module dm_level_checker
     return 2 * symbol - 3;
   endfunction
 
-  function automatic int init_entry(input int scale, input int alpha, input int index);
+  // Entry of a symbol and the one or two symbols before it
+  function automatic int index_of(input int current, input int previous, input int earlier);
+    if (WIDE) return 16 * current + 4 * previous + earlier;
+    return 4 * current + previous;
+  endfunction
+
+  // beta is 0 in a four-state build whatever the field holds
+  function automatic int init_entry(input int scale, input int alpha, input int beta,
+                                    input int index);
     int sum;
-    sum = scale * (256 * level_of(index / 4) + alpha * level_of(index % 4));
+    if (WIDE) begin
+      sum = scale * (256 * level_of(index / 16) + alpha * level_of((index / 4) % 4) +
+                     beta * level_of(index % 4));
+    end else begin
+      sum = scale * (256 * level_of(index / 4) + alpha * level_of(index % 4));
+    end
     return clamp((sum + 2) >>> 2, ENTRY_MAX);
   endfunction
 
@@ -98,19 +117,24 @@ module dm_level_checker
   logic init_pending;
   int   init_scale_ref;
   int   init_alpha_ref;
+  int   init_beta_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      position_ref <= 1;
+      position_ref <= FIRST;
       sample_valid <= 1'b0;
     end else begin
       if (late_valid) begin
-        position_ref <= (position_ref == LANES - 1) ? 1 : position_ref + 1;
+        position_ref <= (position_ref == LANES - 1) ? FIRST : position_ref + 1;
       end
       sample_valid <= late_valid && !freeze;
-      sample_index <= 4 * int'(late_sym[position_ref]) + int'(late_sym[position_ref-1]);
-      sample_y     <= int'(signed'(late_y[position_ref]));
-      sample_step  <= int'(step);
+      sample_index <= index_of(
+          int'(late_sym[position_ref]),
+          int'(late_sym[position_ref-1]),
+          int'(late_sym[position_ref-FIRST])
+      );
+      sample_y <= int'(signed'(late_y[position_ref]));
+      sample_step <= int'(step);
     end
   end
 
@@ -118,21 +142,22 @@ module dm_level_checker
     init_pending   <= presetn && init;
     init_scale_ref <= int'(init_scale);
     init_alpha_ref <= int'(init_alpha);
+    init_beta_ref  <= WIDE ? int'(signed'(init_beta)) : 0;
   end
 
   // ---------------------------------------------------------------------------
   // Next value of every entry
   // ---------------------------------------------------------------------------
-  int expected  [LEVEL_ENTRIES];
-  int expected_q[LEVEL_ENTRIES];
+  int expected  [ENTRIES];
+  int expected_q[ENTRIES];
 
   always_comb begin
-    for (int i = 0; i < LEVEL_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       expected[i] = int'(signed'(entry[i]));
       if (wr && wr_bytes != '0 && int'(wr_index) == i) begin
         expected[i] = write_entry(entry[i], wr_data, wr_bytes);
       end else if (init_pending) begin
-        expected[i] = init_entry(init_scale_ref, init_alpha_ref, i);
+        expected[i] = init_entry(init_scale_ref, init_alpha_ref, init_beta_ref, i);
       end else if (sample_valid && sample_index == i) begin
         expected[i] = learn_entry(expected[i], sample_y, sample_step);
       end
@@ -148,7 +173,7 @@ module dm_level_checker
   // ---------------------------------------------------------------------------
   a_position_range :
   assert property (disable iff (!lane_started || !rst_n)
-      int'(position) >= 1 && int'(position) <= LANES - 1);
+      int'(position) >= FIRST && int'(position) <= LANES - 1);
 
   a_position_follows :
   assert property (disable iff (!lane_started || !rst_n) int'(position) == position_ref);
@@ -156,12 +181,12 @@ module dm_level_checker
   a_entries_known :
   assert property (disable iff (!regs_started || !presetn) !$isunknown(entry));
 
-  for (genvar i = 0; i < LEVEL_ENTRIES; i++) begin : g_entry
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_reset_value :
     assert property (disable iff (!regs_started) presetn && $past(
         !presetn
     ) |-> int'(signed'(entry[i])) == init_entry(
-        64, 0, i
+        64, 0, 0, i
     ));
 
     a_next_value :

@@ -20,6 +20,10 @@ module dm_level_est
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
+  localparam int ENTRIES = mlse_entries(STATES);
+  localparam bit WIDE = STATES == MLSE_WIDE_STATES;
+  localparam int INDEX_W = $clog2(ENTRIES);
+  localparam int MEMORY = WIDE ? 2 : 1;  // symbols ahead of the current one in an index
   localparam int POSITION_W = $clog2(LANES);
   localparam int ENTRY_BYTES = LEVEL_ACC_W / 8;
   localparam int SUM_W = LEVEL_ACC_W + 1;
@@ -32,6 +36,9 @@ module dm_level_est
   localparam int TERM_W = PRODUCT_W + 2;
   localparam int INIT_W = TERM_W + 2;
   localparam int INIT_OUT_W = INIT_W - INIT_SHIFT;
+  localparam int BETA3_W = BETA_W + 2;
+  localparam int BETA_PRODUCT_W = SCALE_W + 1 + BETA_W;
+  localparam int BETA_TERM_W = SCALE_W + 1 + BETA3_W;
   localparam int RESET_SCALE = 64;
 
   localparam int ENTRY_MAX = (1 << (LEVEL_ACC_W - 1)) - 1;
@@ -39,16 +46,24 @@ module dm_level_est
   localparam int Y_MAX = (1 << (Y_W - 1)) - 1;
   localparam int Y_MIN = -(1 << (Y_W - 1));
 
-  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(1);
+  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(MEMORY);
   localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(LANES - 1);
 
   typedef logic signed [LEVEL_ACC_W-1:0] entry_t;
   typedef logic signed [INIT_OUT_W-1:0] wide_t;
   typedef logic signed [Y_W-1:0] y_t;
-  typedef logic [LEVEL_ENTRIES-1:0][LEVEL_ACC_W-1:0] table_t;
+  typedef logic [ENTRIES-1:0][LEVEL_ACC_W-1:0] table_t;
 
-  if (LANES < 2) begin : g_lanes_check
-    $error("dm_level_est needs at least two positions per vector");
+  if (LANES < MEMORY + 1) begin : g_lanes_check
+    $error("dm_level_est needs a position with its whole index in the vector");
+  end
+
+  if (STATES != MLSE_STATES && STATES != MLSE_WIDE_STATES) begin : g_states_check
+    $error("STATES must be 4 or 8");
+  end
+
+  if (BETA_TERM_W > INIT_W) begin : g_width_check
+    $error("dm_level_est INIT sum is narrower than its beta term");
   end
 
   // ---------------------------------------------------------------------------
@@ -78,11 +93,24 @@ module dm_level_est
     return 2 * symbol - 3;
   endfunction
 
+  // Symbols of an entry, current one in the top bits
+  function automatic int current_of(input int index);
+    return index >> (SYM_W * MEMORY);
+  endfunction
+
+  function automatic int previous_of(input int index);
+    return (index >> (SYM_W * (MEMORY - 1))) % (1 << SYM_W);
+  endfunction
+
+  function automatic int before_of(input int index);
+    return index % (1 << SYM_W);
+  endfunction
+
   function automatic table_t reset_table();
     table_t result;
     int     product;
-    for (int i = 0; i < LEVEL_ENTRIES; i++) begin
-      product   = RESET_SCALE * (symbol_level(i / MLSE_STATES) << ALPHA_FRAC);
+    for (int i = 0; i < ENTRIES; i++) begin
+      product   = RESET_SCALE * (symbol_level(current_of(i)) << ALPHA_FRAC);
       result[i] = LEVEL_ACC_W'((product + (1 << (INIT_SHIFT - 1))) >>> INIT_SHIFT);
     end
     return result;
@@ -93,11 +121,11 @@ module dm_level_est
   // ---------------------------------------------------------------------------
   // Position pointer and sample stage
   // ---------------------------------------------------------------------------
-  logic [   POSITION_W-1:0] position_q;
-  logic                     sample_valid_q;
-  logic [LEVEL_INDEX_W-1:0] sample_index_q;
-  y_t                       sample_y_q;
-  logic [ LEVEL_STEP_W-1:0] sample_step_q;
+  logic [  POSITION_W-1:0] position_q;
+  logic                    sample_valid_q;
+  logic [     INDEX_W-1:0] sample_index_q;
+  y_t                      sample_y_q;
+  logic [LEVEL_STEP_W-1:0] sample_step_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,9 +141,34 @@ module dm_level_est
 
   always_ff @(posedge clk) begin
     if (late_tap.valid) begin
-      sample_index_q <= {late_tap.sym[position_q], late_tap.sym[position_q-1'b1]};
-      sample_y_q     <= late_tap.y[position_q];
-      sample_step_q  <= host.step;
+      sample_y_q    <= late_tap.y[position_q];
+      sample_step_q <= host.step;
+    end
+  end
+
+  if (WIDE) begin : g_wide_index
+    // Every position is wired to its two predecessors, so a single mux on
+    // the position picks the whole index with no decrement ahead of it.
+    logic [LANES-1:0][INDEX_W-1:0] position_index;
+
+    for (genvar p = 0; p < LANES; p++) begin : g_position
+      if (p < MEMORY) begin : g_unused
+        assign position_index[p] = '0;
+      end else begin : g_used
+        assign position_index[p] = {late_tap.sym[p], late_tap.sym[p-1], late_tap.sym[p-2]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (late_tap.valid) begin
+        sample_index_q <= position_index[position_q];
+      end
+    end
+  end else begin : g_index
+    always_ff @(posedge clk) begin
+      if (late_tap.valid) begin
+        sample_index_q <= {late_tap.sym[position_q], late_tap.sym[position_q-1'b1]};
+      end
     end
   end
 
@@ -155,6 +208,31 @@ module dm_level_est
     end
   end
 
+  // Beta products, signed
+  if (WIDE) begin : g_beta
+    logic signed [         SCALE_W:0] scale_signed;
+    logic signed [        BETA_W-1:0] request_beta;
+    logic signed [       BETA3_W-1:0] beta_single;
+    logic signed [       BETA3_W-1:0] beta3;
+    logic signed [BETA_PRODUCT_W-1:0] beta_product_q;
+    logic signed [   BETA_TERM_W-1:0] beta_product3_q;
+
+    assign scale_signed = signed'({1'b0, request_scale});
+    assign request_beta = host.seq_init ? host.seq_beta : host.init_beta;
+    assign beta_single  = BETA3_W'(request_beta);
+    assign beta3        = beta_single + (beta_single <<< 1);
+
+    always_ff @(posedge clk) begin
+      if (init_request) begin
+        beta_product_q  <= BETA_PRODUCT_W'(scale_signed) * BETA_PRODUCT_W'(request_beta);
+        beta_product3_q <= BETA_TERM_W'(scale_signed) * BETA_TERM_W'(beta3);
+      end
+    end
+  end else begin : g_no_beta
+    logic unused_beta;
+    assign unused_beta = ^{host.init_beta, host.seq_beta};
+  end
+
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
@@ -165,9 +243,10 @@ module dm_level_est
   assign target = {sample_y_q, {LEVEL_FRAC{1'b0}}};
   assign delta  = SUM_W'(1) << sample_step_q;
 
-  for (genvar i = 0; i < LEVEL_ENTRIES; i++) begin : g_entry
-    localparam int CURRENT = symbol_level(i / MLSE_STATES);
-    localparam int PREVIOUS = symbol_level(i % MLSE_STATES);
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    localparam int CURRENT = symbol_level(current_of(i));
+    localparam int PREVIOUS = symbol_level(previous_of(i));
+    localparam int BEFORE = symbol_level(before_of(i));
     localparam logic [INIT_W-1:0] INIT_ROUND =
         INIT_W'((1 << (INIT_SHIFT - 1)) + int'(CURRENT < 0) + int'(PREVIOUS < 0));
 
@@ -180,7 +259,8 @@ module dm_level_est
     logic   host_hit;
     entry_t written;
 
-    assign host_hit = host.wr && (|host.wr_bytes) && (host.wr_index == LEVEL_INDEX_W'(i));
+    // A four-state build has no entry above 15, so a write there is dropped.
+    assign host_hit = host.wr && (|host.wr_bytes) && (host.wr_index == LEVEL_WIDE_INDEX_W'(i));
 
     for (genvar b = 0; b < ENTRY_BYTES; b++) begin : g_byte
       assign written[8*b+:8] = host.wr_bytes[b] ? host.wr_data[8*b+:8] : entry[8*b+:8];
@@ -206,8 +286,25 @@ module dm_level_est
       assign alpha_term = INIT_W'(alpha_product_q);
     end
 
-    assign init_sum = (CURRENT < 0 ? ~scale_term : scale_term) +
-                      (PREVIOUS < 0 ? ~alpha_term : alpha_term) + INIT_ROUND;
+    if (WIDE) begin : g_three_terms
+      localparam logic [INIT_W-1:0] WIDE_ROUND = INIT_ROUND + INIT_W'(BEFORE < 0);
+
+      logic [INIT_W-1:0] beta_term;
+
+      if (BEFORE == 3 || BEFORE == -3) begin : g_beta_outer
+        assign beta_term = INIT_W'(g_beta.beta_product3_q);
+      end else begin : g_beta_inner
+        assign beta_term = INIT_W'(g_beta.beta_product_q);
+      end
+
+      assign init_sum = (CURRENT < 0 ? ~scale_term : scale_term) +
+                        (PREVIOUS < 0 ? ~alpha_term : alpha_term) +
+                        (BEFORE < 0 ? ~beta_term : beta_term) + WIDE_ROUND;
+    end else begin : g_two_terms
+      assign init_sum = (CURRENT < 0 ? ~scale_term : scale_term) +
+                        (PREVIOUS < 0 ? ~alpha_term : alpha_term) + INIT_ROUND;
+    end
+
     assign init_value = saturate_entry(wide_t'(signed'(init_sum) >>> INIT_SHIFT));
 
     // Learning update
@@ -216,7 +313,7 @@ module dm_level_est
     logic signed [SUM_W-1:0] lowered;
     entry_t                  learned;
 
-    assign learn_hit = sample_valid_q && (sample_index_q == LEVEL_INDEX_W'(i));
+    assign learn_hit = sample_valid_q && (sample_index_q == INDEX_W'(i));
     assign raised    = SUM_W'(entry) + delta;
     assign lowered   = SUM_W'(entry) - delta;
 

@@ -23,6 +23,8 @@ module dm_cdr
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
+  localparam int ENTRIES = mlse_entries(STATES);
+  localparam bit WIDE = STATES == MLSE_WIDE_STATES;
   localparam int EXPECT_W = SCALE_W + 3;  // signed, up to 3 L
   localparam int DIFF_W = EXPECT_W + 1;
   localparam int MULTIPLE_W = DIFF_W + 1;  // twice the difference
@@ -59,6 +61,10 @@ module dm_cdr
     $error("dm_cdr needs at least three positions per vector");
   end
 
+  if (STATES != MLSE_STATES && STATES != MLSE_WIDE_STATES) begin : g_states_check
+    $error("STATES must be 4 or 8");
+  end
+
   if (EXPECT_W < Y_W || Y_W % 2 != 0) begin : g_width_check
     $error("dm_cdr expects an even y width no wider than the expected values");
   end
@@ -79,18 +85,19 @@ module dm_cdr
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
-  // The expected value table is indexed by 4 a[p] + a[p-1] on both taps. On
-  // the early tap only the current symbol matters and the entry is L level(a).
-  logic                                   tap_valid;
-  logic    [        LANES-1:0][  Y_W-1:0] tap_y;
-  logic    [        LANES-1:0][SYM_W-1:0] tap_sym;
-  logic    [     EXPECT_W-1:0]            scale;
-  logic    [     EXPECT_W-1:0]            scale_triple;
-  expect_t [LEVEL_ENTRIES-1:0]            expect_table;
-  logic                                   input_valid_q;
-  logic    [        LANES-1:0][  Y_W-1:0] input_y_q;
-  logic    [        LANES-1:0][SYM_W-1:0] input_sym_q;
-  expect_t [LEVEL_ENTRIES-1:0]            expect_q;
+  // The expected value table is indexed like the level table on both taps,
+  // by 4 a[p] + a[p-1] or by 16 a[p] + 4 a[p-1] + a[p-2]. On the early tap
+  // only the current symbol matters and the entry is L level(a).
+  logic                              tap_valid;
+  logic    [   LANES-1:0][  Y_W-1:0] tap_y;
+  logic    [   LANES-1:0][SYM_W-1:0] tap_sym;
+  logic    [EXPECT_W-1:0]            scale;
+  logic    [EXPECT_W-1:0]            scale_triple;
+  expect_t [ ENTRIES-1:0]            expect_table;
+  logic                              input_valid_q;
+  logic    [   LANES-1:0][  Y_W-1:0] input_y_q;
+  logic    [   LANES-1:0][SYM_W-1:0] input_sym_q;
+  expect_t [ ENTRIES-1:0]            expect_q;
 
   assign tap_valid    = seq.cdr_late ? late_tap.valid : early_tap.valid;
   assign tap_y        = seq.cdr_late ? late_tap.y : early_tap.y;
@@ -98,8 +105,8 @@ module dm_cdr
   assign scale        = EXPECT_W'(target.scale);
   assign scale_triple = scale + (scale << 1);
 
-  for (genvar e = 0; e < LEVEL_ENTRIES; e++) begin : g_expect
-    localparam sym_t CURRENT = sym_t'(e / 4);
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_expect
+    localparam sym_t CURRENT = sym_t'(e / (ENTRIES / 4));
 
     if (CURRENT == SYM_M3) begin : g_minus_three
       assign expect_table[e] = seq.cdr_late ? EXPECT_W'(signed'(levels.table_y[e])) : -scale_triple;
@@ -136,6 +143,7 @@ module dm_cdr
   expect_t [TERMS-1:0]          right;
   logic    [  Y_W-1:0]          carry_y_q;
   sym_t                         carry_sym_q;
+  sym_t                         carry_sym_before;
   expect_t                      carry_expect_q;
   logic    [TERMS-1:0][Y_W-1:0] term_y_q;
   diff_t   [TERMS-1:0]          term_diff_q;
@@ -149,7 +157,21 @@ module dm_cdr
       assign previous = input_sym_q[p-1];
     end
 
-    assign expect_value[p] = expect_q[{input_sym_q[p], previous}];
+    if (WIDE) begin : g_three_symbols
+      sym_t earlier;
+
+      if (p == 0) begin : g_carried_second
+        assign earlier = carry_sym_before;
+      end else if (p == 1) begin : g_carried_last
+        assign earlier = carry_sym_q;
+      end else begin : g_vector_second
+        assign earlier = input_sym_q[p-2];
+      end
+
+      assign expect_value[p] = expect_q[{input_sym_q[p], previous, earlier}];
+    end else begin : g_two_symbols
+      assign expect_value[p] = expect_q[{input_sym_q[p], previous}];
+    end
   end
 
   // Regrouped by sample, y[p] meets d[p-1] - d[p+1]. The last position and
@@ -177,6 +199,23 @@ module dm_cdr
       carry_sym_q    <= input_sym_q[LANES-1];
       carry_expect_q <= expect_value[LANES-1];
     end
+  end
+
+  // Second last symbol for a[-2] of the next vector
+  if (WIDE) begin : g_carry_second
+    sym_t carry_sym_before_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        carry_sym_before_q <= '0;
+      end else if (input_valid_q) begin
+        carry_sym_before_q <= input_sym_q[LANES-2];
+      end
+    end
+
+    assign carry_sym_before = carry_sym_before_q;
+  end else begin : g_carry_last_only
+    assign carry_sym_before = '0;
   end
 
   always_ff @(posedge clk) begin

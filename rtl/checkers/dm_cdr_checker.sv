@@ -5,22 +5,24 @@
 module dm_cdr_checker
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT,
-    parameter int SUM_W = 32
+    parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
+    parameter  int SUM_W   = 32,
+    localparam int ENTRIES = mlse_entries(STATES)
 ) (
     input logic clk,
     input logic rst_n,
     input logic presetn,
 
     // Taps and target
-    input logic                                early_valid,
-    input logic [        LANES-1:0][  Y_W-1:0] early_y,
-    input logic [        LANES-1:0][SYM_W-1:0] early_sym,
-    input logic                                late_valid,
-    input logic [        LANES-1:0][  Y_W-1:0] late_y,
-    input logic [        LANES-1:0][SYM_W-1:0] late_sym,
-    input logic [      SCALE_W-1:0]            scale,
-    input logic [LEVEL_ENTRIES-1:0][  Y_W-1:0] table_y,
+    input logic                          early_valid,
+    input logic [  LANES-1:0][  Y_W-1:0] early_y,
+    input logic [  LANES-1:0][SYM_W-1:0] early_sym,
+    input logic                          late_valid,
+    input logic [  LANES-1:0][  Y_W-1:0] late_y,
+    input logic [  LANES-1:0][SYM_W-1:0] late_sym,
+    input logic [SCALE_W-1:0]            scale,
+    input logic [ENTRIES-1:0][  Y_W-1:0] table_y,
 
     // Sequencer and settings
     input logic                           seq_active,
@@ -41,6 +43,7 @@ module dm_cdr_checker
     input logic [CDR_UCOUNT_W-1:0] update_count,
     input logic [         Y_W-1:0] carry_y,
     input logic [       SYM_W-1:0] carry_sym,
+    input logic [       SYM_W-1:0] carry_sym_before,
     input logic [     SCALE_W+2:0] carry_expect,
     input logic [       SUM_W-1:0] sum,
     input logic [      FREQ_W-1:0] freq,
@@ -51,6 +54,7 @@ module dm_cdr_checker
     input logic [  CDR_PROP_W-1:0] prop
 );
 
+  localparam bit WIDE = STATES == MLSE_WIDE_STATES;
   localparam longint FREQ_MAX = (1 << (FREQ_W - 1)) - 1;
   localparam longint FREQ_MIN = -(1 << (FREQ_W - 1));
   localparam longint PROP_MAX = (1 << (CDR_PROP_W - 1)) - 1;
@@ -64,9 +68,13 @@ module dm_cdr_checker
     return 2 * int'(symbol) - 3;
   endfunction
 
-  // Expected value of a symbol after a previous symbol on either tap
+  // Expected value of a symbol after the one or two before it on either tap
   function automatic int expected(input logic late, input logic [SYM_W-1:0] symbol,
-                                  input logic [SYM_W-1:0] previous);
+                                  input logic [SYM_W-1:0] previous,
+                                  input logic [SYM_W-1:0] earlier);
+    if (late && WIDE) begin
+      return int'(signed'(table_y[16*int'(symbol)+4*int'(previous)+int'(earlier)]));
+    end
     if (late) return int'(signed'(table_y[4*int'(symbol)+int'(previous)]));
     return int'(scale) * level_of(symbol);
   endfunction
@@ -120,6 +128,7 @@ module dm_cdr_checker
   int     carry_y_ref;
   int     carry_expect_ref;
   int     carry_sym_ref;
+  int     carry_before_ref;
   int     last_expect;
   longint detector;
 
@@ -128,16 +137,19 @@ module dm_cdr_checker
   always_comb begin
     int     y     [-1:LANES-1];
     int     d     [-1:LANES-1];
-    int     symbol[-1:LANES-1];
+    int     symbol[-2:LANES-1];
     longint total;
 
     y[-1]      = carry_y_ref;
     d[-1]      = carry_expect_ref;
+    symbol[-2] = carry_before_ref;
     symbol[-1] = carry_sym_ref;
     for (int p = 0; p < LANES; p++) begin
       y[p]      = int'(signed'(seq_cdr_late ? late_y[p] : early_y[p]));
       symbol[p] = seq_cdr_late ? int'(late_sym[p]) : int'(early_sym[p]);
-      d[p]      = expected(seq_cdr_late, SYM_W'(symbol[p]), SYM_W'(symbol[p-1]));
+      d[p]      = expected(
+          seq_cdr_late, SYM_W'(symbol[p]), SYM_W'(symbol[p-1]), SYM_W'(symbol[p-2])
+      );
     end
 
     total = 0;
@@ -160,10 +172,12 @@ module dm_cdr_checker
       carry_y_ref      <= 0;
       carry_expect_ref <= 0;
       carry_sym_ref    <= 0;
+      carry_before_ref <= 0;
     end else if (tap_valid) begin
       carry_y_ref      <= int'(signed'(seq_cdr_late ? late_y[LANES-1] : early_y[LANES-1]));
       carry_expect_ref <= last_expect;
       carry_sym_ref    <= seq_cdr_late ? int'(late_sym[LANES-1]) : int'(early_sym[LANES-1]);
+      carry_before_ref <= seq_cdr_late ? int'(late_sym[LANES-2]) : int'(early_sym[LANES-2]);
     end
   end
 
@@ -394,6 +408,26 @@ module dm_cdr_checker
         carry_sym_delayed,
         carry_expect_delayed
     );
+
+  // A four-state build carries no second last symbol and drives it at 0
+  if (WIDE) begin : g_carry_second
+    int carry_before_delayed;
+
+    always_ff @(posedge clk) begin
+      carry_before_delayed <= carry_before_ref;
+    end
+
+    a_carry_second_follows :
+    assert property (disable iff (!lane_started || !rst_n) carry_compare |->
+                     int'(carry_sym_before) == carry_before_delayed)
+    else
+      $error(
+          "carried second last symbol %0d, expected %0d", carry_sym_before, carry_before_delayed
+      );
+  end else begin : g_carry_last_only
+    a_carry_second_zero :
+    assert property (carry_sym_before == '0);
+  end
 
   a_sum_follows :
   assert property (disable iff (!lane_started || !rst_n) longint'(signed'(sum)) == sum_now)

@@ -292,16 +292,6 @@ $(UNIT_RESULTS): $(BUILD)/test/unit/%.res: FORCE $(BUILD)/unit/%/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/unit/$*/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
 
-# The eight-state MLSE build has no reference model yet, so its unit build is
-# a smoke run on a clean channel, outside make test.
-$(BUILD)/unit/mlse_states8/sim: dv/unit/mlse/states8.f dv/unit/mlse/tb_mlse_states8.sv \
-                                $$(wildcard rtl/mlse/*.sv rtl/checkers/dm_mlse_*.sv) $(SIM_VLT)
-	$(call vl_build,tb_mlse_states8,$@,$(VL_COV_FLAGS) $(call f_opt,$<),unit/mlse_states8)
-
-$(BUILD)/test/unit/mlse_states8.res: FORCE $(BUILD)/unit/mlse_states8/sim
-	@rm -f $(@:.res=.dat)
-	@$(call run_sim,$(BUILD)/unit/mlse_states8/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
-
 # C self-tests of the reference model
 $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
 	@rm -f $@

@@ -29,39 +29,28 @@ module dm_mlse_wrap
 );
 
   dm_ffe_if #(.LANES(LANES)) ffe_in ();
-  dm_level_if level ();
+  dm_level_if #(.ENTRIES(ENTRIES)) level ();
   dm_csr_if csr ();
   dm_decision_if #(.LANES(LANES)) mlse_out ();
 
-  logic [MLSE_WIDE_ENTRIES-1:0][Y_W-1:0] table_wide;
-
   assign ffe_in.valid   = ffe_valid;
   assign ffe_in.y       = ffe_y;
+  assign level.table_y  = table_y;
   assign csr.mlse_cfg   = mlse_cfg;
   assign csr.mlse_en    = mlse_en;
   assign csr.mlse_clear = mlse_clear;
-
-  // Table on the level interface, or on the wide input of an eight-state build
-  if (STATES == MLSE_WIDE_STATES) begin : g_wide_table
-    assign level.table_y = '0;
-    assign table_wide    = table_y;
-  end else begin : g_level_table
-    assign level.table_y = table_y;
-    assign table_wide    = '0;
-  end
 
   dm_mlse #(
       .LANES (LANES),
       .STATES(STATES)
   ) u_mlse (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ffe_in    (ffe_in),
-      .level     (level),
-      .csr       (csr),
-      .mlse_out  (mlse_out),
-      .merges    (out_merges),
-      .table_wide(table_wide)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ffe_in  (ffe_in),
+      .level   (level),
+      .csr     (csr),
+      .mlse_out(mlse_out),
+      .merges  (out_merges)
   );
 
   assign mlse_merges  = csr.mlse_merges;

@@ -6,28 +6,30 @@ bind dm_mlse dm_mlse_checker #(
     .LANES (LANES),
     .STATES(STATES)
 ) u_mlse_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (ffe_in.valid),
-    .enable    (csr.mlse_en),
-    .clear     (csr.mlse_clear),
-    .in_y      (ffe_in.y),
-    .in_y_q    (in_y_q),
-    .in_tail_q (in_tail_q),
-    .in_table_q(in_table_q),
-    .in_cfg_q  (in_cfg_q),
-    .out_valid (mlse_out.valid),
-    .out_mlse  (mlse_out.mlse),
-    .out_y     (mlse_out.y),
-    .out_sym   (mlse_out.sym),
-    .out_rel   (mlse_out.rel),
-    .merges    (csr.mlse_merges),
-    .vectors   (csr.mlse_vectors),
-    .out_merges(merges),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (ffe_in.valid),
+    .enable     (csr.mlse_en),
+    .clear      (csr.mlse_clear),
+    .in_y       (ffe_in.y),
+    .in_y_q     (in_y_q),
+    .in_tail_q  (in_tail_q),
+    .in_table_q (in_table_q),
+    .in_cfg_q   (in_cfg_q),
+    .level_table(level.table_y),
+    .group_table(group_table),
+    .out_valid  (mlse_out.valid),
+    .out_mlse   (mlse_out.mlse),
+    .out_y      (mlse_out.y),
+    .out_sym    (mlse_out.sym),
+    .out_rel    (mlse_out.rel),
+    .merges     (csr.mlse_merges),
+    .vectors    (csr.mlse_vectors),
+    .out_merges (merges),
 `ifndef DM_MLSE_LIB
-    .stage_pm  (g_block[0].g_body.u_block.stage_pm)
+    .stage_pm   (g_block[0].g_body.u_block.stage_pm)
 `else
     // A block linked from the library has no reachable internals
-    .stage_pm  ('{default: '0})
+    .stage_pm   ('{default: '0})
 `endif
 );

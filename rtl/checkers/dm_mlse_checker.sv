@@ -23,6 +23,10 @@ module dm_mlse_checker
     input logic      [MLSE_WARMUP-1:0][Y_W-1:0] in_tail_q,
     input logic      [    ENTRIES-1:0][Y_W-1:0] in_table_q,
     input mlse_cfg_t                            in_cfg_q,
+    input logic      [    ENTRIES-1:0][Y_W-1:0] level_table,
+
+    // Table of every branch metric group
+    input logic [MLSE_STEPS/2-1:0][ENTRIES-1:0][Y_W-1:0] group_table,
 
     // Output side
     input logic                          out_valid,
@@ -158,6 +162,31 @@ module dm_mlse_checker
   a_input_load :
   assert property (@(posedge clk) disable iff (!rst_n) enable |=> in_y_q == $past(in_y))
   else $error("MLSE input register missed a vector");
+
+  a_table_load :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |=> in_table_q == $past(level_table))
+  else $error("MLSE input register missed the level table");
+
+  // ---------------------------------------------------------------------------
+  // Table of a vector
+  // ---------------------------------------------------------------------------
+  // Group g of a vector forms its branch metrics g cycles after group 0, so
+  // every step of every block must see the table the vector was taken with.
+  // Each group is held to the group ahead of it one cycle before, which
+  // chains back to the input register.
+  localparam int GROUPS = MLSE_STEPS / 2;
+
+  a_table_first_group :
+  assert property (@(posedge clk) group_table[0] == in_table_q)
+  else $error("first branch metric group does not use the input table");
+
+  for (genvar g = 1; g < GROUPS; g++) begin : g_group
+    a_table_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !settled) group_table[g] == $past(
+        group_table[g-1]
+    ))
+    else $error("branch metric group %0d saw another table than its vector", g);
+  end
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -9,16 +9,13 @@ module dm_mlse
     parameter  int STATES  = MLSE_STATES,
     localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-           dm_ffe_if.snk                                       ffe_in,
-           dm_level_if.mlse                                    level,
-           dm_csr_if.mlse                                      csr,
-           dm_decision_if.src                                  mlse_out,
-    output logic              [          MERGE_W-1:0]          merges,
-    // The level interface has 16 entries, so an eight-state build takes its
-    // table here until the interface is widened. The lane leaves it open.
-    input  logic              [MLSE_WIDE_ENTRIES-1:0][Y_W-1:0] table_wide = '0
+    input  logic                            clk,
+    input  logic                            rst_n,
+           dm_ffe_if.snk                    ffe_in,
+           dm_level_if.mlse                 level,
+           dm_csr_if.mlse                   csr,
+           dm_decision_if.src               mlse_out,
+    output logic              [MERGE_W-1:0] merges
 );
 
   // ---------------------------------------------------------------------------
@@ -61,20 +58,9 @@ module dm_mlse
     logic [LANES-1:0]            rel;
   } result_t;
 
-  logic         in_ok;
-  level_table_t table_y;
+  logic in_ok;
 
   assign in_ok = ffe_in.valid && csr.mlse_en;
-
-  if (STATES == MLSE_WIDE_STATES) begin : g_wide_table
-    logic unused_table;
-    assign unused_table = ^level.table_y;
-    assign table_y      = table_wide;
-  end else begin : g_level_table
-    logic unused_table;
-    assign unused_table = ^table_wide;
-    assign table_y      = level.table_y;
-  end
 
   // ---------------------------------------------------------------------------
   // Settings pipeline
@@ -110,7 +96,7 @@ module dm_mlse
     if (csr.mlse_en) begin
       in_y_q     <= ffe_in.y;
       in_tail_q  <= in_y_q[LANES-MLSE_WARMUP+:MLSE_WARMUP];
-      in_table_q <= table_y;
+      in_table_q <= level.table_y;
       in_cfg_q   <= cfg_pipe[CFG_STAGES-1];
     end
   end

@@ -935,7 +935,7 @@ const char *mlse8_dpi_message(void) { return message; }
 int mlse8_dpi_cycle(svBit out_valid, svBit out_mlse, const svBitVecVal *out_y,
                    const svBitVecVal *out_sym, const svBitVecVal *out_rel, int merges,
                    int vectors, svBit *rst_n, svBit *valid, svBitVecVal *y,
-                   svBitVecVal *table_wide, int *margin, int *shift, svBit *enable,
+                   svBitVecVal *table_y, int *margin, int *shift, svBit *enable,
                    svBit *clear) {
   cycle++;
   if (cycle >= cycles_total) return report();
@@ -954,9 +954,9 @@ int mlse8_dpi_cycle(svBit out_valid, svBit out_mlse, const svBitVecVal *out_y,
 
   clear_bits(y, lanes * Y_BITS);
   for (int p = 0; p < lanes; p++) put_bits(y, Y_BITS * p, Y_BITS, (uint32_t)r->y[p] & 0x3FF);
-  clear_bits(table_wide, ENTRIES * Y_BITS);
+  clear_bits(table_y, ENTRIES * Y_BITS);
   for (int i = 0; i < ENTRIES; i++)
-    put_bits(table_wide, Y_BITS * i, Y_BITS, (uint32_t)r->table[i] & 0x3FF);
+    put_bits(table_y, Y_BITS * i, Y_BITS, (uint32_t)r->table[i] & 0x3FF);
   *rst_n = (svBit)r->rst_n;
   *valid = (svBit)r->valid;
   *margin = r->cfg_in.margin;

@@ -31,7 +31,7 @@ module tb_mlse8 #(
     output bit                   rst_n,
     output bit                   valid,
     output bit [  LANES*Y_W-1:0] y,
-    output bit [    TABLE_W-1:0] table_wide,
+    output bit [    TABLE_W-1:0] table_y,
     output int                   margin,
     output int                   shift,
     output bit                   enable,
@@ -47,25 +47,23 @@ module tb_mlse8 #(
   logic rst_n;
 
   dm_ffe_if #(.LANES(LANES)) ffe_in ();
-  dm_level_if level ();
+  dm_level_if #(.ENTRIES(MLSE_WIDE_ENTRIES)) level ();
   dm_csr_if csr ();
   dm_decision_if #(.LANES(LANES)) mlse_out ();
 
   logic [$clog2(LANES / MLSE_BLOCK + 1)-1:0] merge_count;
-  logic [TABLE_W-1:0] table_wide;
 
   dm_mlse #(
-      .LANES      (LANES),
-      .STATES     (MLSE_WIDE_STATES)
+      .LANES (LANES),
+      .STATES(MLSE_WIDE_STATES)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ffe_in    (ffe_in),
-      .level     (level),
-      .table_wide(table_wide),
-      .csr       (csr),
-      .mlse_out  (mlse_out),
-      .merges    (merge_count)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ffe_in  (ffe_in),
+      .level   (level),
+      .csr     (csr),
+      .mlse_out(mlse_out),
+      .merges  (merge_count)
   );
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -127,8 +125,7 @@ module tb_mlse8 #(
     rst_n                 <= d_rst_n;
     ffe_in.valid          <= d_valid;
     ffe_in.y              <= d_y;
-    table_wide            <= d_table;
-    level.table_y         <= ~d_table[LEVEL_ENTRIES*Y_W-1:0];
+    level.table_y         <= d_table;
     csr.mlse_cfg.margin   <= d_margin[MLSE_MARGIN_W-1:0];
     csr.mlse_cfg.bm_shift <= d_shift[MLSE_SHIFT_W-1:0];
     csr.mlse_en           <= d_enable;

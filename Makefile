@@ -113,31 +113,51 @@ clean:
 
 # ---- Lint --------------------------------------------------------------------
 
-lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w)) lint-tx
+# The eight-state build is linted beside the default one at both widths,
+# with the same waivers, so a waiver that only one build needs says so.
+lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w)) \
+      $(foreach w,$(WIDTHS),lint-verilator-states8-$(w) lint-slang-states8-$(w)) lint-tx
 
 lint-tx: $(foreach w,$(WIDTHS),lint-tx-verilator-$(w) lint-tx-slang-$(w))
 
+# Arguments: width, further options, log name, name in messages
+define lint_verilator
+@mkdir -p $(BUILD)/lint
+@if verilator --lint-only -Wall --top-module dm_lane -GLANE_WIDTH=$(1) $(2) \
+    $(VLT_WAIVERS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+    > $(BUILD)/lint/verilator_$(3).log 2>&1; then \
+  echo "lint verilator $(4): clean"; \
+else \
+  cat $(BUILD)/lint/verilator_$(3).log; \
+  echo "lint verilator $(4): FAILED"; exit 1; \
+fi
+endef
+
+define lint_slang
+@mkdir -p $(BUILD)/lint
+@if slang --top dm_lane -G LANE_WIDTH=$(1) $(2) -Wextra -Werror \
+    -f $(SLANG_FLAGS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+    > $(BUILD)/lint/slang_$(3).log 2>&1; then \
+  echo "lint slang $(4): clean"; \
+else \
+  cat $(BUILD)/lint/slang_$(3).log; \
+  echo "lint slang $(4): FAILED"; exit 1; \
+fi
+endef
+
+# Make takes the rule with the shorter stem, so lint-verilator-states8-32
+# reaches the eight-state rule.
 lint-verilator-%: FORCE
-	@mkdir -p $(BUILD)/lint
-	@if verilator --lint-only -Wall --top-module dm_lane -GLANE_WIDTH=$* \
-	    $(VLT_WAIVERS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
-	    > $(BUILD)/lint/verilator_$*.log 2>&1; then \
-	  echo "lint verilator LANE_WIDTH=$*: clean"; \
-	else \
-	  cat $(BUILD)/lint/verilator_$*.log; \
-	  echo "lint verilator LANE_WIDTH=$*: FAILED"; exit 1; \
-	fi
+	$(call lint_verilator,$*,,$*,LANE_WIDTH=$*)
 
 lint-slang-%: FORCE
-	@mkdir -p $(BUILD)/lint
-	@if slang --top dm_lane -G LANE_WIDTH=$* -Wextra -Werror \
-	    -f $(SLANG_FLAGS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
-	    > $(BUILD)/lint/slang_$*.log 2>&1; then \
-	  echo "lint slang LANE_WIDTH=$*: clean"; \
-	else \
-	  cat $(BUILD)/lint/slang_$*.log; \
-	  echo "lint slang LANE_WIDTH=$*: FAILED"; exit 1; \
-	fi
+	$(call lint_slang,$*,,$*,LANE_WIDTH=$*)
+
+lint-verilator-states8-%: FORCE
+	$(call lint_verilator,$*,-GMLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
+
+lint-slang-states8-%: FORCE
+	$(call lint_slang,$*,-G MLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
 
 # The transmit lane is linted as its own top from its own lists, so the
 # receive lane's lists and waivers stay as they are.
@@ -446,7 +466,7 @@ coverage: FORCE
 
 # ---- Elaboration -------------------------------------------------------------
 
-elab: $(foreach w,$(WIDTHS),elab-$(w)) boundary elab-tx
+elab: $(foreach w,$(WIDTHS),elab-$(w) elab-states8-$(w)) boundary elab-tx
 
 elab-tx: $(foreach w,$(WIDTHS),elab-tx-$(w))
 
@@ -460,13 +480,17 @@ ELAB_READ_32  :=
 ELAB_FLAT_32  := flatten;
 ELAB_READ_224 := --keep-hierarchy --disable-instance-caching=false
 ELAB_FLAT_224 :=
-ELAB_SCRIPT = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=$* $(ELAB_READ_$*) $(call f_opt,$(RTL_F)); \
-              write_rtlil $(BUILD)/elab/read_$*.il; \
+# The eight-state build is read with its parameter set by the front end,
+# which gives the same netlist as chparam on a default read.
+# Arguments: width, further front end options, file name tag
+elab_script = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=$(1) $(2) $(ELAB_READ_$(1)) \
+                $(call f_opt,$(RTL_F)); \
+              write_rtlil $(BUILD)/elab/read_$(3).il; \
               hierarchy -check -top dm_lane; \
               proc; \
-              $(ELAB_FLAT_$*) \
+              $(ELAB_FLAT_$(1)) \
               opt_clean; \
-              tee -o $(BUILD)/elab/stat_$*.txt stat; \
+              tee -o $(BUILD)/elab/stat_$(3).txt stat; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*; \
               check -assert
 
@@ -475,17 +499,25 @@ UNDRIVEN = awk '/^ *cell \$$buf / { buf = 1; a = ""; next } \
                 buf && /connect \\Y / { y = $$3 " " $$4 } \
                 /^ *end$$/ { if (buf && a ~ /^[0-9]+.x+$$/) print "undriven: " y; buf = 0 }'
 
+# Arguments: width, further front end options, file name tag, name in messages
+define elab_run
+@mkdir -p $(BUILD)/elab
+@if yosys -q -l $(BUILD)/elab/elab_$(3).log -p '$(call elab_script,$(1),$(2),$(3))' > /dev/null 2>&1 \
+    && ! $(UNDRIVEN) $(BUILD)/elab/read_$(3).il | tee -a $(BUILD)/elab/elab_$(3).log | grep -q .; then \
+  echo "elab $(4): $$(grep -c '^=== ' $(BUILD)/elab/stat_$(3).txt) modules," \
+    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/stat_$(3).txt) cells," \
+    "no latch, loop, undriven or multiply driven net"; \
+else \
+  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$(3).log | head -n 40; \
+  echo "elab $(4): FAILED, log $(BUILD)/elab/elab_$(3).log"; exit 1; \
+fi
+endef
+
 elab-%: FORCE
-	@mkdir -p $(BUILD)/elab
-	@if yosys -q -l $(BUILD)/elab/elab_$*.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
-	    && ! $(UNDRIVEN) $(BUILD)/elab/read_$*.il | tee -a $(BUILD)/elab/elab_$*.log | grep -q .; then \
-	  echo "elab LANE_WIDTH=$*: $$(grep -c '^=== ' $(BUILD)/elab/stat_$*.txt) modules," \
-	    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/stat_$*.txt) cells," \
-	    "no latch, loop, undriven or multiply driven net"; \
-	else \
-	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
-	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
-	fi
+	$(call elab_run,$*,,$*,LANE_WIDTH=$*)
+
+elab-states8-%: FORCE
+	$(call elab_run,$*,-G MLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
 
 # The transmit lane is flattened at both widths. It takes seconds at full
 # width, and a loop that runs through several of its units is then found at

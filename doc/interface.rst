@@ -1630,8 +1630,18 @@ with ``beta = LEVEL_INIT.BETA`` for a host ``INIT`` and ``ADAPT_INIT.BETA``
 for the sequencer's. ``presetn`` resets entry ``i`` to ``4096 * lev(i >> 4)``.
 The learning position steps through 2 to ``LANE_WIDTH - 1`` and back to 2,
 starting at 2 after ``rst_n``, and updates entry
-``16 sym[p] + 4 sym[p-1] + sym[p-2]``. Every other rule of the level
-estimator holds. The MLSE and clock recovery read the 64 rounded entries
+``16 sym[p] + 4 sym[p-1] + sym[p-2]``. Each entry is then updated a quarter
+as often as in the four-state build, so in every cycle ``c`` in which the
+acquisition gear is active the update takes ``min(STEP + 2, 7)`` in place of
+``STEP``, with ``STEP`` and the gear of cycle ``c``. Every other rule of the
+level estimator holds.
+
+The bit-true model at full width, seed 1, 0 ppm, with every other register
+at reset (``build/model/run_loops --states 8``) shows why. With ``STEP`` 5
+the long profile did not lock, because the table lags ``alpha`` and
+``beta`` through MLSE enable, and with ``STEP`` 7 in every cycle it locked
+at 24,129 cycles but the short and jittery BER after lock rose by about
+20 % (2.1e-4 and 2.9e-4 against 1.8e-4 and 2.5e-4). The MLSE and clock recovery read the 64 rounded entries
 ``T[i]``.
 
 Clock recovery

@@ -345,6 +345,7 @@ typedef struct {
   int64_t  tied2_pending;           // step and pull of CA[C + 2] for the next edge
   int      dither_beta;             // the dither round counts and decides on BA
   int      gear_count;              // cycles left at the acquisition step
+  int      gear_now;                // gear active in the current cycle
   int      alpha_ramp;              // the AA step decided in the last cycle is a dither ramp
   int      dither_phase;
   int      dither_timer;

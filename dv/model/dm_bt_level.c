@@ -154,6 +154,10 @@ void bt_level_edge(dm_bt_t *m, const bt_vec_t *late) {
     if (m->states == 8) m->level_stage.index = 4 * m->level_stage.index + late->sym[p - 2];
     m->level_stage.y = late->y[p];
     m->level_stage.step = (int)((m->level_ctrl_seen & DM_LEVEL_CTRL_STEP_MASK) >> DM_LEVEL_CTRL_STEP_LSB);
+
+    // each of the 64 entries learns a quarter as often, so the gear raises the step
+    if (m->states == 8 && m->loop.gear_now)
+      m->level_stage.step = m->level_stage.step + 2 < 7 ? m->level_stage.step + 2 : 7;
   }
   m->level_position = p + 1 < m->lanes ? p + 1 : m->first_position;
 }

@@ -960,6 +960,7 @@ void bt_loops_edge(dm_bt_t *m) {
   int alpha = l->alpha_acc >> 8;
   int beta = l->beta_acc >> 8;
 
+  l->gear_now = l->gear_count != 0;
   if (l->relock_irq) {
     m->irq_events |= DM_IRQ_RELOCK;
     l->relock_irq = 0;

@@ -1692,10 +1692,14 @@ with ``e`` in place of ``d``. There is no tap ``C + 2`` when ``C`` is 30 or
 31.
 
 With ``ADAPT_CTRL.DITHER`` at 1, the dither acts on ``AA`` and ``BA`` in
-turn, starting with ``AA``. In the ramp up phase, the first four cycles step
-the accumulator of the round up by 256 and the last four step the other one
-up by 256, and the next round counts and decides on the other accumulator.
-While the dither runs, neither error-sign step is taken.
+turn. Its first phase steps ``AA``, and the first round counts and decides
+on ``AA``. Ramp down steps the accumulator of the round. In the ramp up
+phase, the first four cycles step the accumulator of the round up by 256 and
+the last four step the other one up by 256, and the turn passes to the other
+accumulator at the end of ramp up. A dither that returns to idle starts
+again on ``AA``. While the dither runs, neither error-sign step is taken.
+The ``beta`` decision is made at every update that makes an ``alpha``
+decision with ``p`` of at least 4, whatever the value of ``d``.
 
 Monitor
 -------
@@ -2111,7 +2115,9 @@ settings. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
 ``rst_n`` clears along with the pending commit.
 
 ``LEVEL_TABLE`` entry ``i`` resets to ``4096 * lev(i >> 2)``, that is
--12288, -4096, 4096 and 12288 for current symbols 0 to 3. It reads back
+-12288, -4096, 4096 and 12288 for current symbols 0 to 3, in the four-state
+build. In the eight-state build it is entry ``i`` of the 64-entry table, so
+all 16 reset to -12288. It reads back
 sign-extended to 32 bits, and a write changes only bytes 0 and 1 as their
 strobes allow. The addresses of the range 0x700 to 0x7FC that name no
 register complete with ``PSLVERR``.

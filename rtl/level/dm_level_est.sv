@@ -12,6 +12,7 @@ module dm_level_est
     input logic                rst_n,
     input logic                presetn,
     input logic                follow,
+    input logic                acquire,
           dm_decision_if.snk   late_tap,
           dm_level_host_if.est host,
           dm_level_if.est      level
@@ -139,10 +140,31 @@ module dm_level_est
     end
   end
 
+  // Learning step
+  // Each of the 64 entries is updated a quarter as often as one of 16, so the
+  // eight-state table takes two more step bits while the acquisition gear runs.
+  localparam logic [LEVEL_STEP_W-1:0] STEP_MAX = '1;
+  localparam logic [LEVEL_STEP_W-1:0] GEAR_STEP = LEVEL_STEP_W'(2);
+
+  logic [LEVEL_STEP_W-1:0] learn_step;
+
+  if (WIDE) begin : g_gear_step
+    logic [LEVEL_STEP_W:0] raised_step;
+
+    assign raised_step = {1'b0, host.step} + {1'b0, GEAR_STEP};
+    assign learn_step  = !acquire ? host.step :
+                         raised_step > {1'b0, STEP_MAX} ? STEP_MAX : raised_step[LEVEL_STEP_W-1:0];
+  end else begin : g_plain_step
+    logic unused_acquire;
+
+    assign unused_acquire = acquire;
+    assign learn_step     = host.step;
+  end
+
   always_ff @(posedge clk) begin
     if (late_tap.valid) begin
       sample_y_q    <= late_tap.y[position_q];
-      sample_step_q <= host.step;
+      sample_step_q <= learn_step;
     end
   end
 

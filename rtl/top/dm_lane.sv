@@ -213,6 +213,7 @@ module dm_lane
       .rst_n   (rst_n),
       .presetn (presetn),
       .follow  (level_follow),
+      .acquire (target.acquire),
       .late_tap(late_tap),
       .host    (level_host),
       .level   (level)

@@ -7,7 +7,9 @@
 (* keep_hierarchy *)
 module dm_adapt_taps
   import dm_pkg::*;
-(
+#(
+    parameter int STATES = MLSE_STATES
+) (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     reload,
@@ -19,6 +21,9 @@ module dm_adapt_taps
     input  logic                                     pull_up,
     input  logic                                     pull_down,
     input  logic      [ADAPT_MU_W-1:0]               pull_shift,
+    input  logic                                     beta_pull_up,
+    input  logic                                     beta_pull_down,
+    input  logic      [ADAPT_MU_W-1:0]               beta_pull_shift,
     input  logic      [      TAPS-1:0][SAMPLE_W-1:0] window,
     input  logic      [  CURSOR_W-1:0]               index,
     output logic      [  CURSOR_W-1:0]               cursor,

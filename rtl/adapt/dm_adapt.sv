@@ -35,7 +35,9 @@ module dm_adapt
   localparam int READ_AT = ADAPT_UPDATE_AT - 2;
   localparam int READ_LAG = READ_AT - WRITE_AT;
 
-  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(1);
+  // The eight-state target reaches back two symbols, so p(v) starts at 2
+  localparam int FIRST = (STATES == MLSE_WIDE_STATES) ? 2 : 1;
+  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(FIRST);
   localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(LANES - 1);
   localparam logic [HOLD_W-1:0] HOLD_DONE = HOLD_W'(ADAPT_HOLD - 1);
 
@@ -264,6 +266,51 @@ module dm_adapt
   end
 
   // ---------------------------------------------------------------------------
+  // Dither turn
+  // ---------------------------------------------------------------------------
+  // In the eight-state build the rounds alternate between AA and BA, starting
+  // with AA. The second half of the ramp up lifts the other accumulator,
+  // whose round follows.
+  logic alpha_dither_rise;
+  logic alpha_dither_fall;
+  logic alpha_dither_ramp;
+  logic beta_dither_rise;
+  logic beta_dither_fall;
+  logic beta_dither_ramp;
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_dither_turn
+    logic turn_beta_q;
+    logic to_other;
+    logic to_beta;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !dithering) begin
+        turn_beta_q <= 1'b0;
+      end else if (dither_phase_q == DITHER_RAMP_UP && dither_timer_q == dither_last) begin
+        turn_beta_q <= !turn_beta_q;
+      end
+    end
+
+    assign to_other = (dither_phase_q == DITHER_RAMP_UP) &&
+                      (dither_timer_q >= DITHER_TIMER_W'(DITHER_RAMP));
+    assign to_beta  = turn_beta_q ^ to_other;
+
+    assign alpha_dither_rise = dither_rise && !to_beta;
+    assign alpha_dither_fall = dither_fall && !to_beta;
+    assign alpha_dither_ramp = dither_ramp && !to_beta;
+    assign beta_dither_rise  = dither_rise && to_beta;
+    assign beta_dither_fall  = dither_fall && to_beta;
+    assign beta_dither_ramp  = dither_ramp && to_beta;
+  end else begin : g_dither_alpha
+    assign alpha_dither_rise = dither_rise;
+    assign alpha_dither_fall = dither_fall;
+    assign alpha_dither_ramp = dither_ramp;
+    assign beta_dither_rise  = 1'b0;
+    assign beta_dither_fall  = 1'b0;
+    assign beta_dither_ramp  = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Window capture
   // ---------------------------------------------------------------------------
   logic [POSITION_W-1:0]               capture_position_q;
@@ -336,32 +383,52 @@ module dm_adapt
   // pointer is stepped by the samples, so both name the same position.
   logic [LANES-1:0] late_select_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_select_q <= {{(LANES - 2) {1'b0}}, 2'b10};
-    end else if (late_tap.valid) begin
-      late_select_q <= {late_select_q[LANES-2:1], late_select_q[LANES-1], 1'b0};
+  if (STATES == MLSE_WIDE_STATES) begin : g_select_wide
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        late_select_q <= {{(LANES - 3) {1'b0}}, 3'b100};
+      end else if (late_tap.valid) begin
+        late_select_q <= {late_select_q[LANES-2:2], late_select_q[LANES-1], 2'b00};
+      end
+    end
+  end else begin : g_select_pair
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        late_select_q <= {{(LANES - 2) {1'b0}}, 2'b10};
+      end else if (late_tap.valid) begin
+        late_select_q <= {late_select_q[LANES-2:1], late_select_q[LANES-1], 1'b0};
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Error sign and target
   // ---------------------------------------------------------------------------
-  logic                       error_pos;
-  logic                       error_neg;
-  logic                       target_pos;
-  logic                       prior_valid;
-  logic                       prior_pos;
-  logic                       prior_neg;
-  logic                       pull_up;
-  logic                       pull_down;
-  logic [     ADAPT_MU_W-1:0] pull_shift;
-  logic [        SCALE_W-1:0] scale;
-  logic [        ALPHA_W-1:0] alpha;
-  logic [SCALE_W+ALPHA_W-1:0] product;
+  logic                              error_pos;
+  logic                              error_neg;
+  logic                              target_pos;
+  logic                              target_neg;
+  logic                              prior_valid;
+  logic                              prior_pos;
+  logic                              prior_neg;
+  logic                              second_valid;
+  logic                              second_pos;
+  logic                              second_neg;
+  logic                              pull_up;
+  logic                              pull_down;
+  logic        [     ADAPT_MU_W-1:0] pull_shift;
+  logic                              beta_pull_up;
+  logic                              beta_pull_down;
+  logic        [     ADAPT_MU_W-1:0] beta_pull_shift;
+  logic        [        SCALE_W-1:0] scale;
+  logic        [        ALPHA_W-1:0] alpha;
+  logic        [SCALE_W+ALPHA_W-1:0] product;
+  logic signed [         BETA_W-1:0] beta;
+  logic signed [ SCALE_W+BETA_W-1:0] beta_product;
 
   dm_adapt_error #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_error (
       .y           (late_tap.y),
       .sym         (late_tap.sym),
@@ -369,46 +436,67 @@ module dm_adapt
       .scale       (scale),
       .alpha       (alpha),
       .product     (product),
+      .beta        (beta),
+      .beta_product(beta_product),
       .error_pos   (error_pos),
       .error_neg   (error_neg),
       .target_pos  (target_pos),
-      .prior_valid (prior_valid),
-      .prior_pos   (prior_pos),
-      .prior_neg   (prior_neg)
-  );
-
-  dm_adapt_target u_target (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .acq_start   (seq.scale_load),
-      .mlse_mode   (seq.mlse_mode),
-      .update      (update),
-      .late_mlse   (late_tap.mlse),
-      .alpha_en    (cfg.alpha_en),
-      .dither_mode (dither_mode),
-      .dither_rise (dither_rise),
-      .dither_fall (dither_fall),
-      .dither_ramp (dither_ramp),
-      .mu_target   (mu_target),
-      .init_scale  (seq.scale_init),
-      .init_alpha  (cfg.init_alpha),
-      .error_pos   (error_pos),
-      .error_neg   (error_neg),
-      .target_pos  (target_pos),
+      .target_neg  (target_neg),
       .prior_valid (prior_valid),
       .prior_pos   (prior_pos),
       .prior_neg   (prior_neg),
-      .scale       (scale),
-      .alpha       (alpha),
-      .product     (product),
-      .pull_up     (pull_up),
-      .pull_down   (pull_down),
-      .pull_shift  (pull_shift)
+      .second_valid(second_valid),
+      .second_pos  (second_pos),
+      .second_neg  (second_neg)
+  );
+
+  dm_adapt_target #(
+      .STATES(STATES)
+  ) u_target (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acq_start       (seq.scale_load),
+      .mlse_mode       (seq.mlse_mode),
+      .update          (update),
+      .late_mlse       (late_tap.mlse),
+      .alpha_en        (cfg.alpha_en),
+      .dither_mode     (dither_mode),
+      .dither_rise     (alpha_dither_rise),
+      .dither_fall     (alpha_dither_fall),
+      .dither_ramp     (alpha_dither_ramp),
+      .beta_dither_rise(beta_dither_rise),
+      .beta_dither_fall(beta_dither_fall),
+      .beta_dither_ramp(beta_dither_ramp),
+      .mu_target       (mu_target),
+      .init_scale      (seq.scale_init),
+      .init_alpha      (cfg.init_alpha),
+      .init_beta       (signed'(cfg.init_beta)),
+      .error_pos       (error_pos),
+      .error_neg       (error_neg),
+      .target_pos      (target_pos),
+      .target_neg      (target_neg),
+      .prior_valid     (prior_valid),
+      .prior_pos       (prior_pos),
+      .prior_neg       (prior_neg),
+      .second_valid    (second_valid),
+      .second_pos      (second_pos),
+      .second_neg      (second_neg),
+      .scale           (scale),
+      .alpha           (alpha),
+      .product         (product),
+      .beta            (beta),
+      .beta_product    (beta_product),
+      .pull_up         (pull_up),
+      .pull_down       (pull_down),
+      .pull_shift      (pull_shift),
+      .beta_pull_up    (beta_pull_up),
+      .beta_pull_down  (beta_pull_down),
+      .beta_pull_shift (beta_pull_shift)
   );
 
   assign target.scale = scale;
   assign target.alpha = alpha;
-  assign target.beta  = '0;
+  assign target.beta  = beta;
 
   // ---------------------------------------------------------------------------
   // Write sequence
@@ -466,22 +554,27 @@ module dm_adapt
   // ---------------------------------------------------------------------------
   // Tap accumulators
   // ---------------------------------------------------------------------------
-  dm_adapt_taps u_taps (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .reload    (coef.reload),
-      .active    (coef.active),
-      .update    (update),
-      .error_pos (error_pos),
-      .error_neg (error_neg),
-      .mu        (mu_q),
-      .pull_up   (pull_up),
-      .pull_down (pull_down),
-      .pull_shift(pull_shift),
-      .window    (held_q),
-      .index     (tap_index),
-      .cursor    (cursor),
-      .word      (tap_word)
+  dm_adapt_taps #(
+      .STATES(STATES)
+  ) u_taps (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reload         (coef.reload),
+      .active         (coef.active),
+      .update         (update),
+      .error_pos      (error_pos),
+      .error_neg      (error_neg),
+      .mu             (mu_q),
+      .pull_up        (pull_up),
+      .pull_down      (pull_down),
+      .pull_shift     (pull_shift),
+      .beta_pull_up   (beta_pull_up),
+      .beta_pull_down (beta_pull_down),
+      .beta_pull_shift(beta_pull_shift),
+      .window         (held_q),
+      .index          (tap_index),
+      .cursor         (cursor),
+      .word           (tap_word)
   );
 
   // ---------------------------------------------------------------------------

@@ -4,7 +4,9 @@
 
 module dm_adapt_taps
   import dm_pkg::*;
-(
+#(
+    parameter int STATES = MLSE_STATES
+) (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     reload,
@@ -16,6 +18,9 @@ module dm_adapt_taps
     input  logic                                     pull_up,
     input  logic                                     pull_down,
     input  logic      [ADAPT_MU_W-1:0]               pull_shift,
+    input  logic                                     beta_pull_up,
+    input  logic                                     beta_pull_down,
+    input  logic      [ADAPT_MU_W-1:0]               beta_pull_shift,
     input  logic      [      TAPS-1:0][SAMPLE_W-1:0] window,
     input  logic      [  CURSOR_W-1:0]               index,
     output logic      [  CURSOR_W-1:0]               cursor,
@@ -110,6 +115,53 @@ module dm_adapt_taps
   end
 
   // ---------------------------------------------------------------------------
+  // Tap C + 2
+  // ---------------------------------------------------------------------------
+  // In the eight-state build tap C + 2 follows the beta steps as tap C + 1
+  // follows the alpha steps, with its own update one edge late.
+  acc_t second_next;
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_second
+    logic [CURSOR_W-1:0] second_index;
+    pull_t beta_pull_size;
+    pull_t beta_pull_q;
+    step_t second_step_q;
+    sum_t second_base;
+
+    assign second_index   = cursor_q + CURSOR_W'(2);
+    assign beta_pull_size = PULL_W'(main_q) <<< beta_pull_shift;
+
+    always_ff @(posedge clk) begin
+      second_step_q <= STEP_W'(signed'(window[second_index])) <<< shift;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beta_pull_q <= '0;
+      end else begin
+        beta_pull_q <= beta_pull_up ? beta_pull_size : (beta_pull_down ? -beta_pull_size : '0);
+      end
+    end
+
+    assign second_base = SUM_W'(signed'(acc_q[second_index])) + SUM_W'(beta_pull_q);
+
+    always_comb begin
+      if (tied_pos_q) begin
+        second_next = saturate_acc(second_base - SUM_W'(second_step_q));
+      end else if (tied_neg_q) begin
+        second_next = saturate_acc(second_base + SUM_W'(second_step_q));
+      end else begin
+        second_next = saturate_acc(second_base);
+      end
+    end
+  end else begin : g_no_second
+    logic unused_beta_pull;
+
+    assign unused_beta_pull = ^{beta_pull_up, beta_pull_down, beta_pull_shift};
+    assign second_next      = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
   // The reload also runs through rst_n, so the accumulators hold the active
@@ -117,6 +169,7 @@ module dm_adapt_taps
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic  held;
     logic  tied;
+    logic  second;
     step_t step;
     sum_t  raised;
     sum_t  lowered;
@@ -134,6 +187,12 @@ module dm_adapt_taps
       assign tied = 1'b0;
     end
 
+    if (STATES == MLSE_WIDE_STATES && k > 1) begin : g_second_follower
+      assign second = cursor_q == CURSOR_W'(k - 2);
+    end else begin : g_not_second
+      assign second = 1'b0;
+    end
+
     assign step    = STEP_W'(signed'(window[k])) <<< shift;
     assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
     assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
@@ -143,6 +202,8 @@ module dm_adapt_taps
         acc_q[k] <= {active.coef[k], {ADAPT_FRAC{1'b0}}};
       end else if (tied) begin
         acc_q[k] <= tied_next;
+      end else if (second) begin
+        acc_q[k] <= second_next;
       end else if (update && !held) begin
         if (error_pos) begin
           acc_q[k] <= saturate_acc(lowered);

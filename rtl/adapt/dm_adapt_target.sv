@@ -1,36 +1,51 @@
 // =============================================================================
-// dm_adapt_target.sv : target scale and alpha accumulators
+// dm_adapt_target.sv : target scale, alpha and beta accumulators
 // =============================================================================
 
 module dm_adapt_target
   import dm_pkg::*;
-(
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       acq_start,
-    input  logic                       mlse_mode,
-    input  logic                       update,
-    input  logic                       late_mlse,
-    input  logic                       alpha_en,
-    input  logic                       dither_mode,
-    input  logic                       dither_rise,
-    input  logic                       dither_fall,
-    input  logic                       dither_ramp,
-    input  logic [     ADAPT_MU_W-1:0] mu_target,
-    input  logic [        SCALE_W-1:0] init_scale,
-    input  logic [        ALPHA_W-1:0] init_alpha,
-    input  logic                       error_pos,
-    input  logic                       error_neg,
-    input  logic                       target_pos,
-    input  logic                       prior_valid,
-    input  logic                       prior_pos,
-    input  logic                       prior_neg,
-    output logic [        SCALE_W-1:0] scale,
-    output logic [        ALPHA_W-1:0] alpha,
-    output logic [SCALE_W+ALPHA_W-1:0] product,
-    output logic                       pull_up,
-    output logic                       pull_down,
-    output logic [     ADAPT_MU_W-1:0] pull_shift
+#(
+    parameter int STATES = MLSE_STATES
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              acq_start,
+    input  logic                              mlse_mode,
+    input  logic                              update,
+    input  logic                              late_mlse,
+    input  logic                              alpha_en,
+    input  logic                              dither_mode,
+    input  logic                              dither_rise,
+    input  logic                              dither_fall,
+    input  logic                              dither_ramp,
+    input  logic                              beta_dither_rise,
+    input  logic                              beta_dither_fall,
+    input  logic                              beta_dither_ramp,
+    input  logic        [     ADAPT_MU_W-1:0] mu_target,
+    input  logic        [        SCALE_W-1:0] init_scale,
+    input  logic        [        ALPHA_W-1:0] init_alpha,
+    input  logic signed [         BETA_W-1:0] init_beta,
+    input  logic                              error_pos,
+    input  logic                              error_neg,
+    input  logic                              target_pos,
+    input  logic                              target_neg,
+    input  logic                              prior_valid,
+    input  logic                              prior_pos,
+    input  logic                              prior_neg,
+    input  logic                              second_valid,
+    input  logic                              second_pos,
+    input  logic                              second_neg,
+    output logic        [        SCALE_W-1:0] scale,
+    output logic        [        ALPHA_W-1:0] alpha,
+    output logic        [SCALE_W+ALPHA_W-1:0] product,
+    output logic signed [         BETA_W-1:0] beta,
+    output logic signed [ SCALE_W+BETA_W-1:0] beta_product,
+    output logic                              pull_up,
+    output logic                              pull_down,
+    output logic        [     ADAPT_MU_W-1:0] pull_shift,
+    output logic                              beta_pull_up,
+    output logic                              beta_pull_down,
+    output logic        [     ADAPT_MU_W-1:0] beta_pull_shift
 );
 
   // ---------------------------------------------------------------------------
@@ -133,9 +148,9 @@ module dm_adapt_target
   assign alpha_step = ramp_q ? STEP_W'(1 << TARGET_FRAC) : step;
 
   assign scale_rise = update && !load_scale &&
-                      ((error_pos && target_pos) || (error_neg && !target_pos));
+                      ((error_pos && target_pos) || (error_neg && target_neg));
   assign scale_fall = update && !load_scale &&
-                      ((error_pos && !target_pos) || (error_neg && target_pos));
+                      ((error_pos && target_neg) || (error_neg && target_pos));
 
   // Tap C + 1 follows a full alpha step only
   assign pull_up    = alpha_moving && alpha_rise_q && !alpha_sum[TARGET_ALPHA_W];
@@ -269,9 +284,9 @@ module dm_adapt_target
   assign scale_moves     = update && !load_scale;
 
   assign scale_pos[2]    = scale_moves && target_pos && scale_steps_up;
-  assign scale_pos[0]    = scale_moves && !target_pos && scale_steps_down;
+  assign scale_pos[0]    = scale_moves && target_neg && scale_steps_down;
   assign scale_pos[1]    = !scale_pos[2] && !scale_pos[0];
-  assign scale_neg[2]    = scale_moves && !target_pos && scale_steps_up;
+  assign scale_neg[2]    = scale_moves && target_neg && scale_steps_up;
   assign scale_neg[0]    = scale_moves && target_pos && scale_steps_down;
   assign scale_neg[1]    = !scale_neg[2] && !scale_neg[0];
 
@@ -295,6 +310,195 @@ module dm_adapt_target
     end else begin
       product_q <= chosen;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beta
+  // ---------------------------------------------------------------------------
+  logic signed [TARGET_BETA_W-1:0] beta_acc;
+  logic                            beta_ramp;
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_beta
+    localparam int BETA_PRODUCT_W = SCALE_W + BETA_W;
+    localparam int BETA_SUM_W = TARGET_BETA_W + 1;
+
+    typedef logic signed [TARGET_BETA_W-1:0] beta_acc_t;
+    typedef logic signed [BETA_SUM_W-1:0] beta_sum_t;
+    typedef logic signed [BETA_W-1:0] beta_t;
+
+    localparam beta_acc_t BETA_ACC_MAX = {1'b0, {(TARGET_BETA_W - 1) {1'b1}}};
+    localparam beta_acc_t BETA_ACC_MIN = {1'b1, {(TARGET_BETA_W - 1) {1'b0}}};
+
+    if (BETA_PRODUCT_W != PRODUCT_W) begin : g_width_check
+      $error("the beta product shares the candidate width of the alpha product");
+    end
+
+    beta_acc_t              beta_acc_q;
+    logic                   beta_rise_q;
+    logic                   beta_fall_q;
+    logic                   beta_ramp_q;
+    logic                   beta_decide;
+    logic      [STEP_W-1:0] beta_step;
+    beta_sum_t              beta_raised;
+    beta_sum_t              beta_lowered;
+    logic                   beta_over;
+    logic                   beta_under;
+    beta_acc_t              beta_up;
+    beta_acc_t              beta_down;
+    beta_t                  beta_now;
+
+    // The step e = -s s'' is decided with the alpha step and taken one cycle
+    // later, like the alpha step.
+    assign beta_decide = alpha_decide && second_valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beta_rise_q <= 1'b0;
+        beta_fall_q <= 1'b0;
+        beta_ramp_q <= 1'b0;
+      end else begin
+        beta_rise_q <= beta_dither_rise ||
+                       (beta_decide && ((error_pos && second_neg) || (error_neg && second_pos)));
+        beta_fall_q <= beta_dither_fall ||
+                       (beta_decide && ((error_pos && second_pos) || (error_neg && second_neg)));
+        beta_ramp_q <= beta_dither_ramp;
+      end
+    end
+
+    assign beta_step    = beta_ramp_q ? STEP_W'(1 << TARGET_FRAC) : step;
+    assign beta_raised  = beta_sum_t'(beta_acc_q) + beta_sum_t'(beta_step);
+    assign beta_lowered = beta_sum_t'(beta_acc_q) - beta_sum_t'(beta_step);
+    assign beta_over    = beta_raised > beta_sum_t'(BETA_ACC_MAX);
+    assign beta_under   = beta_lowered < beta_sum_t'(BETA_ACC_MIN);
+    assign beta_up      = beta_over ? BETA_ACC_MAX : beta_acc_t'(beta_raised);
+    assign beta_down    = beta_under ? BETA_ACC_MIN : beta_acc_t'(beta_lowered);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !mlse_mode) begin
+        beta_acc_q <= '0;
+      end else if (first_mlse) begin
+        beta_acc_q <= {init_beta, {TARGET_FRAC{1'b0}}};
+      end else if (beta_rise_q) begin
+        beta_acc_q <= beta_up;
+      end else if (beta_fall_q) begin
+        beta_acc_q <= beta_down;
+      end
+    end
+
+    // Tap C + 2 follows a full beta step only
+    assign beta_pull_up    = alpha_moving && beta_rise_q && !beta_over;
+    assign beta_pull_down  = alpha_moving && beta_fall_q && !beta_under;
+    assign beta_pull_shift = beta_ramp_q ? ADAPT_MU_W'(TARGET_FRAC) : ADAPT_MU_W'(TARGET_FRAC) - shift;
+
+    // -------------------------------------------------------------------------
+    // Product L beta
+    // -------------------------------------------------------------------------
+    // Kept like L alpha, on the same candidate grid and with the same picks
+    // of the L step. The candidates wrap at the product width, and every one
+    // that can be chosen is a product of in-range values, so it reads back
+    // exactly as a signed number.
+    logic                beta_steps_up;
+    logic                beta_steps_down;
+    beta_t               beta_base;
+    product_t            beta_init_both;
+    product_t            beta_init_scale_only;
+    product_t            beta_init_beta_only;
+    product_t            beta_product_base;
+    product_t [2:0]      beta_pulled;
+    product_t [2:0][2:0] beta_candidate;
+    logic     [2:0]      beta_way;
+    product_t            beta_chosen;
+    product_t            beta_product_q;
+
+    function automatic product_t signed_product(input logic [SCALE_W-1:0] factor_scale,
+                                                input beta_t factor_beta);
+      logic signed [PRODUCT_W-1:0] wide_scale;
+      logic signed [PRODUCT_W-1:0] wide_beta;
+      wide_scale = PRODUCT_W'(factor_scale);
+      wide_beta  = PRODUCT_W'(factor_beta);
+      return product_t'(wide_scale * wide_beta);
+    endfunction
+
+    assign beta_now             = beta_acc_q[TARGET_BETA_W-1-:BETA_W];
+    assign beta_steps_up        = beta_up[TARGET_BETA_W-1-:BETA_W] != beta_now;
+    assign beta_steps_down      = beta_down[TARGET_BETA_W-1-:BETA_W] != beta_now;
+
+    assign beta_init_both       = signed_product(init_scale, init_beta);
+    assign beta_init_scale_only = signed_product(init_scale, beta_now);
+    assign beta_init_beta_only  = signed_product(scale_now, init_beta);
+
+    assign beta_base            = first_mlse ? init_beta : beta_now;
+
+    always_comb begin
+      case ({
+        load_scale, first_mlse
+      })
+        2'b11:   beta_product_base = beta_init_both;
+        2'b10:   beta_product_base = beta_init_scale_only;
+        2'b01:   beta_product_base = beta_init_beta_only;
+        default: beta_product_base = beta_product_q;
+      endcase
+    end
+
+    for (genvar i = 0; i < 3; i++) begin : g_beta_scale_step
+      if (i == 0) begin : g_scale_down
+        assign beta_pulled[i] = beta_product_base - PRODUCT_W'(beta_base);
+      end else if (i == 1) begin : g_scale_hold
+        assign beta_pulled[i] = beta_product_base;
+      end else begin : g_scale_up
+        assign beta_pulled[i] = beta_product_base + PRODUCT_W'(beta_base);
+      end
+
+      for (genvar j = 0; j < 3; j++) begin : g_beta_step
+        if (j == 0) begin : g_beta_down
+          assign beta_candidate[i][j] = beta_pulled[i] - edge_scale[i];
+        end else if (j == 1) begin : g_beta_hold
+          assign beta_candidate[i][j] = beta_pulled[i];
+        end else begin : g_beta_up
+          assign beta_candidate[i][j] = beta_pulled[i] + edge_scale[i];
+        end
+      end
+    end
+
+    assign beta_way[2] = alpha_moving && beta_rise_q && beta_steps_up;
+    assign beta_way[0] = alpha_moving && beta_fall_q && beta_steps_down;
+    assign beta_way[1] = !beta_way[2] && !beta_way[0];
+
+    always_comb begin
+      if (error_pos) begin
+        beta_chosen = pick(beta_candidate, scale_pos, beta_way);
+      end else if (error_neg) begin
+        beta_chosen = pick(beta_candidate, scale_neg, beta_way);
+      end else begin
+        beta_chosen = pick(beta_candidate, 3'b010, beta_way);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !mlse_mode) begin
+        beta_product_q <= '0;
+      end else begin
+        beta_product_q <= beta_chosen;
+      end
+    end
+
+    assign beta         = beta_now;
+    assign beta_product = signed'(beta_product_q);
+    assign beta_acc     = beta_acc_q;
+    assign beta_ramp    = beta_ramp_q;
+
+  end else begin : g_no_beta
+    logic unused_beta;
+
+    assign unused_beta     = ^{beta_dither_rise, beta_dither_fall, beta_dither_ramp, init_beta,
+                               second_valid, second_pos, second_neg};
+    assign beta            = '0;
+    assign beta_product    = '0;
+    assign beta_acc        = '0;
+    assign beta_ramp       = 1'b0;
+    assign beta_pull_up    = 1'b0;
+    assign beta_pull_down  = 1'b0;
+    assign beta_pull_shift = '0;
   end
 
   // ---------------------------------------------------------------------------

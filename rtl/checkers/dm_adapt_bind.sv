@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind dm_adapt dm_adapt_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .STATES(STATES)
 ) u_adapt_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -22,9 +23,14 @@ bind dm_adapt dm_adapt_checker #(
     .ramp        (u_target.ramp_q),
     .init_scale  (seq.scale_init),
     .init_alpha  (cfg.init_alpha),
+    .init_beta   (cfg.init_beta),
     .scale_acc   (u_target.scale_acc_q),
     .alpha_acc   (u_target.alpha_acc_q),
     .product     (u_target.product_q),
+    .beta_ramp   (u_target.beta_ramp),
+    .beta_acc    (u_target.beta_acc),
+    .beta_product(beta_product),
+    .beta        (beta),
     .scale       (scale),
     .alpha       (alpha),
     .cursor      (cursor),

@@ -5,7 +5,8 @@
 module dm_adapt_checker
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -24,9 +25,14 @@ module dm_adapt_checker
     input logic                              ramp,
     input logic        [        SCALE_W-1:0] init_scale,
     input logic        [        ALPHA_W-1:0] init_alpha,
+    input logic        [         BETA_W-1:0] init_beta,
     input logic        [ TARGET_SCALE_W-1:0] scale_acc,
     input logic        [ TARGET_ALPHA_W-1:0] alpha_acc,
     input logic        [SCALE_W+ALPHA_W-1:0] product,
+    input logic                              beta_ramp,
+    input logic signed [  TARGET_BETA_W-1:0] beta_acc,
+    input logic signed [ SCALE_W+BETA_W-1:0] beta_product,
+    input logic signed [         BETA_W-1:0] beta,
     input logic        [        SCALE_W-1:0] scale,
     input logic        [        ALPHA_W-1:0] alpha,
     input logic        [       CURSOR_W-1:0] cursor,
@@ -198,6 +204,80 @@ module dm_adapt_checker
   // ---------------------------------------------------------------------------
   a_late_position :
   assert property (disable iff (!lane_started) $onehot(late_select) && !late_select[0]);
+
+  // ---------------------------------------------------------------------------
+  // Beta
+  // ---------------------------------------------------------------------------
+  if (STATES == MLSE_WIDE_STATES) begin : g_beta
+    localparam int BETA_ACC_MAX = (1 << (TARGET_BETA_W - 1)) - 1;
+    localparam int BETA_ACC_MIN = -(1 << (TARGET_BETA_W - 1));
+
+    int beta_last;
+    int beta_step_last;
+    int beta_init_last;
+
+    always @(posedge clk) begin
+      beta_last      <= int'(beta_acc);
+      beta_step_last <= beta_ramp ? (1 << TARGET_FRAC) : step;
+      beta_init_last <= int'(signed'(init_beta)) <<< TARGET_FRAC;
+    end
+
+    // A step that crosses a limit stops at it, so BA never wraps
+    function automatic logic beta_move(int value, int last, int move);
+      return value == last || value == last + move || value == last - move ||
+          (value == BETA_ACC_MAX && last + move > BETA_ACC_MAX) ||
+          (value == BETA_ACC_MIN && last - move < BETA_ACC_MIN);
+    endfunction
+
+    a_beta_moves :
+    assert property (disable iff (!lane_started || !alpha_started) alpha_free |-> beta_move(
+        int'(beta_acc), beta_last, beta_step_last
+    ));
+
+    a_beta_limits :
+    assert property (disable iff (!lane_started || !alpha_started)
+        int'(beta_acc) >= BETA_ACC_MIN && int'(beta_acc) <= BETA_ACC_MAX);
+
+    // Cleared at the edge ending every cycle in slicer mode or in rst_n
+    a_beta_slicer_zero :
+    assert property (disable iff (!lane_started) alpha_clear |-> beta_acc == '0 && beta == '0);
+
+    a_beta_load :
+    assert property (disable iff (!lane_started) alpha_first |-> int'(beta_acc) == beta_init_last);
+
+    a_beta_output :
+    assert property (disable iff (!lane_started || !alpha_started)
+        beta == beta_acc[TARGET_BETA_W-1-:BETA_W]);
+
+    a_beta_product :
+    assert property (disable iff (!lane_started || !alpha_started)
+        int'(beta_product) == int'(scale) * int'(beta));
+
+    a_late_position_wide :
+    assert property (disable iff (!lane_started) !late_select[1]);
+
+    a_known_beta :
+    assert property (disable iff (!lane_started || !alpha_started) !$isunknown(
+        {beta_acc, beta_product}
+    ));
+
+    c_beta_high :
+    cover property (disable iff (!lane_started) int'(beta_acc) == BETA_ACC_MAX);
+
+    c_beta_low :
+    cover property (disable iff (!lane_started) int'(beta_acc) == BETA_ACC_MIN);
+
+    c_beta_negative :
+    cover property (disable iff (!lane_started) mlse_mode && beta < 0);
+  end else begin : g_no_beta
+    logic unused_beta;
+
+    assign unused_beta = ^init_beta;
+
+    a_beta_zero :
+    assert property (disable iff (!lane_started)
+        beta == '0 && beta_acc == '0 && beta_product == '0 && !beta_ramp);
+  end
 
   a_known :
   assert property (disable iff (!lane_started) !$isunknown(

@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind dm_monitor dm_monitor_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .STATES(STATES)
 ) u_monitor_checker (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -6,7 +6,8 @@ module dm_monitor_checker
   import dm_pkg::*;
   import dm_monitor_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -86,8 +87,11 @@ module dm_monitor_checker
   // ---------------------------------------------------------------------------
   // SNR estimate
   // ---------------------------------------------------------------------------
+  // The eight-state target reaches back two symbols, so positions start at 2
+  localparam int SNR_FIRST = (STATES == MLSE_WIDE_STATES) ? 2 : 1;
+
   a_snr_position :
-  assert property (disable iff (!rst_n) snr_position != '0 && int'(snr_position) < LANES)
+  assert property (disable iff (!rst_n) int'(snr_position) >= SNR_FIRST && int'(snr_position) < LANES)
   else $error("SNR position out of range");
 
   a_snr_no_error :

@@ -2,7 +2,9 @@
 // dm_seq_bind.sv : binds the link sequencer checker
 // =============================================================================
 
-bind dm_seq dm_seq_checker u_seq_checker (
+bind dm_seq dm_seq_checker #(
+    .STATES(STATES)
+) u_seq_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .lane_en     (csr.lane_en),
@@ -45,5 +47,7 @@ bind dm_seq dm_seq_checker u_seq_checker (
     .early       (early),
     .windows     (windows_q),
     .running     (running),
-    .unreliable  (unreliable)
+    .unreliable  (unreliable),
+    .tap_late    (tap_late),
+    .lock_beta   (lock_beta)
 );

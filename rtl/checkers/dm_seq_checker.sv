@@ -4,7 +4,9 @@
 
 module dm_seq_checker
   import dm_pkg::*;
-(
+#(
+    parameter int STATES = MLSE_STATES
+) (
     input logic                                                                   clk,
     input logic                                                                   rst_n,
     input logic                                                                   lane_en,
@@ -47,7 +49,9 @@ module dm_seq_checker
     input logic                                                                   early,
     input logic          [                 SEQ_WINDOWS_W-1:0]                     windows,
     input logic          [                    SEQ_THRESH_W:0]                     running,
-    input logic          [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0]                     unreliable
+    input logic          [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0]                     unreliable,
+    input logic                                                                   tap_late,
+    input logic signed   [                        BETA_W-1:0]                     lock_beta
 );
 
   // ---------------------------------------------------------------------------
@@ -443,6 +447,23 @@ module dm_seq_checker
 
   a_order_kept :
   assert property (!rank_left && !rank_skipped && rst_n_last |-> $stable(order));
+
+  // ---------------------------------------------------------------------------
+  // Lock test target
+  // ---------------------------------------------------------------------------
+  // B' is the beta of the loops on the late tap and 0 on the early tap, and
+  // the four-state build has no beta at all.
+  if (STATES == MLSE_WIDE_STATES) begin : g_lock_beta
+    a_lock_beta_early :
+    assert property (disable iff (!started) !tap_late |-> lock_beta == '0);
+  end else begin : g_no_lock_beta
+    logic unused_tap;
+
+    assign unused_tap = tap_late;
+
+    a_lock_beta_zero :
+    assert property (disable iff (!started) lock_beta == '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Early fail

@@ -52,7 +52,8 @@ module dm_monitor
   logic [SNR_WINDOWS_W-1:0] snr_windows;
 
   dm_monitor_snr #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_snr (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -61,6 +62,7 @@ module dm_monitor
       .late_sym   (late_tap.sym),
       .scale      (target.scale),
       .alpha      (target.alpha),
+      .beta       (target.beta),
       .window_log2(csr.snr_log2),
       .signal     (snr_signal),
       .error      (snr_error),

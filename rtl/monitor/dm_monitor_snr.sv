@@ -6,20 +6,22 @@ module dm_monitor_snr
   import dm_pkg::*;
   import dm_monitor_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                late_valid,
-    input  logic [        LANES-1:0][  Y_W-1:0] late_y,
-    input  logic [        LANES-1:0][SYM_W-1:0] late_sym,
-    input  logic [      SCALE_W-1:0]            scale,
-    input  logic [      ALPHA_W-1:0]            alpha,
-    input  logic [   SNR_LOG2_W-1:0]            window_log2,
-    output logic [    SNR_SUM_W-1:0]            signal,
-    output logic [    SNR_SUM_W-1:0]            error,
-    output logic [     SNR_DB_W-1:0]            db,
-    output logic [SNR_WINDOWS_W-1:0]            windows
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       late_valid,
+    input  logic        [        LANES-1:0][  Y_W-1:0] late_y,
+    input  logic        [        LANES-1:0][SYM_W-1:0] late_sym,
+    input  logic        [      SCALE_W-1:0]            scale,
+    input  logic        [      ALPHA_W-1:0]            alpha,
+    input  logic signed [       BETA_W-1:0]            beta,
+    input  logic        [   SNR_LOG2_W-1:0]            window_log2,
+    output logic        [    SNR_SUM_W-1:0]            signal,
+    output logic        [    SNR_SUM_W-1:0]            error,
+    output logic        [     SNR_DB_W-1:0]            db,
+    output logic        [SNR_WINDOWS_W-1:0]            windows
 );
 
   // ---------------------------------------------------------------------------
@@ -43,7 +45,13 @@ module dm_monitor_snr
   // difference and the product
   localparam int RESULT_DEPTH = 6;
 
-  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(1);
+  // The eight-state target reaches back two symbols, so the position starts
+  // at 2 there. Its error can reach 4,339, whose square needs a 25-bit term.
+  localparam bit WIDE = STATES == MLSE_WIDE_STATES;
+  localparam int FIRST = WIDE ? 2 : 1;
+  localparam int ERROR_TERM_W = WIDE ? SNR_TERM_W + 1 : SNR_TERM_W;
+
+  localparam logic [POSITION_W-1:0] FIRST_POSITION = POSITION_W'(FIRST);
   localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(LANES - 1);
 
   typedef logic signed [SNR_LEVEL_W-1:0] level_t;
@@ -112,8 +120,33 @@ module dm_monitor_snr
     alpha_0    <= alpha;
   end
 
+  // Beta term of the eight-state target, 0 in the four-state build
+  level_t beta_term;
+
+  if (WIDE) begin : g_beta
+    localparam int BETA3_W = BETA_W + 2;
+
+    logic        [  SYM_W-1:0] before_0;
+    logic signed [ BETA_W-1:0] beta_0;
+    logic signed [BETA3_W-1:0] beta_magnitude;
+
+    always_ff @(posedge clk) begin
+      before_0 <= late_sym[position_q-POSITION_W'(2)];
+      beta_0   <= beta;
+    end
+
+    assign beta_magnitude = before_0[0] ^ before_0[1] ? BETA3_W'(beta_0) :
+                            BETA3_W'(beta_0) + (BETA3_W'(beta_0) <<< 1);
+    assign beta_term = before_0[1] ? level_t'(beta_magnitude) : -level_t'(beta_magnitude);
+  end else begin : g_no_beta
+    logic unused_beta;
+
+    assign unused_beta = ^beta;
+    assign beta_term   = '0;
+  end
+
   // ---------------------------------------------------------------------------
-  // Stage 1: 256 a + alpha a'
+  // Stage 1: 256 a + alpha a' + beta a''
   // ---------------------------------------------------------------------------
   logic        [ALPHA3_W-1:0] alpha_magnitude;
   level_t                     alpha_term;
@@ -151,7 +184,7 @@ module dm_monitor_snr
   always_ff @(posedge clk) begin
     y_1     <= y_0;
     scale_1 <= scale_0;
-    level_1 <= current_term + alpha_term;
+    level_1 <= current_term + alpha_term + beta_term;
   end
 
   // ---------------------------------------------------------------------------
@@ -206,10 +239,10 @@ module dm_monitor_snr
   // ---------------------------------------------------------------------------
   // Stage 4: squares
   // ---------------------------------------------------------------------------
-  logic                  valid_4;
-  logic                  last_4;
-  logic [SNR_TERM_W-1:0] signal_term_4;
-  logic [SNR_TERM_W-1:0] error_term_4;
+  logic                    valid_4;
+  logic                    last_4;
+  logic [  SNR_TERM_W-1:0] signal_term_4;
+  logic [ERROR_TERM_W-1:0] error_term_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +256,7 @@ module dm_monitor_snr
 
   always_ff @(posedge clk) begin
     signal_term_4 <= SNR_TERM_W'(target_3 * target_3);
-    error_term_4  <= SNR_TERM_W'(error_3 * error_3);
+    error_term_4  <= ERROR_TERM_W'(error_3 * error_3);
   end
 
   // ---------------------------------------------------------------------------

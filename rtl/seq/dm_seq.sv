@@ -99,6 +99,7 @@ module dm_seq
   logic          [    SEQ_THRESH_W:0] running;
   logic          [       SCALE_W-1:0] lock_scale;
   logic          [       ALPHA_W-1:0] lock_alpha;
+  logic signed   [        BETA_W-1:0] lock_beta;
 
   assign window_end = (timer_q & win_mask) == win_mask;
 
@@ -108,9 +109,11 @@ module dm_seq
   // slicer's scale is L as well.
   assign lock_scale = (tap_late || csr.slicer_cfg.follow) ? target.scale : csr.slicer_cfg.scale;
   assign lock_alpha = tap_late ? target.alpha : '0;
+  assign lock_beta  = tap_late ? target.beta : '0;
 
   dm_seq_lock #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_lock (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -125,6 +128,7 @@ module dm_seq
       .drift     (cfg.drift),
       .scale     (lock_scale),
       .alpha     (lock_alpha),
+      .beta      (lock_beta),
       .count     (unreliable),
       .running   (running),
       .good      (window_good)

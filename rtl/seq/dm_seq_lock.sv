@@ -5,7 +5,8 @@
 module dm_seq_lock
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -20,6 +21,7 @@ module dm_seq_lock
     input  logic              [                   SEQ_DRIFT_W-1:0] drift,
     input  logic              [                       SCALE_W-1:0] scale,
     input  logic              [                       ALPHA_W-1:0] alpha,
+    input  logic signed       [                        BETA_W-1:0] beta,
     output logic              [$clog2(SEQ_LOCK_POSITIONS + 1)-1:0] count,
     output logic              [                    SEQ_THRESH_W:0] running,
     output logic                                                   good
@@ -34,11 +36,7 @@ module dm_seq_lock
   localparam int DRIFT_SUM_W = CDR_PROP_W + SEQ_TIMER_W;
   localparam int DRIFT_FRAC = PHASE_FRAC;
 
-  // Targets t(a, a') span 3L + 3 alpha L / 256, at most 3,060 for 9-bit L
-  localparam int LEVEL_PAIRS = 16;
   localparam int PRODUCT_W = SCALE_W + ALPHA_W;
-  localparam int PAIR_SUM_W = PRODUCT_W + 5;
-  localparam int BOUND_W = Y_W + 3;
 
   // Positions 0 to 31 take part in the test, and the last symbol of a
   // vector is carried to position 0 of the next
@@ -58,60 +56,7 @@ module dm_seq_lock
   end
 
   // ---------------------------------------------------------------------------
-  // Error bounds per symbol pair
-  // ---------------------------------------------------------------------------
-  // A position is unreliable for the test when y lies more than S - 3S/8
-  // from the target t = round(S (256 a + alpha a') / 256) of its decisions.
-  // The scale and alpha are registered, and so are the bounds t +- that
-  // limit, which keeps the multiply between flops. The bounds follow the
-  // inputs two cycles late.
-  logic        [  SCALE_W-1:0] scale_q;
-  logic        [  ALPHA_W-1:0] alpha_q;
-  logic        [PRODUCT_W-1:0] product;
-  logic        [  SCALE_W-1:0] limit;
-  logic signed [  BOUND_W-1:0] lower_q [LEVEL_PAIRS];
-  logic signed [  BOUND_W-1:0] upper_q [LEVEL_PAIRS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scale_q <= '0;
-      alpha_q <= '0;
-    end else begin
-      scale_q <= scale;
-      alpha_q <= alpha;
-    end
-  end
-
-  assign product = PRODUCT_W'(scale_q) * PRODUCT_W'(alpha_q);
-  assign limit   = scale_q - SCALE_W'((SCALE_W + 2)'(scale_q) * 3 >> 3);
-
-  for (genvar i = 0; i < LEVEL_PAIRS; i++) begin : g_pair
-    localparam int LEVEL = 2 * (i / 4) - 3;
-    localparam int PREVIOUS = 2 * (i % 4) - 3;
-
-    logic signed [PAIR_SUM_W-1:0] pair_sum;
-    logic signed [   BOUND_W-1:0] target_level;
-
-    assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(
-        PAIR_SUM_W'(scale_q)
-    ) * PAIR_SUM_W'(256) + PAIR_SUM_W'(PREVIOUS) * $signed(
-        PAIR_SUM_W'(product)
-    ) + PAIR_SUM_W'(128);
-    assign target_level = BOUND_W'(pair_sum >>> 8);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lower_q[i] <= '0;
-        upper_q[i] <= '0;
-      end else begin
-        lower_q[i] <= target_level - $signed(BOUND_W'(limit));
-        upper_q[i] <= target_level + $signed(BOUND_W'(limit));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Unreliable positions of the selected tap
+  // Selected tap
   // ---------------------------------------------------------------------------
   logic                                     tap_valid;
   logic [SEQ_LOCK_POSITIONS-1:0]            tap_rel;
@@ -133,18 +78,172 @@ module dm_seq_lock
                                 early_tap.sym[SEQ_LOCK_POSITIONS-1:0];
   assign tap_last = tap_late ? late_tap.sym[LANES-1] : early_tap.sym[LANES-1];
 
-  always_comb begin
-    for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
-      logic        [  SYM_W-1:0] previous;
-      logic        [2*SYM_W-1:0] pair;
-      logic signed [BOUND_W-1:0] y_wide;
-      previous = (p == 0) ? carry_q : tap_sym[(p==0)?0 : p-1];
-      pair     = {tap_sym[p], previous};
-      y_wide   = BOUND_W'($signed(tap_y[p]));
-      far[p]   = (y_wide < lower_q[pair]) || (y_wide > upper_q[pair]);
+  // ---------------------------------------------------------------------------
+  // Error bounds per symbol pair
+  // ---------------------------------------------------------------------------
+  // A position is unreliable for the test when y lies more than S - 3S/8
+  // from the target t = round(S (256 a + alpha a') / 256) of its decisions.
+  // The scale and alpha are registered, and so are the bounds t +- that
+  // limit, which keeps the multiply between flops. The bounds follow the
+  // inputs two cycles late.
+  logic [  SCALE_W-1:0] scale_q;
+  logic [  ALPHA_W-1:0] alpha_q;
+  logic [PRODUCT_W-1:0] product;
+  logic [  SCALE_W-1:0] limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+      alpha_q <= '0;
+    end else begin
+      scale_q <= scale;
+      alpha_q <= alpha;
     end
   end
 
+  assign product = PRODUCT_W'(scale_q) * PRODUCT_W'(alpha_q);
+  assign limit   = scale_q - SCALE_W'((SCALE_W + 2)'(scale_q) * 3 >> 3);
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_wide
+    // -------------------------------------------------------------------------
+    // Bounds per symbol triple
+    // -------------------------------------------------------------------------
+    // The target gains S B' a'' with B' the beta of the loops, registered
+    // like alpha. Targets reach 3L + (3 alpha + 3 |beta|) L / 256, at most
+    // 3,827, so the bounds take one bit more than the pair bounds.
+    localparam int TRIPLES = MLSE_WIDE_ENTRIES;
+    localparam int BETA_PRODUCT_W = SCALE_W + BETA_W;
+    localparam int TRIPLE_SUM_W = PRODUCT_W + 5;
+    localparam int BOUND_W = Y_W + 4;
+
+    logic signed [        BETA_W-1:0] beta_q;
+    logic signed [BETA_PRODUCT_W-1:0] beta_product;
+    logic signed [       BOUND_W-1:0] lower_q        [TRIPLES];
+    logic signed [       BOUND_W-1:0] upper_q        [TRIPLES];
+    logic        [         SYM_W-1:0] tap_second;
+    logic        [         SYM_W-1:0] carry_second_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beta_q <= '0;
+      end else begin
+        beta_q <= beta;
+      end
+    end
+
+    assign beta_product = signed'({1'b0, scale_q}) * BETA_PRODUCT_W'(beta_q);
+
+    for (genvar i = 0; i < TRIPLES; i++) begin : g_triple
+      localparam int LEVEL = 2 * (i / 16) - 3;
+      localparam int PREVIOUS = 2 * ((i / 4) % 4) - 3;
+      localparam int BEFORE = 2 * (i % 4) - 3;
+
+      logic signed [TRIPLE_SUM_W-1:0] triple_sum;
+      logic signed [     BOUND_W-1:0] target_level;
+
+      assign triple_sum = TRIPLE_SUM_W'(LEVEL) * $signed(
+          TRIPLE_SUM_W'(scale_q)
+      ) * TRIPLE_SUM_W'(256) + TRIPLE_SUM_W'(PREVIOUS) * $signed(
+          TRIPLE_SUM_W'(product)
+      ) + TRIPLE_SUM_W'(BEFORE) * TRIPLE_SUM_W'(beta_product) + TRIPLE_SUM_W'(128);
+      assign target_level = BOUND_W'(triple_sum >>> 8);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lower_q[i] <= '0;
+          upper_q[i] <= '0;
+        end else begin
+          lower_q[i] <= target_level - $signed(BOUND_W'(limit));
+          upper_q[i] <= target_level + $signed(BOUND_W'(limit));
+        end
+      end
+    end
+
+    // Position 0 takes the last two symbols of the previous valid vector and
+    // position 1 the last one
+    assign tap_second = tap_late ? late_tap.sym[LANES-2] : early_tap.sym[LANES-2];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        carry_second_q <= '0;
+      end else if (tap_valid) begin
+        carry_second_q <= tap_second;
+      end
+    end
+
+    always_comb begin
+      for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
+        logic        [  SYM_W-1:0] previous;
+        logic        [  SYM_W-1:0] earlier;
+        logic        [3*SYM_W-1:0] triple;
+        logic signed [BOUND_W-1:0] y_wide;
+        previous = (p == 0) ? carry_q : tap_sym[(p==0)?0 : p-1];
+        if (p == 0) begin
+          earlier = carry_second_q;
+        end else if (p == 1) begin
+          earlier = carry_q;
+        end else begin
+          earlier = tap_sym[(p<2)?0 : p-2];
+        end
+        triple = {tap_sym[p], previous, earlier};
+        y_wide = BOUND_W'($signed(tap_y[p]));
+        far[p] = (y_wide < lower_q[triple]) || (y_wide > upper_q[triple]);
+      end
+    end
+
+  end else begin : g_pairs
+    // Targets t(a, a') span 3L + 3 alpha L / 256, at most 3,060 for 9-bit L
+    localparam int LEVEL_PAIRS = 16;
+    localparam int PAIR_SUM_W = PRODUCT_W + 5;
+    localparam int BOUND_W = Y_W + 3;
+
+    logic signed [BOUND_W-1:0] lower_q     [LEVEL_PAIRS];
+    logic signed [BOUND_W-1:0] upper_q     [LEVEL_PAIRS];
+    logic                      unused_beta;
+
+    assign unused_beta = ^beta;
+
+    for (genvar i = 0; i < LEVEL_PAIRS; i++) begin : g_pair
+      localparam int LEVEL = 2 * (i / 4) - 3;
+      localparam int PREVIOUS = 2 * (i % 4) - 3;
+
+      logic signed [PAIR_SUM_W-1:0] pair_sum;
+      logic signed [   BOUND_W-1:0] target_level;
+
+      assign pair_sum = PAIR_SUM_W'(LEVEL) * $signed(
+          PAIR_SUM_W'(scale_q)
+      ) * PAIR_SUM_W'(256) + PAIR_SUM_W'(PREVIOUS) * $signed(
+          PAIR_SUM_W'(product)
+      ) + PAIR_SUM_W'(128);
+      assign target_level = BOUND_W'(pair_sum >>> 8);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lower_q[i] <= '0;
+          upper_q[i] <= '0;
+        end else begin
+          lower_q[i] <= target_level - $signed(BOUND_W'(limit));
+          upper_q[i] <= target_level + $signed(BOUND_W'(limit));
+        end
+      end
+    end
+
+    always_comb begin
+      for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
+        logic        [  SYM_W-1:0] previous;
+        logic        [2*SYM_W-1:0] pair;
+        logic signed [BOUND_W-1:0] y_wide;
+        previous = (p == 0) ? carry_q : tap_sym[(p==0)?0 : p-1];
+        pair     = {tap_sym[p], previous};
+        y_wide   = BOUND_W'($signed(tap_y[p]));
+        far[p]   = (y_wide < lower_q[pair]) || (y_wide > upper_q[pair]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unreliable positions of the selected tap
+  // ---------------------------------------------------------------------------
   // The flags of a position are registered ahead of the popcount, so the
   // count reaches the window sum one cycle later than the vector.
   always_ff @(posedge clk) begin

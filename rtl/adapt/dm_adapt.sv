@@ -82,6 +82,7 @@ module dm_adapt
   logic                    gear;
   logic                    gear_next;
   logic [  ADAPT_MU_W-1:0] mu_fast;
+  logic [  ADAPT_MU_W-1:0] mu_target_limited;
   logic [  ADAPT_MU_W-1:0] mu_target_fast;
   logic [  ADAPT_MU_W-1:0] mu_q;
   logic [  ADAPT_MU_W-1:0] mu_target;
@@ -112,10 +113,15 @@ module dm_adapt
     gear_count_q <= gear_count_d;
   end
 
+  // GEAR_TARGET comes off MU_TARGET as limited to 8, not off the field value
+  assign mu_target_limited = (cfg.mu_target > ADAPT_MU_W'(ADAPT_TARGET_MAX)) ?
+                             ADAPT_MU_W'(ADAPT_TARGET_MAX) : cfg.mu_target;
+
   assign gear           = gear_count_q != '0;
   assign gear_next      = gear_count_d != '0;
   assign mu_fast        = (cfg.mu > cfg.gear_mu) ? cfg.mu - cfg.gear_mu : '0;
-  assign mu_target_fast = (cfg.mu_target > cfg.gear_target) ? cfg.mu_target - cfg.gear_target : '0;
+  assign mu_target_fast = (mu_target_limited > cfg.gear_target) ?
+                          mu_target_limited - cfg.gear_target : '0;
   assign mu_target      = gear ? mu_target_fast : cfg.mu_target;
 
   // The tap step is selected a cycle ahead from the next gear state to keep

@@ -2,7 +2,9 @@
 // dm_regs_bind.sv : binds the register file checker
 // =============================================================================
 
-bind dm_regs dm_regs_checker u_regs_checker (
+bind dm_regs dm_regs_checker #(
+    .STATES(STATES)
+) u_regs_checker (
     .clk             (clk),
     .presetn         (presetn),
     .psel            (psel),
@@ -33,5 +35,12 @@ bind dm_regs dm_regs_checker u_regs_checker (
     .skew_trim       (skew_trim),
     .monitor_command (monitor_csr.snapshot | monitor_csr.clear | monitor_csr.hist_start),
     .hist_index_write(monitor_csr.index_write),
-    .hist_data_read  (monitor_csr.data_read)
+    .hist_data_read  (monitor_csr.data_read),
+    .level_entry     (level_host.entry),
+    .level_wr        (level_host.wr),
+    .level_wr_index  (level_host.wr_index),
+    .level_wr_bytes  (level_host.wr_bytes),
+    .level_init_beta (level_host.init_beta),
+    .adapt_init_beta (loop_csr.adapt_cfg.init_beta),
+    .target_beta     (target.beta)
 );

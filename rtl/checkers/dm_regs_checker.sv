@@ -5,38 +5,48 @@
 module dm_regs_checker
   import dm_pkg::*;
   import dm_regs_pkg::*;
-(
-    input logic                                  clk,
-    input logic                                  presetn,
-    input logic                                  psel,
-    input logic                                  penable,
-    input logic                                  pwrite,
-    input logic     [APB_ADDR_W-1:0]             paddr,
-    input logic     [APB_DATA_W-1:0]             pwdata,
-    input logic     [APB_STRB_W-1:0]             pstrb,
-    input logic     [APB_DATA_W-1:0]             prdata,
-    input logic                                  pready,
-    input logic                                  pslverr,
-    input reg_sel_t                              select,
-    input reg_sel_t                              write,
-    input logic                                  refused,
-    input logic                                  seq_hold,
-    input logic     [     IRQ_W-1:0]             irq_status,
-    input logic     [     IRQ_W-1:0]             irq_enable,
-    input logic                                  irq,
-    input logic                                  relock,
-    input logic                                  relock_cmd,
-    input logic                                  phase_enable,
-    input logic     [      PI_W-1:0]             phase_code,
-    input logic     [      PI_W-1:0]             pi_manual,
-    input logic     [      PI_W-1:0]             pi_code,
-    input logic                                  cal_enable,
-    input logic     [    SLICES-1:0][TRIM_W-1:0] cal_trim,
-    input logic     [    SLICES-1:0][TRIM_W-1:0] trim,
-    input logic     [    SLICES-1:0][TRIM_W-1:0] skew_trim,
-    input logic                                  monitor_command,
-    input logic                                  hist_index_write,
-    input logic                                  hist_data_read
+#(
+    parameter int STATES  = MLSE_STATES,
+    parameter int ENTRIES = mlse_entries(STATES)
+) (
+    input logic                                               clk,
+    input logic                                               presetn,
+    input logic                                               psel,
+    input logic                                               penable,
+    input logic                                               pwrite,
+    input logic     [        APB_ADDR_W-1:0]                  paddr,
+    input logic     [        APB_DATA_W-1:0]                  pwdata,
+    input logic     [        APB_STRB_W-1:0]                  pstrb,
+    input logic     [        APB_DATA_W-1:0]                  prdata,
+    input logic                                               pready,
+    input logic                                               pslverr,
+    input reg_sel_t                                           select,
+    input reg_sel_t                                           write,
+    input logic                                               refused,
+    input logic                                               seq_hold,
+    input logic     [             IRQ_W-1:0]                  irq_status,
+    input logic     [             IRQ_W-1:0]                  irq_enable,
+    input logic                                               irq,
+    input logic                                               relock,
+    input logic                                               relock_cmd,
+    input logic                                               phase_enable,
+    input logic     [              PI_W-1:0]                  phase_code,
+    input logic     [              PI_W-1:0]                  pi_manual,
+    input logic     [              PI_W-1:0]                  pi_code,
+    input logic                                               cal_enable,
+    input logic     [            SLICES-1:0][     TRIM_W-1:0] cal_trim,
+    input logic     [            SLICES-1:0][     TRIM_W-1:0] trim,
+    input logic     [            SLICES-1:0][     TRIM_W-1:0] skew_trim,
+    input logic                                               monitor_command,
+    input logic                                               hist_index_write,
+    input logic                                               hist_data_read,
+    input logic     [           ENTRIES-1:0][LEVEL_ACC_W-1:0] level_entry,
+    input logic                                               level_wr,
+    input logic     [LEVEL_WIDE_INDEX_W-1:0]                  level_wr_index,
+    input logic     [                   1:0]                  level_wr_bytes,
+    input logic     [            BETA_W-1:0]                  level_init_beta,
+    input logic     [            BETA_W-1:0]                  adapt_init_beta,
+    input logic     [            BETA_W-1:0]                  target_beta
 );
 
   // ---------------------------------------------------------------------------
@@ -157,6 +167,95 @@ module dm_regs_checker
   a_read_only_error :
   assert property (disable iff (!started || !presetn)
       done && pwrite && (|pstrb) && (|(select & READ_ONLY)) |-> pslverr);
+
+  // ---------------------------------------------------------------------------
+  // Level table access
+  // ---------------------------------------------------------------------------
+  // The entry is taken from paddr here, and the readback from the estimator's
+  // own entries, so neither goes through the register file's decode.
+  logic                          level_access;
+  logic [LEVEL_WIDE_INDEX_W-1:0] access_entry;
+  logic                          entry_present;
+  logic [        APB_DATA_W-1:0] entry_word;
+
+  assign level_access = select[REG_LEVEL_TABLE] || select[REG_LEVEL_WIDE];
+  assign access_entry = select[REG_LEVEL_WIDE] ? paddr[WORD_LSB+:LEVEL_WIDE_INDEX_W] :
+                                                 LEVEL_WIDE_INDEX_W'(paddr[WORD_LSB+:LEVEL_INDEX_W]);
+  assign entry_present = int'(access_entry) < ENTRIES;
+
+  always_comb begin
+    entry_word = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (int'(access_entry) == i) begin
+        entry_word = APB_DATA_W'(signed'(level_entry[i]));
+      end
+    end
+  end
+
+  a_level_readback :
+  assert property (disable iff (!started || !presetn)
+      done && !pwrite && level_access |-> !pslverr && prdata == entry_word);
+
+  a_level_write_request :
+  assert property (disable iff (!started || !presetn)
+      done && pwrite && (|pstrb) && level_access && entry_present |->
+      level_wr && level_wr_index == access_entry && level_wr_bytes == pstrb[1:0] && !pslverr);
+
+  a_level_write_in_table :
+  assert property (disable iff (!started || !presetn)
+      level_wr |-> done && pwrite && level_access && entry_present);
+
+  a_level_absent_no_error :
+  assert property (disable iff (!started || !presetn)
+      done && level_access && !entry_present |-> !pslverr && !level_wr);
+
+  // ---------------------------------------------------------------------------
+  // Build fields
+  // ---------------------------------------------------------------------------
+  a_mlse_states_field :
+  assert property (disable iff (!started || !presetn)
+      done && !pwrite && select[REG_MLSE_CTRL] |->
+      prdata[MLSE_STATES_LSB+:MLSE_STATES_W] == MLSE_STATES_W'(STATES));
+
+  if (STATES == MLSE_WIDE_STATES) begin : g_beta
+    a_adapt_init_beta_readback :
+    assert property (disable iff (!started || !presetn)
+        done && !pwrite && select[REG_ADAPT_INIT] |->
+        prdata[ADAPT_BETA_LSB+:BETA_W] == adapt_init_beta);
+
+    a_level_init_beta_readback :
+    assert property (disable iff (!started || !presetn)
+        done && !pwrite && select[REG_LEVEL_INIT] |->
+        prdata[LEVEL_BETA_LSB+:BETA_W] == level_init_beta);
+
+    a_target_beta_readback :
+    assert property (disable iff (!started || !presetn)
+        done && !pwrite && select[REG_ADAPT_TARGET] |->
+        prdata[ADAPT_BETA_LSB+:BETA_W] == target_beta);
+
+    c_regs_level_wide_write :
+    cover property (disable iff (!started || !presetn)
+        done && pwrite && (|pstrb[1:0]) && select[REG_LEVEL_WIDE] &&
+        access_entry >= LEVEL_WIDE_INDEX_W'(LEVEL_ENTRIES));
+  end else begin : g_no_beta
+    a_beta_outputs_zero :
+    assert property (disable iff (!started || !presetn) $past(
+        presetn
+    ) |-> adapt_init_beta == '0 && level_init_beta == '0);
+
+    a_beta_reads_zero :
+    assert property (disable iff (!started || !presetn)
+        done && !pwrite && (select[REG_ADAPT_INIT] || select[REG_ADAPT_TARGET] ||
+                            select[REG_LEVEL_INIT]) |-> prdata[ADAPT_BETA_LSB+:BETA_W] == '0);
+
+    c_regs_level_wide_absent :
+    cover property (disable iff (!started || !presetn)
+        done && pwrite && (|pstrb[1:0]) && select[REG_LEVEL_WIDE] && !entry_present);
+
+    // The register file ignores the adapted beta in this build
+    logic unused_target_beta;
+    assign unused_target_beta = ^target_beta;
+  end
 
   // ---------------------------------------------------------------------------
   // Interrupt output

@@ -71,6 +71,9 @@ module dm_regs
 
   localparam mlse_cfg_t MLSE_RESET = '{margin: MLSE_MARGIN_RESET, bm_shift: MLSE_SHIFT_RESET};
 
+  localparam int LEVEL_ENTRIES_BUILT = mlse_entries(STATES);
+  localparam int LEVEL_ENTRY_W = $clog2(LEVEL_ENTRIES_BUILT);
+
   localparam los_cfg_t LOS_RESET = '{
       low: LOS_LOW_RESET,
       high: LOS_HIGH_RESET,
@@ -86,16 +89,17 @@ module dm_regs
   // ---------------------------------------------------------------------------
   // APB front end
   // ---------------------------------------------------------------------------
-  reg_sel_t                  select;
+  reg_sel_t                          select;
   // Read-only registers never get a write strobe
   /* verilator lint_off UNUSEDSIGNAL */
-  reg_sel_t                  write;
+  reg_sel_t                          write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [   SLICE_W-1:0] index;
-  logic     [APB_DATA_W-1:0] write_mask;
-  logic                      refused;
+  logic     [           SLICE_W-1:0] index;
+  logic     [LEVEL_WIDE_INDEX_W-1:0] entry;
+  logic     [        APB_DATA_W-1:0] write_mask;
+  logic                              refused;
 
-  ctrl_t                     ctrl_q;
+  ctrl_t                             ctrl_q;
 
   dm_regs_apb u_apb (
       .clk           (clk),
@@ -115,6 +119,7 @@ module dm_regs
       .pslverr       (pslverr),
       .select        (select),
       .index         (index),
+      .entry         (entry),
       .write         (write),
       .write_mask    (write_mask),
       .refused       (refused)
@@ -141,6 +146,10 @@ module dm_regs
   logic         [LEVEL_STEP_W-1:0]             level_step_q;
   logic         [     SCALE_W-1:0]             level_scale_q;
   logic         [     ALPHA_W-1:0]             level_alpha_q;
+  logic         [      BETA_W-1:0]             level_beta;
+  logic                                        level_present;
+  logic         [ LEVEL_ACC_W-1:0]             level_entry;
+  logic                                        level_write;
 
   // Active copies of the shadowed fields
   logic                                        precode_active_q;
@@ -173,7 +182,9 @@ module dm_regs
   // ---------------------------------------------------------------------------
   logic [LOOP_REGS-1:0][APB_DATA_W-1:0] loop_word;
 
-  dm_regs_loops u_loops (
+  dm_regs_loops #(
+      .STATES(STATES)
+  ) u_loops (
       .clk       (clk),
       .presetn   (presetn),
       .write     (write[LOOP_FIRST+:LOOP_REGS]),
@@ -306,6 +317,7 @@ module dm_regs
 
     // MLSE
     word[REG_MLSE_CTRL][MLSE_ENABLE] = mlse_en_q;
+    word[REG_MLSE_CTRL][MLSE_STATES_LSB+:MLSE_STATES_W] = MLSE_STATES_W'(STATES);
     word[REG_MLSE_CFG][MLSE_MARGIN_LSB+:MLSE_MARGIN_W] = mlse_cfg_q.margin;
     word[REG_MLSE_CFG][MLSE_SHIFT_LSB+:MLSE_SHIFT_W] = mlse_cfg_q.bm_shift;
     word[REG_MLSE_MERGES] = csr.mlse_merges;
@@ -316,7 +328,9 @@ module dm_regs
     word[REG_LEVEL_CTRL][LEVEL_STEP_LSB+:LEVEL_STEP_W] = level_step_q;
     word[REG_LEVEL_INIT][LEVEL_SCALE_LSB+:SCALE_W] = level_scale_q;
     word[REG_LEVEL_INIT][LEVEL_ALPHA_LSB+:ALPHA_W] = level_alpha_q;
-    word[REG_LEVEL_TABLE] = APB_DATA_W'(signed'(level_host.entry[index[LEVEL_INDEX_W-1:0]]));
+    word[REG_LEVEL_INIT][LEVEL_BETA_LSB+:BETA_W] = level_beta;
+    word[REG_LEVEL_TABLE] = APB_DATA_W'(signed'(level_entry));
+    word[REG_LEVEL_WIDE] = APB_DATA_W'(signed'(level_entry));
 
     // Coefficient banks and loops
     for (int r = 0; r < COEF_REGS; r++) begin
@@ -519,18 +533,43 @@ module dm_regs
   assign csr.mlse_clear             = mlse_clear;
 
   // ---------------------------------------------------------------------------
+  // Eight-state target
+  // ---------------------------------------------------------------------------
+  if (STATES == MLSE_WIDE_STATES) begin : g_level_beta
+    logic [BETA_W-1:0] level_beta_q;
+
+    always_ff @(posedge clk) begin
+      if (!presetn) begin
+        level_beta_q <= LEVEL_BETA_RESET;
+      end else if (write[REG_LEVEL_INIT]) begin
+        level_beta_q <= word_next[REG_LEVEL_INIT][LEVEL_BETA_LSB+:BETA_W];
+      end
+    end
+
+    assign level_beta = level_beta_q;
+  end else begin : g_no_level_beta
+    assign level_beta = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Level table requests
   // ---------------------------------------------------------------------------
-  assign level_host.wr              = write[REG_LEVEL_TABLE];
-  assign level_host.wr_index        = index[LEVEL_INDEX_W-1:0];
-  assign level_host.wr_data         = pwdata[LEVEL_ACC_W-1:0];
-  assign level_host.wr_bytes        = write[REG_LEVEL_TABLE] ? pstrb[1:0] : '0;
-  assign level_host.init            = level_init;
-  assign level_host.freeze          = level_freeze_q;
-  assign level_host.step            = level_step_q;
-  assign level_host.init_scale      = level_scale_q;
-  assign level_host.init_alpha      = level_alpha_q;
-  assign level_host.init_beta       = '0;
+  // An entry that LEVEL_WIDE names beyond the table of the build reads 0 and
+  // drops its writes without an error.
+  assign level_present         = int'(entry) < LEVEL_ENTRIES_BUILT;
+  assign level_entry           = level_present ? level_host.entry[entry[LEVEL_ENTRY_W-1:0]] : '0;
+  assign level_write           = (write[REG_LEVEL_TABLE] | write[REG_LEVEL_WIDE]) & level_present;
+
+  assign level_host.wr         = level_write;
+  assign level_host.wr_index   = entry;
+  assign level_host.wr_data    = pwdata[LEVEL_ACC_W-1:0];
+  assign level_host.wr_bytes   = level_write ? pstrb[1:0] : '0;
+  assign level_host.init       = level_init;
+  assign level_host.freeze     = level_freeze_q;
+  assign level_host.step       = level_step_q;
+  assign level_host.init_scale = level_scale_q;
+  assign level_host.init_alpha = level_alpha_q;
+  assign level_host.init_beta  = level_beta;
 
   // ---------------------------------------------------------------------------
   // Interrupts

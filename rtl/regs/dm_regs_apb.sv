@@ -6,26 +6,27 @@ module dm_regs_apb
   import dm_pkg::*;
   import dm_regs_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      presetn,
-    input  logic                      psel,
-    input  logic                      penable,
-    input  logic                      pwrite,
-    input  logic     [APB_ADDR_W-1:0] paddr,
-    input  logic     [APB_DATA_W-1:0] pwdata,
-    input  logic     [APB_STRB_W-1:0] pstrb,
-    input  logic                      owner_adapt,
-    input  logic                      commit_pending,
-    input  logic                      seq_hold,
-    input  logic                      lane_reset,
-    input  logic                      owner_written,
-    output logic                      pready,
-    output logic                      pslverr,
-    output reg_sel_t                  select,
-    output logic     [   SLICE_W-1:0] index,
-    output reg_sel_t                  write,
-    output logic     [APB_DATA_W-1:0] write_mask,
-    output logic                      refused
+    input  logic                              clk,
+    input  logic                              presetn,
+    input  logic                              psel,
+    input  logic                              penable,
+    input  logic                              pwrite,
+    input  logic     [        APB_ADDR_W-1:0] paddr,
+    input  logic     [        APB_DATA_W-1:0] pwdata,
+    input  logic     [        APB_STRB_W-1:0] pstrb,
+    input  logic                              owner_adapt,
+    input  logic                              commit_pending,
+    input  logic                              seq_hold,
+    input  logic                              lane_reset,
+    input  logic                              owner_written,
+    output logic                              pready,
+    output logic                              pslverr,
+    output reg_sel_t                          select,
+    output logic     [           SLICE_W-1:0] index,
+    output logic     [LEVEL_WIDE_INDEX_W-1:0] entry,
+    output reg_sel_t                          write,
+    output logic     [        APB_DATA_W-1:0] write_mask,
+    output logic                              refused
 );
 
   // ---------------------------------------------------------------------------
@@ -46,9 +47,18 @@ module dm_regs_apb
     assign select_d[r] = paddr[APB_ADDR_W-1:MATCH_LSB] == BASE[APB_ADDR_W-1:MATCH_LSB];
   end
 
+  // The level table entry is decoded here too, from LEVEL_TABLE (entries 0 to
+  // 15) or LEVEL_WIDE (all 64), so the write index toward the estimator leaves
+  // the register file from a flip-flop.
+  logic [LEVEL_WIDE_INDEX_W-1:0] entry_d;
+
+  assign entry_d = select_d[REG_LEVEL_WIDE] ? paddr[WORD_LSB+:LEVEL_WIDE_INDEX_W] :
+                                              LEVEL_WIDE_INDEX_W'(paddr[WORD_LSB+:LEVEL_INDEX_W]);
+
   always_ff @(posedge clk) begin
     select <= select_d;
     index  <= paddr[BLOCK_LSB-1:WORD_LSB];
+    entry  <= entry_d;
   end
 
   // ---------------------------------------------------------------------------

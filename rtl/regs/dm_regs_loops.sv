@@ -5,7 +5,9 @@
 module dm_regs_loops
   import dm_pkg::*;
   import dm_regs_pkg::*;
-(
+#(
+    parameter int STATES = MLSE_STATES
+) (
     input  logic                                                clk,
     input  logic                                                presetn,
     input  logic               [ LOOP_REGS-1:0]                 write,
@@ -44,6 +46,10 @@ module dm_regs_loops
   localparam int SEQ_SCORE01 = REG_SEQ_SCORE01 - LOOP_FIRST;
   localparam int SEQ_SCORE23 = REG_SEQ_SCORE23 - LOOP_FIRST;
 
+  // The beta fields exist in the eight-state build only. Elsewhere
+  // ADAPT_INIT.BETA keeps its reset value of 0 and ADAPT_TARGET.BETA reads 0.
+  localparam bit BETA_BUILT = STATES == MLSE_WIDE_STATES;
+
   cdr_cfg_t cdr_q;
   adapt_cfg_t adapt_q;
   seq_cfg_t seq_q;
@@ -80,8 +86,10 @@ module dm_regs_loops
     word[ADAPT_CTRL][ADAPT_GEAR_TIME_LSB+:ADAPT_GEAR_W] = adapt_q.gear_time;
     word[ADAPT_INIT][ADAPT_SCALE_LSB+:SCALE_W] = adapt_q.init_scale;
     word[ADAPT_INIT][ADAPT_ALPHA_LSB+:ALPHA_W] = adapt_q.init_alpha;
+    word[ADAPT_INIT][ADAPT_BETA_LSB+:BETA_W] = adapt_q.init_beta;
     word[ADAPT_TARGET][ADAPT_SCALE_LSB+:SCALE_W] = target.scale;
     word[ADAPT_TARGET][ADAPT_ALPHA_LSB+:ALPHA_W] = target.alpha;
+    word[ADAPT_TARGET][ADAPT_BETA_LSB+:BETA_W] = BETA_BUILT ? target.beta : '0;
     word[ADAPT_UPDATES] = loop_csr.adapt_updates;
 
     // Sequencer
@@ -171,6 +179,9 @@ module dm_regs_loops
       if (write[ADAPT_INIT]) begin
         adapt_q.init_scale <= word_next[ADAPT_INIT][ADAPT_SCALE_LSB+:SCALE_W];
         adapt_q.init_alpha <= word_next[ADAPT_INIT][ADAPT_ALPHA_LSB+:ALPHA_W];
+        if (BETA_BUILT) begin
+          adapt_q.init_beta <= word_next[ADAPT_INIT][ADAPT_BETA_LSB+:BETA_W];
+        end
       end
 
       if (write[SEQ_CTRL]) begin

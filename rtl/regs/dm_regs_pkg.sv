@@ -78,6 +78,7 @@ package dm_regs_pkg;
     REG_LEVEL_INIT,
     REG_LEVEL_CMD,
     REG_LEVEL_TABLE,
+    REG_LEVEL_WIDE,
     REG_CAL_CTRL,
     REG_CAL_SAT,
     REG_CAL_STATUS,
@@ -191,6 +192,7 @@ package dm_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_INIT = 12'h744;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_CMD = 12'h748;
   localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_TABLE = 12'h780;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEVEL_WIDE = 12'hB00;
   localparam logic [APB_ADDR_W-1:0] ADDR_CAL_CTRL = 12'h800;
   localparam logic [APB_ADDR_W-1:0] ADDR_CAL_SAT = 12'h804;
   localparam logic [APB_ADDR_W-1:0] ADDR_CAL_STATUS = 12'h808;
@@ -293,6 +295,7 @@ package dm_regs_pkg;
       REG_LEVEL_INIT:        return ADDR_LEVEL_INIT;
       REG_LEVEL_CMD:         return ADDR_LEVEL_CMD;
       REG_LEVEL_TABLE:       return ADDR_LEVEL_TABLE;
+      REG_LEVEL_WIDE:        return ADDR_LEVEL_WIDE;
       REG_CAL_CTRL:          return ADDR_CAL_CTRL;
       REG_CAL_SAT:           return ADDR_CAL_SAT;
       REG_CAL_STATUS:        return ADDR_CAL_STATUS;
@@ -331,6 +334,9 @@ package dm_regs_pkg;
     end
     if (r == REG_LEVEL_TABLE) begin
       return LEVEL_INDEX_W;
+    end
+    if (r == REG_LEVEL_WIDE) begin
+      return LEVEL_WIDE_INDEX_W;
     end
     return 0;
   endfunction
@@ -494,6 +500,7 @@ package dm_regs_pkg;
   localparam int ADAPT_GEAR_TIME_LSB = 24;
   localparam int ADAPT_SCALE_LSB = 0;
   localparam int ADAPT_ALPHA_LSB = 16;
+  localparam int ADAPT_BETA_LSB = 24;
 
   localparam int SEQ_AUTO = 0;
   localparam int SEQ_MLSE = 1;
@@ -526,6 +533,8 @@ package dm_regs_pkg;
   localparam int SEQ_SCORE_HIGH_LSB = 16;
 
   localparam int MLSE_ENABLE = 0;
+  localparam int MLSE_STATES_LSB = 8;
+  localparam int MLSE_STATES_W = 4;
   localparam int MLSE_MARGIN_LSB = 0;
   localparam int MLSE_SHIFT_LSB = 16;
 
@@ -533,6 +542,7 @@ package dm_regs_pkg;
   localparam int LEVEL_STEP_LSB = 4;
   localparam int LEVEL_SCALE_LSB = 0;
   localparam int LEVEL_ALPHA_LSB = 16;
+  localparam int LEVEL_BETA_LSB = 24;
 
   localparam int CAL_ENABLE = 0;
   localparam int CAL_FREEZE = 1;
@@ -595,6 +605,7 @@ package dm_regs_pkg;
   localparam logic [LEVEL_STEP_W-1:0] LEVEL_STEP_RESET = 3'd5;
   localparam logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 9'd64;
   localparam logic [ALPHA_W-1:0] LEVEL_ALPHA_RESET = 8'd0;
+  localparam logic [BETA_W-1:0] LEVEL_BETA_RESET = 8'd0;
 
   localparam tical_cfg_t CAL_RESET = '{
       enable: 1'b0,

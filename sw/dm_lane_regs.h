@@ -105,7 +105,9 @@
 #define DM_LEVEL_TABLE(i)           (0x780u + DM_ARRAY_STRIDE * (unsigned)(i))
 #define DM_CAL_SLICE(i)             (0x880u + DM_ARRAY_STRIDE * (unsigned)(i))
 #define DM_CAL_VALUE(i)             (0x900u + DM_ARRAY_STRIDE * (unsigned)(i))
+#define DM_LEVEL_WIDE(i)            (0xB00u + DM_ARRAY_STRIDE * (unsigned)(i))
 #define DM_LEVEL_ENTRIES            16u
+#define DM_LEVEL_WIDE_ENTRIES       64u
 #define DM_SLICES                   32u
 #define DM_TAPS                     32u
 
@@ -118,6 +120,7 @@
 #define DM_CAL_RANGE_END            0xA00u
 #define DM_MON_RANGE_BASE           0xA00u
 #define DM_MON_RANGE_END            0xC00u
+/* LEVEL_WIDE lies in the monitor range and is mapped in both builds */
 
 /* -----------------------------------------------------------------------------
  * Fields
@@ -284,11 +287,17 @@
 #define DM_ADAPT_CTRL_GEAR_TIME_MASK    0xFF000000u
 #define DM_ADAPT_CTRL_MASK              0xFFFFFFF7u
 
-/* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0 */
+/* ADAPT_INIT and ADAPT_TARGET share one layout, alpha 256 is 1.0. BETA is
+ * signed, 256 is 1.0, and exists in the eight-state build only. In the
+ * four-state build it reads 0 and ignores writes, and DM_ADAPT_INIT_MASK
+ * leaves it out. */
 #define DM_ADAPT_SCALE_LSB          0
 #define DM_ADAPT_SCALE_MASK         0x000001FFu
 #define DM_ADAPT_ALPHA_LSB          16
 #define DM_ADAPT_ALPHA_MASK         0x00FF0000u
+#define DM_ADAPT_BETA_LSB           24
+#define DM_ADAPT_BETA_MASK          0xFF000000u
+#define DM_ADAPT_BETA_BITS          8
 #define DM_ADAPT_INIT_MASK          0x00FF01FFu
 
 #define DM_SEQ_CTRL_AUTO            (1u << 0)
@@ -382,7 +391,10 @@
 
 #define DM_SEQ_CMD_RELOCK           (1u << 0)
 
+/* STATES is read-only, so the mask of the writable bits leaves it out */
 #define DM_MLSE_CTRL_ENABLE         (1u << 0)
+#define DM_MLSE_CTRL_STATES_LSB     8
+#define DM_MLSE_CTRL_STATES_MASK    0x00000F00u
 #define DM_MLSE_CTRL_MASK           0x00000001u
 
 #define DM_MLSE_CFG_MARGIN_LSB      0
@@ -402,11 +414,15 @@
 #define DM_LEVEL_INIT_SCALE_MASK    0x000001FFu
 #define DM_LEVEL_INIT_ALPHA_LSB     16
 #define DM_LEVEL_INIT_ALPHA_MASK    0x00FF0000u
+/* BETA follows the rules of ADAPT_INIT.BETA */
+#define DM_LEVEL_INIT_BETA_LSB      24
+#define DM_LEVEL_INIT_BETA_MASK     0xFF000000u
 #define DM_LEVEL_INIT_MASK          0x00FF01FFu
 
 #define DM_LEVEL_CMD_INIT           (1u << 0)
 
-/* Entries are signed 16-bit in 1/64 of a y LSB and read back sign-extended */
+/* Entries are signed 16-bit in 1/64 of a y LSB and read back sign-extended.
+ * LEVEL_WIDE has the same layout. */
 #define DM_LEVEL_TABLE_LSB          0
 #define DM_LEVEL_TABLE_MASK         0x0000FFFFu
 #define DM_LEVEL_TABLE_BITS         16
@@ -517,6 +533,7 @@
 #define DM_SKEW_TRIM_RESET          0x00000000u
 #define DM_COEF0_RESET              0x00000100u
 #define DM_COEF_RESET               0x00000000u
+/* MLSE_CTRL.STATES reads the build's MLSE_STATES and is left out here */
 #define DM_MLSE_CTRL_RESET          0x00000000u
 #define DM_MLSE_CFG_RESET           0x00030040u
 #define DM_MLSE_MERGES_RESET        0x00000000u
@@ -569,8 +586,13 @@
 #define DM_SNR_ERROR_LO_RESET         0x00000000u
 #define DM_SNR_ERROR_HI_RESET         0x00000000u
 #define DM_SNR_RESULT_RESET           0x00000000u
-/* LEVEL_TABLE entry i resets to 4096 times the level -3, -1, +1, +3 of its
- * current symbol i / 4 (SCALE 64, ALPHA 0) */
+/* In the four-state build LEVEL_TABLE entry i resets to 4096 times the
+ * level -3, -1, +1, +3 of its current symbol i / 4 (SCALE 64, ALPHA 0) */
 #define DM_LEVEL_TABLE_RESET(i)     ((unsigned)(4096 * (2 * ((int)(i) >> 2) - 3)))
+/* In the eight-state build entry i of the table resets to 4096 times the
+ * level of its current symbol i / 16, and LEVEL_TABLE entry i is LEVEL_WIDE
+ * entry i. In the four-state build LEVEL_WIDE entries 0 to 15 are the
+ * LEVEL_TABLE entries and entries 16 to 63 read 0. */
+#define DM_LEVEL_WIDE_RESET(i)      ((unsigned)(4096 * (2 * ((int)(i) >> 4) - 3)))
 
 #endif

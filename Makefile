@@ -16,6 +16,8 @@ TX_SVA_F     := rtl/dm_tx_lane_sva.f
 TB_F         := dv/tb/tb_lane.f
 TESTS_LIST   := dv/tests/tests.list
 W32_LIST     := dv/tests/tests_w32.list
+S8_LIST      := dv/tests/tests_s8.list
+S8_W32_LIST  := dv/tests/tests_s8_w32.list
 KNOWN_LIST   := dv/tests/known_issues.list
 VLT_WAIVERS  := rtl/lint/waivers.vlt
 TX_WAIVERS   := rtl/lint/waivers_tx.vlt
@@ -47,6 +49,8 @@ UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 MODEL_TESTS := $(patsubst dv/model/test_%.c,%,$(wildcard dv/model/test_*.c))
 TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/null)
 W32_TESTS := $(addprefix w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W32_LIST) 2>/dev/null))
+S8_TESTS  := $(addprefix s8/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_LIST) 2>/dev/null))
+S8_W32_TESTS := $(addprefix s8w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_W32_LIST) 2>/dev/null))
 
 # ---- Tools -------------------------------------------------------------------
 
@@ -200,18 +204,37 @@ MLSE_LIB_OPTS  = +define+DM_MLSE_LIB -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
 VL_LIB_FLAGS  := --cc --assert -Wno-fatal -fno-dfg --x-assign unique --x-initial unique $(SIM_VLT) \
                  --output-groups $(VL_GROUPS) -CFLAGS -O1
 
+# Arguments: options, name in messages
+define mlse_lib_build
+@mkdir -p $(@D)
+@rm -f $@
+@echo "build $(2)"
++@{ verilator $(VL_LIB_FLAGS) $(1) --lib-create dm_mlse_block --top-module dm_mlse_block -Mdir $(@D) \
+    $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk $(vl_jobs); } \
+  > $(@D)/build.log 2>&1 \
+  || { tail -n 40 $(@D)/build.log; echo "build $(2): FAILED, log $(@D)/build.log"; exit 1; }
+endef
+
 $(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build MLSE block library"
-	+@{ verilator $(VL_LIB_FLAGS) --lib-create dm_mlse_block --top-module dm_mlse_block -Mdir $(@D) \
-	    $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk $(vl_jobs); } \
-	  > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build MLSE block library: FAILED, log $(@D)/build.log"; exit 1; }
+	$(call mlse_lib_build,,MLSE block library)
 
 $(MLSE_LIB_F): $(RTL_F)
 	@mkdir -p $(@D)
 	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block.sv > $@
+
+# The eight-state lane links a block library built with STATES at 8, in a
+# folder of its own, since the wrapper Verilator writes has no parameters.
+MLSE8_LIB_DIR := $(BUILD)/mlse_lib8
+MLSE8_LIB     := $(MLSE8_LIB_DIR)/libdm_mlse_block.a
+MLSE8_LIB_F   := $(MLSE8_LIB_DIR)/dm_lane.f
+MLSE8_LIB_OPTS = +define+DM_MLSE_LIB -f $(MLSE8_LIB_F) $(abspath $(MLSE8_LIB))
+
+$(MLSE8_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
+	$(call mlse_lib_build,-GSTATES=8,eight-state MLSE block library)
+
+$(MLSE8_LIB_F): $(RTL_F)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE8_LIB_DIR))/dm_mlse_block.sv > $@
 
 # ---- Lane testbenches --------------------------------------------------------
 
@@ -225,6 +248,20 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
                      $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
 	$(call vl_build,tb_lane,$@,$(VL_COV_FLAGS) +define+TB_LANES=32 $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
 	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane at width 32)
+
+# The eight-state build (MLSE_STATES 8) at full width and at width 32. The
+# testbench passes TB_MLSE_STATES to the lane and to the model.
+S8_OPT := +define+TB_MLSE_STATES=8
+
+$(BUILD)/lane8/sim: $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $(MLSE8_LIB_F) $(MLSE8_LIB) \
+                    $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	$(call vl_build,tb_lane,$@,$(S8_OPT) $(LANE_WIDTH_OPT) $(MLSE8_LIB_OPTS) $(call f_opt,$(SVA_F)) \
+	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane with eight states)
+
+$(BUILD)/lane8_32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+                       $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	$(call vl_build,tb_lane,$@,$(VL_COV_FLAGS) $(S8_OPT) +define+TB_LANES=32 $(call f_opt,$(RTL_F)) \
+	  $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane with eight states at width 32)
 
 # ---- Eight lanes -------------------------------------------------------------
 
@@ -321,6 +358,16 @@ $(BUILD)/test/w32/%.res: FORCE $(BUILD)/lane32/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/lane32/sim,$(call test_args,$*) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
 
+# Eight-state runs take their arguments from the two eight-state lists
+s8_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(S8_LIST) $(S8_W32_LIST))
+
+$(BUILD)/test/s8/%.res: FORCE $(BUILD)/lane8/sim
+	@$(call run_sim,$(BUILD)/lane8/sim,$(call s8_test_args,$*),$(TEST_TIMEOUT))
+
+$(BUILD)/test/s8w32/%.res: FORCE $(BUILD)/lane8_32/sim
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/lane8_32/sim,$(call s8_test_args,$*) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
+
 # An unknown test name must stop the lane testbench with an error that names
 # the test, and never crash it.
 $(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
@@ -332,12 +379,14 @@ $(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
 	else echo "PASS" > $@; fi
 
 # Every testbench of make test
-sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(UNIT_SIMS) $(MODEL_SIMS)
+sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(BUILD)/lane8/sim $(BUILD)/lane8_32/sim \
+      $(UNIT_SIMS) $(MODEL_SIMS)
 
 TEST_RESULTS  := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
 W32_RESULTS   := $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
+S8_RESULTS    := $(foreach t,$(S8_TESTS) $(S8_W32_TESTS),$(BUILD)/test/$(t).res)
 CHECK_NAMES   := $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
-                 tb/unknown_test octal/eight_lanes
+                 $(S8_TESTS) $(S8_W32_TESTS) tb/unknown_test octal/eight_lanes
 
 # Build failures are kept going (-k) and show up as failed tests.
 test: FORCE
@@ -370,13 +419,14 @@ test: FORCE
 # longest, then the runs measured to take longest, so that no long run is
 # left to start at the end.
 LONG_RUNS := $(OCTAL_DIR)/eight_lanes.res \
-             $(filter $(W32_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS), \
+             $(filter $(W32_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS) $(S8_RESULTS), \
                $(BUILD)/test/w32/cal_conv_p1.res $(BUILD)/test/unit/tical.res \
-               $(BUILD)/test/ber_loops_p0.res $(BUILD)/test/acq_long_p150.res \
+               $(BUILD)/test/ber_loops_p0.res $(BUILD)/test/s8/ber_loops_p0.res \
+               $(BUILD)/test/acq_long_p150.res $(BUILD)/test/s8/ber_loops_p1.res \
                $(BUILD)/test/acq_jittery_p150.res $(BUILD)/test/w32/cal_conv_p0.res \
                $(BUILD)/test/w32/cal_conv_p2.res)
 
-test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
+test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(S8_RESULTS) $(BUILD)/test/tb/unknown_test.res \
            $(UNIT_RESULTS) $(MODEL_RESULTS)
 
 # ---- Transmit lane -----------------------------------------------------------
@@ -424,7 +474,7 @@ test-runs: $(TX_RESULTS)
 # run without counts fails the report, unless the test is a listed known issue.
 COV_DIR     := $(BUILD)/coverage
 COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top tx
-COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS) $(TX_W32_TESTS)
+COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS) $(S8_W32_TESTS) $(TX_W32_TESTS)
 
 # Transmit lane counts
 # The width-32 transmit testbench and its runs are declared with the transmit

@@ -27,6 +27,15 @@ package tb_ber_pkg;
   import "DPI-C" function int tb_chan_design_target(input int cursor, input real alpha);
   import "DPI-C" function int tb_chan_design_entry(input int index);
 
+  // Eight-state receiver and the two-tap design of the lane
+  import "DPI-C" function int tb_float_open8(input int lanes, input int cursor, input real alpha,
+                                             input real beta, input int precoder);
+  import "DPI-C" function int tb_chan_design_target2(input int cursor, input real alpha,
+                                                     input real beta);
+  import "DPI-C" function int tb_chan_design2_coef(input int tap);
+  import "DPI-C" function int tb_chan_design2_scale();
+  import "DPI-C" function int tb_chan_design2_entry(input int index);
+
   localparam int WORD_BYTES    = APB_DATA_W / 8;
   localparam int EARLY_TAP_AT  = INGRESS_LATENCY + FFE_LATENCY + 1;
 
@@ -40,7 +49,8 @@ package tb_ber_pkg;
     // Settings. SHIFT stays at 3 on purpose: at 2 the branch metric reaches
     // its 2047 cap once |y - T| passes 90, which ties both candidates near a
     // threshold when L is above about 90 (short and jittery at alpha 0).
-    string       points_file   = "dv/tests/cases/snr_points.txt";
+    string       points_file   = WIDE_BUILD ? "dv/tests/cases/snr_points_8.txt" :
+                                              "dv/tests/cases/snr_points.txt";
     int          cursor        = 8;
     int          slicer_margin = 16;
     int          mlse_shift    = 3;
@@ -62,6 +72,8 @@ package tb_ber_pkg;
     real         snr_db;
     real         alpha;
     int          alpha_code;
+    real         beta;
+    int          beta_code;
     real         point_ber;
 
     // Set by the host bring-up below. A test with its own bring-up leaves it
@@ -132,7 +144,8 @@ package tb_ber_pkg;
     // SNR point of the profile
     // -------------------------------------------------------------------------
     // The alpha of the line goes to the alpha member, and its model BER,
-    // where the line has one, to point_ber.
+    // where the line has one, to point_ber. The eight-state file has a beta
+    // column after alpha.
     function bit read_point(int profile, output real snr);
       int    file;
       string line;
@@ -140,6 +153,7 @@ package tb_ber_pkg;
       string name;
       real   value;
       real   point_alpha;
+      real   point_beta;
       real   ber;
       int    fields;
       bit    found = 0;
@@ -151,14 +165,22 @@ package tb_ber_pkg;
       end
       while (!found && $fgets(line, file)) begin
         if (line.len() == 0 || line.substr(0, 0) == "#") continue;
-        fields = $sscanf(line, "%d %s %f %f %f", number, name, value, point_alpha, ber);
-        if (fields < 4) continue;
+        if (WIDE_BUILD) begin
+          fields = $sscanf(line, "%d %s %f %f %f %f", number, name, value, point_alpha,
+                           point_beta, ber);
+          if (fields < 5) continue;
+          fields--;
+        end else begin
+          fields = $sscanf(line, "%d %s %f %f %f", number, name, value, point_alpha, ber);
+          if (fields < 4) continue;
+        end
         if (number != profile) continue;
         if (name != tb_chan_name(profile))
           tb_log::error($sformatf("%s names profile %0d %s, the channel calls it %s",
                                   points_file, profile, name, tb_chan_name(profile)));
         snr       = value;
         alpha     = point_alpha;
+        beta      = WIDE_BUILD ? point_beta : 0.0;
         point_ber = fields == 5 ? ber : 0.0;
         found     = 1;
       end
@@ -166,6 +188,8 @@ package tb_ber_pkg;
       if (!found) tb_log::error($sformatf("no SNR for profile %0d in %s", profile, points_file));
       if (found && (alpha < 0.0 || alpha > 1.0))
         tb_log::error($sformatf("alpha %.4f of profile %0d out of range", alpha, profile));
+      if (found && (beta < -0.5 || beta >= 0.5))
+        tb_log::error($sformatf("beta %.4f of profile %0d out of range", beta, profile));
       return found && snr > 0.0;
     endfunction
 
@@ -215,6 +239,10 @@ package tb_ber_pkg;
       int    coef[TAPS];
       string text = "";
 
+      if (WIDE_BUILD) begin
+        load_target2();
+        return;
+      end
       if (tb_chan_design_target(cursor, alpha) != 0) tb_log::error("target FFE design failed");
       for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design_coef(k);
       target_scale = tb_chan_design_scale();
@@ -235,6 +263,40 @@ package tb_ber_pkg;
       end
       tb_log::info($sformatf("target alpha %.4f (%0d), scale %0d, level table (1/64 LSB):%s",
                              alpha, alpha_code, target_scale, text));
+    endtask
+
+    // The eight-state build takes the two-tap design for the alpha and beta of
+    // the point, its 64-entry table through LEVEL_WIDE and BETA beside ALPHA
+    task load_target2();
+      int          coef[TAPS];
+      int          entry;
+      int unsigned beta_field;
+      string       text = "";
+
+      if (tb_chan_design_target2(cursor, alpha, beta) != 0)
+        tb_log::error("two-tap target FFE design failed");
+      for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design2_coef(k);
+      target_scale = tb_chan_design2_scale();
+      alpha_code   = int'($floor(256.0 * alpha + 0.5));
+      beta_code    = int'($floor(256.0 * beta + 0.5));
+      beta_field   = (beta_code << BETA_LSB) & BETA_MASK;
+      for (int k = 0; k < TAPS; k++)
+        env.write(SHADOW_COEF + WORD_BYTES * k, coef[k] & COEF_MASK);
+      env.write(SHADOW_CURSOR, tb_regs::field("CURSOR.CURSOR", cursor));
+      env.write(COEF_CMD, tb_regs::field("COEF_CMD.COMMIT"));
+
+      env.write(ADAPT_INIT, tb_regs::field("ADAPT_INIT.SCALE", target_scale) |
+                tb_regs::field("ADAPT_INIT.ALPHA", alpha_code) | beta_field);
+      env.write(LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", target_scale) |
+                tb_regs::field("LEVEL_INIT.ALPHA", alpha_code) | beta_field);
+      env.write(LEVEL_CTRL, tb_regs::field("LEVEL_CTRL.FREEZE"));
+      for (int i = 0; i < TABLE_ENTRIES; i++) begin
+        entry = tb_chan_design2_entry(i);
+        env.write(tb_regs::table_entry(i), entry & ENTRY_MASK);
+        text = {text, $sformatf(" %0d", entry)};
+      end
+      tb_log::info($sformatf("target alpha %.4f (%0d), beta %.4f (%0d), scale %0d, level table (1/64 LSB):%s",
+                             alpha, alpha_code, beta, beta_code, target_scale, text));
     endtask
 
     // -------------------------------------------------------------------------
@@ -354,14 +416,18 @@ package tb_ber_pkg;
       if (!read_point(profile, snr_db)) return;
 
       bring_up(seed);
-      if (tb_float_open(LANES, cursor, alpha, 0) != 0) begin
+      if ((WIDE_BUILD ? tb_float_open8(LANES, cursor, alpha, beta, 0) :
+                        tb_float_open(LANES, cursor, alpha, 0)) != 0) begin
         tb_log::error("double-precision receiver did not open");
         return;
       end
+
+      // The eight-state receiver keeps the table of its design, so it has no
+      // training segment
       if (host_target) begin
         if (use_mlse) load_target();
       end else begin
-        train();
+        if (!WIDE_BUILD) train();
         if (use_mlse) load_levels();
       end
       switch_path();
@@ -388,7 +454,11 @@ package tb_ber_pkg;
       tb_log::figure($sformatf("BER profile %0d %s: SNR %.2f dB, %0d symbols, lane %0d errors BER %.3e, model %0d errors BER %.3e, ratio %.3f",
                                profile, tb_chan_name(profile), snr_db, counted, lane_total,
                                lane_ber, model_total, model_ber, ratio));
-      if (host_target)
+      if (host_target && WIDE_BUILD)
+        tb_log::figure($sformatf("BER profile %0d %s: path %s, eight states, alpha %.4f, beta %.4f, level scale %0d, SHIFT %0d, MARGIN %0d, host-loaded design, cursor %0d",
+                                 profile, tb_chan_name(profile), path, alpha, beta, target_scale,
+                                 mlse_shift, mlse_margin, cursor));
+      else if (host_target)
         tb_log::figure($sformatf("BER profile %0d %s: path %s, alpha %.4f, level scale %0d, SHIFT %0d, MARGIN %0d, host-loaded design, cursor %0d",
                                  profile, tb_chan_name(profile), path, alpha, target_scale,
                                  mlse_shift, mlse_margin, cursor));

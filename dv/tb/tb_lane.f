@@ -14,3 +14,4 @@ dv/tb/tb_lane.sv
 dv/tb/tb_chan_loops.c
 dv/tb/tb_mon_dpi.c
 dv/tb/tb_presets_dpi.c
+dv/tb/tb_mlse8_dpi.c

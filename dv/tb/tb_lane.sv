@@ -29,7 +29,8 @@ module tb_lane;
   dm_lane dut (
 `else
   dm_lane #(
-      .LANE_WIDTH(LANE_WIDTH)
+      .LANE_WIDTH (LANE_WIDTH),
+      .MLSE_STATES(tb_lane_pkg::BUILD_STATES)
   ) dut (
 `endif
       .clk          (clk),

@@ -14,6 +14,24 @@ package tb_lane_pkg;
 `else
   localparam int LANES    = LANE_WIDTH_DEFAULT;
 `endif
+
+  // Trellis of the lane build (+define+TB_MLSE_STATES=8 for the eight-state lane)
+`ifdef TB_MLSE_STATES
+  localparam int BUILD_STATES = `TB_MLSE_STATES;
+`else
+  localparam int BUILD_STATES = 4;
+`endif
+  localparam bit WIDE_BUILD    = BUILD_STATES == 8;
+  localparam int TABLE_ENTRIES = WIDE_BUILD ? MLSE_WIDE_ENTRIES : LEVEL_ENTRIES;
+  localparam int LEVEL_FIRST   = WIDE_BUILD ? 2 : 1;
+
+  // Eight-state registers and fields of the datasheet
+  localparam int          ADDR_LEVEL_WIDE   = 'hb00;
+  localparam int          WIDE_ENTRIES      = 64;
+  localparam int          BETA_LSB          = 24;
+  localparam int unsigned BETA_MASK         = 32'hff00_0000;
+  localparam int          STATES_LSB        = 8;
+  localparam int unsigned STATES_MASK       = 32'h0000_0f00;
   localparam int ADC_W    = LANES * SAMPLE_W;
   localparam int TDATA_W  = LANES * SYM_W;
   localparam int TUSER_W  = LANES + TUSER_STATUS_W;
@@ -95,6 +113,7 @@ package tb_lane_pkg;
   // DPI: bit-true lane model
   // ---------------------------------------------------------------------------
   import "DPI-C" function int tb_bt_open(input int lanes);
+  import "DPI-C" function void dm_dpi_set_states(input int states);
   import "DPI-C" function void tb_bt_set_options(input int options);
   import "DPI-C" function void tb_bt_begin(input int rst_n, input int presetn);
   import "DPI-C" function int tb_bt_apb(input int write, input int addr, input int unsigned wdata,
@@ -196,6 +215,7 @@ package tb_lane_pkg;
     static int LEVEL_CTRL, LEVEL_INIT, LEVEL_CMD, LEVEL_TABLE;
     static int CAL_CTRL, CAL_SAT, CAL_STATUS, CAL_SATURATED, CAL_UPDATES;
     static int CAL_SLICE, CAL_VALUE;
+    static int LEVEL_WIDE;
 
     static function int need(string name);
       int address = tb_reg_addr(name);
@@ -253,6 +273,18 @@ package tb_lane_pkg;
       CAL_UPDATES    = need("CAL_UPDATES");
       CAL_SLICE      = need("CAL_SLICE");
       CAL_VALUE      = need("CAL_VALUE");
+
+      // The wide table is placed by the datasheet, and the header must agree
+      LEVEL_WIDE     = ADDR_LEVEL_WIDE;
+      if (tb_reg_addr("LEVEL_WIDE") >= 0 && tb_reg_addr("LEVEL_WIDE") != ADDR_LEVEL_WIDE)
+        tb_log::error($sformatf("LEVEL_WIDE at 0x%03h in the header table, datasheet 0x%03h",
+                                tb_reg_addr("LEVEL_WIDE"), ADDR_LEVEL_WIDE));
+    endfunction
+
+    // Level table entry i of the build, through LEVEL_WIDE in the
+    // eight-state build and LEVEL_TABLE in the four-state one
+    static function int table_entry(int index);
+      return WIDE_BUILD ? LEVEL_WIDE + 4 * index : LEVEL_TABLE + 4 * index;
     endfunction
 
     // Field value placed at its position, by "REGISTER.FIELD"
@@ -923,7 +955,7 @@ package tb_lane_pkg;
     longint          beat_vectors[$];
 
     // Level estimator position used by the next valid late-tap vector
-    int              level_position = 1;
+    int              level_position = LEVEL_FIRST;
 
     // pi_code steps while clock recovery runs
     bit              watch_pi;
@@ -1031,8 +1063,9 @@ package tb_lane_pkg;
         beats.push_back(sink.last);
         beat_vectors.push_back(sb.exp_vector);
       end
-      if (!rst_n) level_position = 1;
-      else if (vif.late_valid) level_position = level_position == LANES - 1 ? 1 : level_position + 1;
+      if (!rst_n) level_position = LEVEL_FIRST;
+      else if (vif.late_valid)
+        level_position = level_position == LANES - 1 ? LEVEL_FIRST : level_position + 1;
       apb.advance();
       cycle++;
     endtask

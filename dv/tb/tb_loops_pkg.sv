@@ -153,8 +153,8 @@ package tb_loops_pkg;
         put(12, 4, commit_log2);
   endfunction
 
-  function automatic int unsigned adapt_init(int scale, int alpha);
-    return put(0, 9, scale) | put(16, 8, alpha);
+  function automatic int unsigned adapt_init(int scale, int alpha, int beta = 0);
+    return put(0, 9, scale) | put(16, 8, alpha) | put(BETA_LSB, 8, beta);
   endfunction
 
   function automatic string state_name(int state);
@@ -197,6 +197,7 @@ package tb_loops_pkg;
     int           scale;
     int           margin = -1;
     int           alpha;
+    int           beta;
     int           target_scale;
     bit           adapt_owner;
     bit           mlse;
@@ -399,6 +400,13 @@ package tb_loops_pkg;
       return reader.alpha;
     endfunction
 
+    function real point_beta(int profile);
+      tb_ber_test reader = new(env);
+      real        snr = 0.0;
+      if (!reader.read_point(profile, snr)) tb_log::error("no SNR point for the profile");
+      return reader.beta;
+    endfunction
+
     task open(int profile, real snr_db, real ppm);
       this.profile = profile;
       this.snr_db  = snr_db;
@@ -476,6 +484,14 @@ package tb_loops_pkg;
       level = tb_chan_design_scale();
     endtask
 
+    task design_target2(int cursor, real target_alpha, real target_beta, output int coef[TAPS],
+                        output int level);
+      if (tb_chan_design_target2(cursor, target_alpha, target_beta) != 0)
+        tb_log::error("channel 1 + alpha D + beta D^2 design failed");
+      for (int k = 0; k < TAPS; k++) coef[k] = tb_chan_design2_coef(k);
+      level = tb_chan_design2_scale();
+    endtask
+
     task load_staging(int coef[TAPS], int cursor);
       for (int k = 0; k < TAPS; k++) env.write(tb_regs::STAGING_COEF + 4 * k, coef[k] & 'h3ff);
       env.write(tb_regs::STAGING_CURSOR, cursor);
@@ -512,7 +528,7 @@ package tb_loops_pkg;
         set_rank_count(1);
       end
       if (!adapt_owner) load_shadow(shadow, shadow_cursor);
-      env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha));
+      env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha, beta));
       env.write(tb_regs::SLICER_CFG, tb_regs::field("SLICER_CFG.SCALE", scale) |
                 tb_regs::field("SLICER_CFG.MARGIN", margin >= 0 ? margin : 3 * scale / 8) |
                 tb_regs::field("SLICER_CFG.FOLLOW", follow));
@@ -578,10 +594,14 @@ package tb_loops_pkg;
       reset_lane(measure_los);
       cold_start();
 
-      // MLSE-mode set
+      // MLSE-mode set, on the two-tap target in the eight-state build
+      beta = 0;
       if (!adapt_owner && mlse) begin
         target_alpha = point_alpha(profile);
-        design_target(CURSOR, target_alpha, shadow, target_scale);
+        if (WIDE_BUILD) begin
+          design_target2(CURSOR, target_alpha, point_beta(profile), shadow, target_scale);
+          beta = int'($floor(256.0 * point_beta(profile) + 0.5));
+        end else design_target(CURSOR, target_alpha, shadow, target_scale);
         alpha = int'($floor(256.0 * target_alpha + 0.5));
         if (alpha > 255) alpha = 255;
       end else begin
@@ -596,8 +616,8 @@ package tb_loops_pkg;
       tb_log::info($sformatf("profile %s at %.2f dB, %.1f ppm, start phase %.3f UI, cold start, %s ownership",
                              tb_chan_name(profile), snr_db, ppm, start_phase, owner));
       if (!adapt_owner && mlse)
-        tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, target scale %0d", alpha,
-                               target_scale));
+        tb_log::info($sformatf("MLSE-mode shadow at alpha %0d/256, beta %0d/256, target scale %0d",
+                               alpha, beta, target_scale));
     endtask
 
     task acquire(string what, output bit locked);
@@ -1198,7 +1218,8 @@ package tb_loops_pkg;
     // The shadow set turns the FFE to a 1 + 0.5D target, which matches the
     // level table the sequencer loads with ADAPT_INIT.ALPHA at 128. It is
     // scaled by 2/3 with ADAPT_INIT.SCALE, because the top level 4.5 L of the
-    // design scale would pass the 10-bit range of y.
+    // design scale would pass the 10-bit range of y. The eight-state build
+    // adds 0.25D^2 and ADAPT_INIT.BETA at 64.
     task check_after_lock(string what);
       int unsigned status;
       int          count;
@@ -1214,6 +1235,9 @@ package tb_loops_pkg;
       if (take(target, 16, 8) != alpha)
         tb_log::error($sformatf("%s: ADAPT_TARGET.ALPHA %0d, expected %0d", what,
                                 take(target, 16, 8), alpha));
+      if (WIDE_BUILD && take(target, BETA_LSB, 8) != (beta & 'hff))
+        tb_log::error($sformatf("%s: ADAPT_TARGET.BETA %0d, expected %0d", what,
+                                $signed(8'(take(target, BETA_LSB, 8))), beta));
       check_bank(shadow, shadow_cursor, what);
     endtask
 
@@ -1229,6 +1253,7 @@ package tb_loops_pkg;
       longint      relock;
       int          channel_coef[TAPS];
       int          channel_scale;
+      string       set_name = WIDE_BUILD ? "1 + 0.5D + 0.25D^2" : "1 + 0.5D";
 
       this.adapt_owner = 0;
       this.mlse        = 1;
@@ -1236,17 +1261,27 @@ package tb_loops_pkg;
       reset_lane(0);
       cold_start();
       design_set(CURSOR, channel_coef, channel_scale);
-      for (int k = 0; k < TAPS; k++)
-        shadow[k] = int'((2.0 * channel_coef[k] + (k > 0 ? channel_coef[k-1] : 0)) / 3.0);
+      if (WIDE_BUILD) begin
+        // 1 + 0.5D + 0.25D^2, whose top level 5.25 L takes a scale of 4/7
+        for (int k = 0; k < TAPS; k++)
+          shadow[k] = int'((4.0 * channel_coef[k] + (k > 0 ? 2.0 * channel_coef[k-1] : 0.0) +
+                            (k > 1 ? channel_coef[k-2] : 0.0)) / 7.0);
+        beta         = 64;
+        target_scale = int'(4.0 * channel_scale / 7.0);
+      end else begin
+        for (int k = 0; k < TAPS; k++)
+          shadow[k] = int'((2.0 * channel_coef[k] + (k > 0 ? channel_coef[k-1] : 0)) / 3.0);
+        beta         = 0;
+        target_scale = int'(2.0 * channel_scale / 3.0);
+      end
       foreach (shadow[k])
-        if (shadow[k] > 511 || shadow[k] < -512) tb_log::error("1 + 0.5D tap out of range");
+        if (shadow[k] > 511 || shadow[k] < -512) tb_log::error({set_name, " tap out of range"});
       alpha        = 128;
-      target_scale = int'(2.0 * channel_scale / 3.0);
       program_host();
       acquire("host_relock first acquisition", locked);
       if (!locked) return;
       check_after_lock("first lock");
-      measure_data(200000, "1 + 0.5D set", 1.0e-3);
+      measure_data(200000, {set_name, " set"}, 1.0e-3);
 
       write_at(env.cycle + 4, ADDR_SEQ_CMD, 1, err);
       relock = env.apb.access_cycle;
@@ -1257,13 +1292,14 @@ package tb_loops_pkg;
       if (source != 1) tb_log::error($sformatf("LAST_SOURCE %0d after the relock, expected 1", source));
       if (cause != CAUSE_HOST) tb_log::error($sformatf("relock cause %0d, expected 5", cause));
       if (take(target, 16, 8) != 0) tb_log::error("ADAPT_TARGET.ALPHA not 0 in slicer mode");
+      if (take(target, BETA_LSB, 8) != 0) tb_log::error("ADAPT_TARGET.BETA not 0 in slicer mode");
       check_bank(preset, preset_cursor, "acquisition start");
 
       wait_lock(LOCK_LIMIT, relock, "host_relock second acquisition", locked);
       if (!locked) return;
       tb_log::figure($sformatf("lock cycle %0d after the relock", lock_cycle - relock));
       check_after_lock("second lock");
-      measure_data(200000, "1 + 0.5D set after the relock", 1.0e-3);
+      measure_data(200000, {set_name, " set after the relock"}, 1.0e-3);
     endtask
 
     // -------------------------------------------------------------------------

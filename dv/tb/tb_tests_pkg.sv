@@ -18,6 +18,16 @@ package tb_tests_pkg;
   // Calibration and monitor registers mapped in the model
   localparam int MODEL_UNITS = 'h60;
 
+  // Eight-state block invariant over the pushed late-tap vectors
+  import "DPI-C" function void tb_mlse8_reset(input int shift, input int lanes);
+  import "DPI-C" function void tb_mlse8_table(input int index, input int value);
+  import "DPI-C" function void tb_mlse8_push(input longint vector, input bit [Y_BITS-1:0] y,
+                                             input bit [SYM_BITS-1:0] sym, input int mlse);
+  import "DPI-C" function int tb_mlse8_finish(output longint blocks, output longint events,
+                                              output longint merge_events,
+                                              output longint event_differs,
+                                              output longint mismatched_blocks);
+
   class tb_runner;
     lane_vif_t    vif;
     tb_env        env;
@@ -64,8 +74,10 @@ package tb_tests_pkg;
       tb_regs::load();
       load_fields();
       if (tb_bt_open(LANES) != 0) tb_log::error("bit-true model did not open");
+      dm_dpi_set_states(BUILD_STATES);
       tb_bt_set_options(MODEL_UNITS);
-      $display("INFO    test %s, seed %0d, lane width %0d", test, seed, LANES);
+      $display("INFO    test %s, seed %0d, lane width %0d, %0d-state MLSE", test, seed, LANES,
+               BUILD_STATES);
 
       fork
         env.dog.run();
@@ -108,6 +120,8 @@ package tb_tests_pkg;
         "precode_mlse":    t_precode_mlse();
         "latency_mlse":    t_latency_mlse();
         "reset_mlse":      t_reset_mlse();
+        "regs_states":     t_regs_states();
+        "block_invariant": t_block_invariant();
         "ber_p0":          t_ber(0);
         "ber_p1":          t_ber(1);
         "ber_p2":          t_ber(2);
@@ -185,7 +199,7 @@ package tb_tests_pkg;
 `ifdef DM_NETLIST
       if (env.sb.beats_compared == 0) tb_log::error("no beat was compared");
 `else
-      if (env.sb.vectors_ffe == 0 && test != "regs_reset" && test != "regs_access")
+      if (env.sb.vectors_ffe == 0 && !(test inside {"regs_reset", "regs_access", "regs_states"}))
         tb_log::error("no vector was compared at ffe_out");
 `endif
       if (tb_log::errors == 0) $display("TEST PASSED");
@@ -392,6 +406,12 @@ package tb_tests_pkg;
       cursor_b = 12;
       ideal_set(cursor_a, coef_a);
       ideal_set(cursor_b, coef_b);
+
+      // The eight-state build runs the stream through its MLSE
+      if (WIDE_BUILD) begin
+        mlse_mode_init(scale);
+        env.collect = 1;
+      end
       env.run(80);
       env.watch_flow = 1;
       start          = env.cycle;
@@ -471,6 +491,13 @@ package tb_tests_pkg;
       if (env.tracker.holes != 0)
         tb_log::error($sformatf("%0d vectors missing from the stream", env.tracker.holes));
       for (int i = 0; i < 7; i++) if (actions[i] == 0) tb_log::error("an action never ran");
+      if (WIDE_BUILD) begin
+        env.collect = 0;
+        check_paths();
+        tb_log::figure($sformatf("throughput: beats by path: slicer %0d, MLSE %0d", path_beats[0],
+                                 path_beats[1]));
+        if (path_beats[1] < env.flow_beats - 200) tb_log::error("too few beats took the MLSE path");
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -550,12 +577,13 @@ package tb_tests_pkg;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
         for (int e = 0; e < tb_reg_entries(name); e++) begin
           expected = access == ACC_WO ? 0 : tb_reg_reset(name, e);
-          if (name == "PRESET_COEF") expected = readback(name, tb_preset_reset_value(0, e));
-          if (name == "PRESET_CURSOR") expected = tb_preset_reset_value(0, TAPS);
-          if (name == "STATUS" && lane_in_reset) expected |= ST_LANE_RESET;
           if (name == "LEVEL_TABLE" && expected != 4096 * level_of(e >> 2))
             tb_log::error($sformatf("header reset of LEVEL_TABLE[%0d] is 0x%08h, datasheet %0d", e,
                                     expected, 4096 * level_of(e >> 2)));
+          if (access != ACC_WO) expected = reset_value(name, e);
+          if (name == "PRESET_COEF") expected = readback(name, tb_preset_reset_value(0, e));
+          if (name == "PRESET_CURSOR") expected = tb_preset_reset_value(0, TAPS);
+          if (name == "STATUS" && lane_in_reset) expected |= ST_LANE_RESET;
           env.read_check(base + 4 * e, expected, $sformatf("%s %s[%0d]", what, name, e), mask);
         end
       end
@@ -564,6 +592,7 @@ package tb_tests_pkg;
     task t_regs_reset();
       int unsigned pattern[int];
       string       names[int];
+      int          entries[int];
       open_channel(3);
       env.rst_n   = 0;
       env.presetn = 0;
@@ -582,10 +611,15 @@ package tb_tests_pkg;
           int addr = tb_reg_addr(name) + 4 * e;
           pattern[addr] = tb_rand_u32();
           names[addr]   = name;
+          entries[addr] = e;
           if (name == "CTRL") pattern[addr] &= ~COEF_OWNER;
           if (name == "SEQ_CTRL") pattern[addr] &= ~seq_ctrl(1, 0);
           if (name == "LEVEL_CTRL") pattern[addr] |= LEVEL_FREEZE;
           env.write(addr, pattern[addr]);
+
+          // LEVEL_TABLE and the low entries of LEVEL_WIDE are one store
+          if (alias_of(addr) != addr && pattern.exists(alias_of(addr)))
+            pattern[alias_of(addr)] = pattern[addr];
         end
       end
       tb_log::info($sformatf("LOS_THRESH 0x%08h, LOS_TIME 0x%08h, CTRL 0x%08h before rst_n",
@@ -597,8 +631,10 @@ package tb_tests_pkg;
       env.run(2);
       // HIST_INDEX is the one writable register that rst_n resets
       foreach (pattern[addr]) begin
-        int unsigned kept = names[addr] == "HIST_INDEX" ? 0 : readback(names[addr], pattern[addr]);
-        env.read_check(addr, kept, {"kept through rst_n ", names[addr]});
+        int unsigned kept = names[addr] == "HIST_INDEX" ? 0 :
+            readback(names[addr], pattern[addr], entries[addr]);
+        env.read_check(addr, kept, $sformatf("kept through rst_n %s[%0d]", names[addr],
+                                             entries[addr]));
       end
 
       env.presetn = 0;
@@ -611,11 +647,52 @@ package tb_tests_pkg;
     // -------------------------------------------------------------------------
     // regs_access
     // -------------------------------------------------------------------------
-    function int unsigned readback(string name, int unsigned stored);
-      int bits = tb_reg_sign_bits(name);
-      int unsigned value = stored & tb_reg_mask(name);
+    // Readback of a stored word. Where the datasheet sets a field by the
+    // build, its rule replaces the header: the BETA fields read 0 in the
+    // four-state build, STATES reads the build, and both level tables keep
+    // 16 bits sign-extended, with the four-state LEVEL_WIDE above entry 15
+    // reading 0.
+    function int unsigned readback(string name, int unsigned stored, int entry = 0);
+      int          bits = tb_reg_sign_bits(name);
+      int unsigned mask = tb_reg_mask(name);
+      int unsigned value;
+      if (name inside {"ADAPT_INIT", "LEVEL_INIT"})
+        mask = WIDE_BUILD ? mask | BETA_MASK : mask & ~BETA_MASK;
+      if (name inside {"LEVEL_TABLE", "LEVEL_WIDE"}) begin
+        mask = 32'h0000_ffff;
+        bits = 16;
+        if (!WIDE_BUILD && name == "LEVEL_WIDE" && entry >= LEVEL_ENTRIES) mask = 0;
+      end
+      if (name == "MLSE_CTRL") mask &= ~STATES_MASK;
+      value = stored & mask;
       if (bits > 0 && value[bits-1]) value |= ~((32'd1 << bits) - 1);
+      if (name == "MLSE_CTRL") value |= BUILD_STATES << STATES_LSB;
       return value;
+    endfunction
+
+    // Reset of an entry, with the values of the datasheet where they depend
+    // on the build
+    function int unsigned reset_value(string name, int entry);
+      int unsigned value = tb_reg_reset(name, entry);
+      if (name == "MLSE_CTRL") value = readback(name, value);
+      if (name == "LEVEL_TABLE") value = reset_entry(entry);
+      if (name == "LEVEL_WIDE") value = WIDE_BUILD || entry < LEVEL_ENTRIES ? reset_wide(entry) : 0;
+      return value;
+    endfunction
+
+    // presetn value of LEVEL_WIDE entry i, which in the four-state build is
+    // LEVEL_TABLE entry i
+    function int reset_wide(int index);
+      return WIDE_BUILD ? reset_entry(index) : 4096 * level_of(index >> 2);
+    endfunction
+
+    // The other address of a level table entry, or the address itself
+    function int alias_of(int addr);
+      if (addr >= tb_regs::LEVEL_TABLE && addr < tb_regs::LEVEL_TABLE + 4 * LEVEL_ENTRIES)
+        return ADDR_LEVEL_WIDE + addr - tb_regs::LEVEL_TABLE;
+      if (addr >= ADDR_LEVEL_WIDE && addr < ADDR_LEVEL_WIDE + 4 * LEVEL_ENTRIES)
+        return tb_regs::LEVEL_TABLE + addr - ADDR_LEVEL_WIDE;
+      return addr;
     endfunction
 
     function int unsigned byte_merge(int unsigned old_value, int unsigned new_value,
@@ -628,6 +705,7 @@ package tb_tests_pkg;
     task t_regs_access();
       int unsigned data;
       int unsigned stored;
+      int unsigned contents[int];
       int unsigned prior;
       int          unmapped[$];
       longint      apply_cycle;
@@ -643,7 +721,7 @@ package tb_tests_pkg;
         if (tb_reg_access(name) != ACC_RW) continue;
         for (int e = 0; e < tb_reg_entries(name); e++) begin
           int addr = tb_reg_addr(name) + 4 * e;
-          stored = tb_reg_reset(name, e);
+          stored = contents.exists(addr) ? contents[addr] : reset_value(name, e);
           repeat (3) begin
             int unsigned value = tb_rand_u32();
             bit [3:0]    strb = 4'(tb_rand_u32());
@@ -652,9 +730,12 @@ package tb_tests_pkg;
             if (name == "LEVEL_CTRL") value |= LEVEL_FREEZE;
             env.write_check(addr, value, 0, name, strb);
             stored = byte_merge(stored, value, strb);
-            env.read_check(addr, readback(name, stored), $sformatf("%s[%0d] strobes %04b", name,
-                                                                   e, strb));
+            env.read_check(addr, readback(name, stored, e), $sformatf("%s[%0d] strobes %04b",
+                                                                      name, e, strb));
           end
+
+          // A write reaches the other address of a level table entry too
+          if (alias_of(addr) != addr) contents[alias_of(addr)] = stored;
         end
       end
 
@@ -689,7 +770,8 @@ package tb_tests_pkg;
       repeat (10) unmapped.push_back(tb_rand_range('h08c, 'h0fc) & ~3);
       repeat (20) begin
         int addr = tb_rand_range('h400, 'hffc) & ~3;
-        if (!tb_reg_mapped(addr) && !loop_mapped(addr)) unmapped.push_back(addr);
+        if (!tb_reg_mapped(addr) && !loop_mapped(addr) && !unit_range_mapped(addr))
+          unmapped.push_back(addr);
       end
       foreach (unmapped[i]) begin
         env.write_check(unmapped[i], tb_rand_u32(), 1, $sformatf("unmapped 0x%03h", unmapped[i]));
@@ -968,6 +1050,7 @@ package tb_tests_pkg;
       int unsigned coef_status;
       int unsigned later;
       bring_up_ideal();
+      if (WIDE_BUILD) mlse_mode_init(scale);
       env.run(100);
 
       // rst_n alone in mid-traffic, with refused lane requests
@@ -1000,6 +1083,7 @@ package tb_tests_pkg;
       if (env.tracker.gaps_seen < 2) tb_log::error("no gap-marked beat after rst_n");
       env.read(tb_regs::STATUS, status);
       if (status & ST_LANE_RESET) tb_log::error("LANE_RESET still set");
+      if (WIDE_BUILD) need_mlse_vectors(100);
     endtask
 
     // -------------------------------------------------------------------------
@@ -1008,6 +1092,7 @@ package tb_tests_pkg;
     task t_reset_regs();
       int unsigned data;
       bring_up_ideal();
+      if (WIDE_BUILD) mlse_mode_init(scale);
       env.write(tb_regs::PI_MANUAL, 'h2a);
       env.write(tb_regs::IRQ_ENABLE, 'h3f);
       env.run(100);
@@ -1046,6 +1131,11 @@ package tb_tests_pkg;
       env.run(100);
       if (env.tracker.beats < 150) tb_log::error("stream did not resume");
       env.read(tb_regs::STATUS, data);
+      if (WIDE_BUILD) begin
+        mlse_mode_init(scale);
+        env.run(LANE_LATENCY + 100);
+        need_mlse_vectors(200);
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -1375,9 +1465,11 @@ package tb_tests_pkg;
       tb_log::info($sformatf("%0d holes of the 0x700 range complete with PSLVERR", holes));
     endtask
 
-    // Calibration and monitor ranges, from the register map of the datasheet
+    // Calibration, monitor and LEVEL_WIDE ranges, from the register map of
+    // the datasheet. LEVEL_WIDE is mapped in both builds.
     function bit unit_range_mapped(int addr);
       if (addr inside {['h800 : 'h810], ['h880 : 'h97c]}) return 1;
+      if (addr inside {[ADDR_LEVEL_WIDE : ADDR_LEVEL_WIDE + 4 * WIDE_ENTRIES - 4]}) return 1;
       return addr inside {['ha00 : 'ha14], 'ha20, ['ha40 : 'ha4c], ['ha58 : 'ha74]};
     endfunction
 
@@ -1452,9 +1544,21 @@ package tb_tests_pkg;
       return int'($signed(value[15:0]));
     endfunction
 
-    function int init_entry(int level_scale, int alpha, int index);
-      longint sum = longint'(level_scale) * (256 * level_of(index >> 2) + alpha * level_of(index & 3));
+    // Entry 16a + 4a' + a'' of the eight-state table, 4a + a' otherwise
+    function int init_entry(int level_scale, int alpha, int index, int beta = 0);
+      longint sum;
+      if (WIDE_BUILD)
+        sum = longint'(level_scale) * (256 * level_of(index >> 4) +
+                                       alpha * level_of((index >> 2) & 3) +
+                                       beta * level_of(index & 3));
+      else
+        sum = longint'(level_scale) * (256 * level_of(index >> 2) + alpha * level_of(index & 3));
       return saturate((sum + 2) >>> 2, LEVEL_ACC_W);
+    endfunction
+
+    // presetn value of an entry of the build's table
+    function int reset_entry(int index);
+      return 4096 * level_of(index >> (WIDE_BUILD ? 4 : 2));
     endfunction
 
     function int rounded_level(int entry);
@@ -1497,20 +1601,19 @@ package tb_tests_pkg;
                 tb_regs::field("LEVEL_CTRL.STEP", step));
     endtask
 
-    task level_init(int level_scale, int alpha);
+    task level_init(int level_scale, int alpha, int beta = 0);
       env.write(tb_regs::LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", level_scale) |
-                tb_regs::field("LEVEL_INIT.ALPHA", alpha));
+                tb_regs::field("LEVEL_INIT.ALPHA", alpha) | put(BETA_LSB, 8, beta));
       env.write(tb_regs::LEVEL_CMD, LEVEL_INIT_CMD);
     endtask
 
-    task write_table(int entry[LEVEL_ENTRIES]);
-      for (int i = 0; i < LEVEL_ENTRIES; i++)
-        env.write(tb_regs::LEVEL_TABLE + 4 * i, entry[i] & 'hffff);
+    task write_table(int entry[TABLE_ENTRIES]);
+      for (int i = 0; i < TABLE_ENTRIES; i++) env.write(tb_regs::table_entry(i), entry[i] & 'hffff);
     endtask
 
-    task check_table(int entry[LEVEL_ENTRIES], string what);
-      for (int i = 0; i < LEVEL_ENTRIES; i++)
-        env.read_check(tb_regs::LEVEL_TABLE + 4 * i, entry[i], $sformatf("%s, entry %0d", what, i));
+    task check_table(int entry[TABLE_ENTRIES], string what);
+      for (int i = 0; i < TABLE_ENTRIES; i++)
+        env.read_check(tb_regs::table_entry(i), entry[i], $sformatf("%s, entry %0d", what, i));
     endtask
 
     function bit value_at(longint cycle, longint from[$], bit value[$]);
@@ -1608,7 +1711,7 @@ package tb_tests_pkg;
                                 env.adc.symbol_offset[vector] + env.sb.data_delta, bits) == 0;
     endfunction
 
-    task measure_levels(longint cycles, output int entry[LEVEL_ENTRIES]);
+    task measure_levels(longint cycles, output int entry[TABLE_ENTRIES]);
       longint sum[LEVEL_ENTRIES];
       longint hits[LEVEL_ENTRIES];
       longint used;
@@ -1653,7 +1756,7 @@ package tb_tests_pkg;
     endtask
 
     // The MLSE runs a full lane latency before the path moves to it
-    task mlse_mode(int entry[LEVEL_ENTRIES]);
+    task mlse_mode(int entry[TABLE_ENTRIES]);
       write_table(entry);
       check_table(entry, "table loaded");
       set_mlse(1);
@@ -1661,10 +1764,10 @@ package tb_tests_pkg;
       set_path(1);
     endtask
 
-    task mlse_mode_init(int level_scale, int alpha = 0);
-      int entry[LEVEL_ENTRIES];
-      level_init(level_scale, alpha);
-      foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i);
+    task mlse_mode_init(int level_scale, int alpha = 0, int beta = 0);
+      int entry[TABLE_ENTRIES];
+      level_init(level_scale, alpha, beta);
+      foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i, beta);
       check_table(entry, "INIT table");
       set_mlse(1);
       env.run(LANE_LATENCY);
@@ -1674,8 +1777,34 @@ package tb_tests_pkg;
     // -------------------------------------------------------------------------
     // bitexact_mlse_p0, bitexact_mlse_p1, bitexact_mlse_p2
     // -------------------------------------------------------------------------
+    // The eight-state build loads the two-tap design of the profile's point,
+    // which the slicer cannot decide, so its data check starts once the
+    // path has moved to the MLSE.
+    task load_design2(int profile, output int entry[TABLE_ENTRIES]);
+      tb_ber_test  reader = new(env);
+      real         snr;
+      int          alpha;
+      int          beta;
+      int unsigned init;
+      if (!reader.read_point(profile, snr)) return;
+      if (tb_chan_design_target2(8, reader.alpha, reader.beta) != 0)
+        tb_log::error("two-tap design failed");
+      for (int k = 0; k < TAPS; k++) coef_b[k] = tb_chan_design2_coef(k);
+      foreach (entry[i]) entry[i] = tb_chan_design2_entry(i);
+      alpha = int'($floor(256.0 * reader.alpha + 0.5));
+      beta  = int'($floor(256.0 * reader.beta + 0.5));
+      init  = tb_regs::field("ADAPT_INIT.SCALE", tb_chan_design2_scale()) |
+          tb_regs::field("ADAPT_INIT.ALPHA", alpha) | put(BETA_LSB, 8, beta);
+      load_shadow(coef_b, 8);
+      commit();
+      env.write(ADDR_ADAPT_INIT, init);
+      env.write(tb_regs::LEVEL_INIT, init);
+      tb_log::info($sformatf("two-tap design at alpha %0d/256 and beta %0d/256, level scale %0d",
+                             alpha, beta, tb_chan_design2_scale()));
+    endtask
+
     task t_bitexact_mlse(int profile);
-      int          entry[LEVEL_ENTRIES];
+      int          entry[TABLE_ENTRIES];
       int unsigned errors;
       int unsigned beats;
       int unsigned count;
@@ -1686,8 +1815,18 @@ package tb_tests_pkg;
       env.run(100);
       env.sb.check_data = 1;
       env.run(200);
-      measure_levels(length(3000) / 10, entry);
-      mlse_mode(entry);
+      if (WIDE_BUILD) begin
+        load_design2(profile, entry);
+        mlse_mode(entry);
+        env.sb.check_data = 0;
+        env.collect       = 1;
+        run_paths(LANE_LATENCY + 8);
+        env.sb.restart_data();
+        env.sb.check_data = 1;
+      end else begin
+        measure_levels(length(3000) / 10, entry);
+        mlse_mode(entry);
+      end
 
       env.collect = 1;
       run_paths(length(3000));
@@ -1732,6 +1871,11 @@ package tb_tests_pkg;
       longint      mismatched;
       longint      pushed;
 
+      // The full-length run here is the four-state one
+      if (WIDE_BUILD) begin
+        tb_log::error("mlse_viterbi runs on the four-state build, block_invariant on this one");
+        return;
+      end
       bring_up(1, 8, tb_chan_snr_ber1e4(1));
       coef_b[0] = coef_a[0];
       for (int k = 1; k < TAPS; k++) coef_b[k] = coef_a[k] + coef_a[k-1];
@@ -1874,7 +2018,13 @@ package tb_tests_pkg;
     endfunction
 
     function int entry_at(bit [SYM_BITS-1:0] sym, int p);
+      if (WIDE_BUILD) return 16 * sym[2*p+:2] + 4 * sym[2*(p-1)+:2] + sym[2*(p-2)+:2];
       return 4 * sym[2*p+:2] + sym[2*(p-1)+:2];
+    endfunction
+
+    // Learning position c cycles after one at position p
+    function int position_after(int p, longint c);
+      return int'((p + c - LEVEL_FIRST) % (LANES - LEVEL_FIRST)) + LEVEL_FIRST;
     endfunction
 
     longint collisions;
@@ -1883,8 +2033,8 @@ package tb_tests_pkg;
     // Each learning update against the model's table, which also confirms
     // the position count the collisions rely on
     task check_learning(int cycles, int step);
-      int previous[LEVEL_ENTRIES];
-      int after[LEVEL_ENTRIES];
+      int previous[TABLE_ENTRIES];
+      int after[TABLE_ENTRIES];
       int moved;
       env.wait_apb();
       env.step();
@@ -1934,7 +2084,7 @@ package tb_tests_pkg;
       end
       index = entry_at(sym, position);
       value = tb_rand_range(-20000, 20000);
-      env.apb.start(1, tb_regs::LEVEL_TABLE + 4 * index, value & 'hffff, 4'hf);
+      env.apb.start(1, tb_regs::table_entry(index), value & 'hffff, 4'hf);
       env.step();
       if (!vif.late_valid || vif.late_sym !== sym) begin
         tb_log::error($sformatf("late tap of cycle %0d not as foreseen", cycle));
@@ -1949,23 +2099,31 @@ package tb_tests_pkg;
       collisions++;
       touched = 0;
       for (longint c = cycle + 1; c <= env.apb.access_cycle; c++) begin
-        int p = position + int'(c - cycle);
-        p = (p - 1) % (LANES - 1) + 1;
+        int p = position_after(position, c - cycle);
         if (!env.late_sym.exists(c) || entry_at(env.late_sym[c], p) == index) touched = 1;
       end
       if (!touched) begin
         collisions_checked++;
-        env.read_check(tb_regs::LEVEL_TABLE + 4 * index, value,
+        env.read_check(tb_regs::table_entry(index), value,
                        $sformatf("write meeting a learning update of entry %0d", index));
       end
       level_ctrl(0, step);
     endtask
 
+    // The eight-state build also writes its low entries through LEVEL_TABLE
+    // and loads INIT with a beta
+    function int table_address(int index);
+      if (WIDE_BUILD && index < LEVEL_ENTRIES && tb_rand_chance(50))
+        return tb_regs::LEVEL_TABLE + 4 * index;
+      return tb_regs::table_entry(index);
+    endfunction
+
     task t_level_write();
-      int entry[LEVEL_ENTRIES];
+      int entry[TABLE_ENTRIES];
       int steps[$] = '{2, 0, 5, 7, 3};
       int index;
       int value;
+      int beta;
       int unsigned stored;
       bit [3:0] strb;
 
@@ -1982,8 +2140,8 @@ package tb_tests_pkg;
         level_ctrl(0, steps[s]);
         run_paths(tb_rand_range(40, 120));
         repeat (6) begin
-          index = tb_rand_range(0, LEVEL_ENTRIES - 1);
-          env.write(tb_regs::LEVEL_TABLE + 4 * index, tb_rand_u32(), 4'(tb_rand_u32()));
+          index = tb_rand_range(0, TABLE_ENTRIES - 1);
+          env.write(table_address(index), tb_rand_u32(), 4'(tb_rand_u32()));
           run_paths(tb_rand_range(0, 10));
         end
         check_learning(40, steps[s]);
@@ -1991,9 +2149,10 @@ package tb_tests_pkg;
 
         // INIT, then a table write in the next transfer
         env.write(tb_regs::LEVEL_INIT, tb_regs::field("LEVEL_INIT.SCALE", scale + 3 * s) |
-                  tb_regs::field("LEVEL_INIT.ALPHA", 40 * s));
+                  tb_regs::field("LEVEL_INIT.ALPHA", 40 * s) |
+                  (WIDE_BUILD ? put(BETA_LSB, 8, 12 * s - 20) : 0));
         env.write(tb_regs::LEVEL_CMD, LEVEL_INIT_CMD);
-        env.write(tb_regs::LEVEL_TABLE + 4 * tb_rand_range(0, 15), tb_rand_u32());
+        env.write(table_address(tb_rand_range(0, TABLE_ENTRIES - 1)), tb_rand_u32());
         run_paths(tb_rand_range(50, 150));
         check_paths();
       end
@@ -2008,15 +2167,17 @@ package tb_tests_pkg;
       foreach (steps[s]) begin
         int level_scale = s == 0 ? 511 : tb_rand_range(20, 300);
         int alpha = s == 0 ? 255 : tb_rand_range(0, 255);
-        index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+        beta  = !WIDE_BUILD ? 0 : s == 0 ? 127 : s == 1 ? -128 : tb_rand_range(-128, 127);
+        index = tb_rand_range(0, TABLE_ENTRIES - 1);
         value = tb_rand_u32();
         strb  = s % 2 ? 4'b1111 : 4'b0010;
-        level_init(level_scale, alpha);
-        env.write(tb_regs::LEVEL_TABLE + 4 * index, value, strb);
-        foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i);
+        level_init(level_scale, alpha, beta);
+        env.write(table_address(index), value, strb);
+        foreach (entry[i]) entry[i] = init_entry(level_scale, alpha, i, beta);
         stored = sext16(byte_merge(entry[index], value, strb & 4'b0011));
         entry[index] = stored;
-        check_table(entry, $sformatf("INIT with scale %0d and alpha %0d", level_scale, alpha));
+        check_table(entry, $sformatf("INIT with scale %0d, alpha %0d and beta %0d", level_scale,
+                                     alpha, beta));
         run_paths(tb_rand_range(20, 80));
       end
 
@@ -2118,7 +2279,7 @@ package tb_tests_pkg;
     endtask
 
     task t_reset_mlse();
-      int          entry[LEVEL_ENTRIES];
+      int          entry[TABLE_ENTRIES];
       int unsigned count;
       int unsigned merges;
       int unsigned later;
@@ -2132,11 +2293,11 @@ package tb_tests_pkg;
       run_paths(200);
 
       // rst_n alone, with a counter read in the first cycle after it
-      env.write(tb_regs::LEVEL_TABLE + 4 * 6, entry[6] + 64);
+      env.write(tb_regs::table_entry(6), entry[6] + 64);
       env.rst_n = 0;
       reset_from.push_back(env.cycle);
       env.run(3);
-      env.write_check(tb_regs::LEVEL_TABLE + 4 * 6, entry[6], 0, "table write during rst_n");
+      env.write_check(tb_regs::table_entry(6), entry[6], 0, "table write during rst_n");
       env.write_check(tb_regs::MLSE_CMD, MLSE_CLEAR, 0, "counter clear during rst_n");
       env.read_check(tb_regs::MLSE_VECTORS, 0, "MLSE_VECTORS during rst_n");
       lane_reset_with(tb_regs::MLSE_VECTORS, 0, 0);
@@ -2151,9 +2312,9 @@ package tb_tests_pkg;
                                 reset_to[$]));
 
       // Again with a table write in the first cycle
-      index = tb_rand_range(0, LEVEL_ENTRIES - 1);
+      index = tb_rand_range(0, TABLE_ENTRIES - 1);
       value = entry[index] + tb_rand_range(-200, 200);
-      lane_reset_with(tb_regs::LEVEL_TABLE + 4 * index, 1, value & 'hffff);
+      lane_reset_with(tb_regs::table_entry(index), 1, value & 'hffff);
       entry[index] = value;
       check_table(entry, "table after a write in the first cycle after rst_n");
       run_paths(LANE_LATENCY + 100);
@@ -2181,7 +2342,7 @@ package tb_tests_pkg;
       env.wait_apb();
       ctrl    = 0;
       dp_ctrl = 0;
-      foreach (entry[i]) entry[i] = 4096 * level_of(i >> 2);
+      foreach (entry[i]) entry[i] = reset_entry(i);
       check_table(entry, "table after presetn");
       env.read_check(tb_regs::MLSE_CFG, tb_reg_reset("MLSE_CFG", 0), "MLSE_CFG after presetn");
       env.read_check(tb_regs::LEVEL_CTRL, tb_reg_reset("LEVEL_CTRL", 0),
@@ -2203,6 +2364,235 @@ package tb_tests_pkg;
       env.run(200);
       need_mlse_vectors(300);
     endtask
+
+    // -------------------------------------------------------------------------
+    // regs_states
+    // -------------------------------------------------------------------------
+    // MLSE_CTRL.STATES, the BETA fields and LEVEL_WIDE by the rules of the
+    // datasheet, in either build. The four-state build reads 0 from every
+    // BETA field and from LEVEL_WIDE above entry 15, and ignores writes there.
+    // LEVEL_TABLE and the low 16 entries of LEVEL_WIDE are one store.
+    function int wide_init(int level_scale, int alpha, int beta, int index);
+      if (WIDE_BUILD) return init_entry(level_scale, alpha, index, beta);
+      return index < LEVEL_ENTRIES ? init_entry(level_scale, alpha, index) : 0;
+    endfunction
+
+    task check_wide(int entry[WIDE_ENTRIES], string what);
+      for (int i = 0; i < WIDE_ENTRIES; i++)
+        env.read_check(ADDR_LEVEL_WIDE + 4 * i, readback("LEVEL_WIDE", entry[i], i),
+                       $sformatf("%s, LEVEL_WIDE[%0d]", what, i));
+      for (int i = 0; i < LEVEL_ENTRIES; i++)
+        env.read_check(tb_regs::LEVEL_TABLE + 4 * i, readback("LEVEL_TABLE", entry[i], i),
+                       $sformatf("%s, LEVEL_TABLE[%0d]", what, i));
+    endtask
+
+    // Fields the header names must sit where the datasheet puts them
+    function void check_state_fields();
+      string       names[4] = '{"ADAPT_INIT.BETA", "ADAPT_TARGET.BETA", "LEVEL_INIT.BETA",
+                                "MLSE_CTRL.STATES"};
+      int unsigned masks[4] = '{BETA_MASK, BETA_MASK, BETA_MASK, STATES_MASK};
+      foreach (names[i])
+        if (tb_field_lsb(names[i]) < 0)
+          tb_log::info($sformatf("field %s not in the header table", names[i]));
+        else if (tb_field_mask(names[i]) != masks[i])
+          tb_log::error($sformatf("field %s is 0x%08h in the header table, datasheet 0x%08h",
+                                  names[i], tb_field_mask(names[i]), masks[i]));
+    endfunction
+
+    task write_wide(int index, bit via_table, int unsigned value, bit [3:0] strb,
+                    inout int entry[WIDE_ENTRIES]);
+      int addr = via_table ? tb_regs::LEVEL_TABLE + 4 * index : ADDR_LEVEL_WIDE + 4 * index;
+      env.write_check(addr, value, 0, $sformatf("write to 0x%03h", addr), strb);
+      if (WIDE_BUILD || index < LEVEL_ENTRIES)
+        entry[index] = byte_merge(entry[index], value, strb & 4'b0011);
+    endtask
+
+    task t_regs_states();
+      int          entry[WIDE_ENTRIES];
+      int          betas[6] = '{127, -128, 1, -1, 0, 77};
+      int          inits[4][3] = '{'{64, 0, 0}, '{511, 255, 127}, '{511, 255, -128}, '{97, 13, -40}};
+      int unsigned value;
+      int unsigned stored;
+      int unsigned target_mask = tb_field_mask("ADAPT_TARGET.ALPHA") | BETA_MASK;
+      int          index;
+
+      check_state_fields();
+      open_channel(3);
+      env.reset_both();
+      env.run(4);
+
+      // STATES reads the build and ignores writes
+      env.read_check(tb_regs::MLSE_CTRL, BUILD_STATES << STATES_LSB, "MLSE_CTRL after reset");
+      env.write_check(tb_regs::MLSE_CTRL, ~MLSE_ENABLE, 0, "MLSE_CTRL write to STATES");
+      env.read_check(tb_regs::MLSE_CTRL, BUILD_STATES << STATES_LSB, "STATES after a write");
+      env.write(tb_regs::MLSE_CTRL, 32'hffff_ffff);
+      env.read_check(tb_regs::MLSE_CTRL, MLSE_ENABLE | (BUILD_STATES << STATES_LSB),
+                     "MLSE_CTRL with ENABLE");
+      env.write(tb_regs::MLSE_CTRL, 0, 4'b0010);
+      env.read_check(tb_regs::MLSE_CTRL, MLSE_ENABLE | (BUILD_STATES << STATES_LSB),
+                     "MLSE_CTRL after a write of byte 1 alone");
+      env.write(tb_regs::MLSE_CTRL, 0);
+      env.read_check(tb_regs::MLSE_CTRL, BUILD_STATES << STATES_LSB, "MLSE_CTRL cleared");
+
+      // BETA of ADAPT_INIT and LEVEL_INIT, also written alone by byte 3
+      foreach (betas[i]) begin
+        value = tb_regs::field("ADAPT_INIT.SCALE", 40 + i) |
+            tb_regs::field("ADAPT_INIT.ALPHA", 3 * i) | put(BETA_LSB, 8, betas[i]);
+        env.write(ADDR_ADAPT_INIT, value);
+        env.read_check(ADDR_ADAPT_INIT, readback("ADAPT_INIT", value),
+                       $sformatf("ADAPT_INIT with BETA %0d", betas[i]));
+        env.write(tb_regs::LEVEL_INIT, value);
+        env.read_check(tb_regs::LEVEL_INIT, readback("LEVEL_INIT", value),
+                       $sformatf("LEVEL_INIT with BETA %0d", betas[i]));
+      end
+      stored = byte_merge(value, 32'h5a5a_5a5a, 4'b1000);
+      env.write(ADDR_ADAPT_INIT, 32'h5a5a_5a5a, 4'b1000);
+      env.read_check(ADDR_ADAPT_INIT, readback("ADAPT_INIT", stored), "ADAPT_INIT by byte 3");
+      env.write(tb_regs::LEVEL_INIT, 32'h5a5a_5a5a, 4'b1000);
+      env.read_check(tb_regs::LEVEL_INIT, readback("LEVEL_INIT", stored), "LEVEL_INIT by byte 3");
+
+      // ADAPT_TARGET takes ADAPT_INIT.BETA in MLSE mode and reads 0 in slicer mode
+      env.read_check(ADDR_ADAPT_TARGET, 0, "ADAPT_TARGET in slicer mode", target_mask);
+      foreach (betas[i]) begin
+        env.write(ADDR_ADAPT_INIT, adapt_init(64, 100 + i, betas[i]));
+        set_mlse(1);
+        env.run(8);
+        env.read_check(ADDR_ADAPT_TARGET, put(16, 8, 100 + i) |
+                       (WIDE_BUILD ? put(BETA_LSB, 8, betas[i]) : 0),
+                       $sformatf("ADAPT_TARGET in MLSE mode with ADAPT_INIT.BETA %0d", betas[i]),
+                       target_mask);
+        set_mlse(0);
+        env.run(8);
+        env.read_check(ADDR_ADAPT_TARGET, 0, "ADAPT_TARGET back in slicer mode", target_mask);
+      end
+
+      // LEVEL_WIDE and LEVEL_TABLE from presetn, then every word with random
+      // data and strobes, entries 0 to 15 also through LEVEL_TABLE
+      foreach (entry[i]) entry[i] = reset_wide(i);
+      check_wide(entry, "reset");
+      repeat (2)
+        for (int i = 0; i < WIDE_ENTRIES; i++)
+          write_wide(i, i < LEVEL_ENTRIES && tb_rand_chance(40), tb_rand_u32(), 4'(tb_rand_u32()),
+                     entry);
+      check_wide(entry, "random writes");
+      for (int i = 0; i < LEVEL_ENTRIES; i++) begin
+        write_wide(i, 1, tb_rand_u32() | 32'h8000, 4'b0011, entry);
+        env.read_check(ADDR_LEVEL_WIDE + 4 * i, readback("LEVEL_WIDE", entry[i], i),
+                       $sformatf("LEVEL_WIDE[%0d] after a LEVEL_TABLE write", i));
+        write_wide(i, 0, tb_rand_u32() & ~32'h8000, 4'b0011, entry);
+        env.read_check(tb_regs::LEVEL_TABLE + 4 * i, readback("LEVEL_TABLE", entry[i], i),
+                       $sformatf("LEVEL_TABLE[%0d] after a LEVEL_WIDE write", i));
+      end
+
+      // INIT from LEVEL_INIT, and a write in the next transfer
+      foreach (inits[n]) begin
+        level_init(inits[n][0], inits[n][1], inits[n][2]);
+        foreach (entry[i]) entry[i] = wide_init(inits[n][0], inits[n][1], inits[n][2], i);
+        check_wide(entry, $sformatf("INIT with scale %0d, alpha %0d and beta %0d", inits[n][0],
+                                    inits[n][1], inits[n][2]));
+      end
+      level_init(inits[3][0], inits[3][1], inits[3][2]);
+      foreach (entry[i]) entry[i] = wide_init(inits[3][0], inits[3][1], inits[3][2], i);
+      index = tb_rand_range(LEVEL_ENTRIES, WIDE_ENTRIES - 1);
+      write_wide(index, 0, tb_rand_u32(), 4'b0001, entry);
+      check_wide(entry, $sformatf("INIT and a write of entry %0d", index));
+
+      // Kept through rst_n, written during it
+      env.rst_n = 0;
+      env.run(3);
+      index = tb_rand_range(0, WIDE_ENTRIES - 1);
+      write_wide(index, 0, tb_rand_u32(), 4'b1111, entry);
+      env.run(2);
+      env.rst_n = 1;
+      env.run(2);
+      check_wide(entry, "through rst_n");
+
+      // presetn restores the table and the fields
+      env.presetn = 0;
+      env.run(4);
+      env.presetn = 1;
+      env.run(1);
+      foreach (entry[i]) entry[i] = reset_wide(i);
+      check_wide(entry, "after presetn");
+      env.read_check(ADDR_ADAPT_INIT, reset_value("ADAPT_INIT", 0), "ADAPT_INIT after presetn");
+      env.read_check(tb_regs::LEVEL_INIT, reset_value("LEVEL_INIT", 0), "LEVEL_INIT after presetn");
+      env.read_check(tb_regs::MLSE_CTRL, BUILD_STATES << STATES_LSB, "MLSE_CTRL after presetn");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // block_invariant
+    // -------------------------------------------------------------------------
+    // With the table held, every eight-state block that is no overlap-deficit
+    // event must decide as the full-length run of the datasheet does on the
+    // same FFE outputs. The FFE takes the two-tap design for 1 + D + 0.4375D^2
+    // on the long profile 6 dB below its eight-state point, where about 4 % of
+    // the blocks are events and some of them differ from the full-length run.
+    localparam real INVARIANT_ALPHA = 1.0;
+    localparam real INVARIANT_BETA  = 0.4375;
+    localparam real INVARIANT_SNR   = 6.0;
+
+    task t_block_invariant();
+      int          entry[TABLE_ENTRIES];
+      int          shift = 3;
+      int unsigned merges;
+      real         snr;
+      longint      blocks;
+      longint      events;
+      longint      merge_events;
+      longint      event_differs;
+      longint      mismatched;
+      longint      pushed;
+      tb_ber_test  reader = new(env);
+
+      if (!WIDE_BUILD) begin
+        tb_log::error("block_invariant needs the eight-state build");
+        return;
+      end
+      if (!reader.read_point(1, snr)) return;
+      bring_up(1, 8, snr - INVARIANT_SNR);
+      if (tb_chan_design_target2(8, INVARIANT_ALPHA, INVARIANT_BETA) != 0)
+        tb_log::error("two-tap design failed");
+      for (int k = 0; k < TAPS; k++) coef_b[k] = tb_chan_design2_coef(k);
+      foreach (entry[i]) entry[i] = tb_chan_design2_entry(i);
+      load_shadow(coef_b, 8);
+      commit();
+      tb_log::info($sformatf("two-tap design for 1 + %.4fD + %.4fD^2 at %.2f dB, level scale %0d",
+                             INVARIANT_ALPHA, INVARIANT_BETA, snr - INVARIANT_SNR,
+                             tb_chan_design2_scale()));
+      mlse_config(64, shift);
+      mlse_mode(entry);
+      env.run(LANE_LATENCY + 4);
+
+      tb_mlse8_reset(shift, LANES);
+      foreach (entry[i]) tb_mlse8_table(i, rounded_level(entry[i]));
+      repeat (length(20000)) begin
+        env.step();
+        if (vif.late_valid) begin
+          tb_mlse8_push(env.cycle - 1 - 60, vif.late_y, vif.late_sym, int'(vif.late_mlse));
+          pushed++;
+        end
+      end
+      set_mlse(0);
+      env.run(LANE_LATENCY + 4);
+
+      if (tb_mlse8_finish(blocks, events, merge_events, event_differs, mismatched) != 0)
+        tb_log::error("eight-state block invariant reported a failure");
+      env.read(tb_regs::MLSE_MERGES, merges);
+      tb_log::figure($sformatf("block invariant over %0d late-tap vectors: %0d blocks compared, %0d overlap-deficit events, %0d merge events, %0d events that differ from the full-length run, %0d blocks outside an event that differ",
+                               pushed, blocks, events, merge_events, event_differs, mismatched));
+      tb_log::figure($sformatf("MLSE_MERGES %0d, model %0d, over %0d vectors", merges,
+                               tb_bt_mlse_merges(), tb_bt_mlse_vectors()));
+      if (mismatched != 0)
+        tb_log::error($sformatf("%0d blocks outside an event differ from the full-length run",
+                                mismatched));
+      if (merges != tb_bt_mlse_merges()) tb_log::error("MLSE_MERGES differs from the model");
+      if (blocks < (length(20000) - 10) * (LANES / MLSE_BLOCK))
+        tb_log::error("too few blocks compared");
+      if (merge_events == 0 || events == 0)
+        tb_log::error("no merge or overlap-deficit event, the channel is too clean for the check");
+      need_mlse_vectors(length(20000));
+    endtask
+
   endclass
 
 endpackage

@@ -204,37 +204,54 @@ MLSE_LIB_OPTS  = +define+DM_MLSE_LIB -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
 VL_LIB_FLAGS  := --cc --assert -Wno-fatal -fno-dfg --x-assign unique --x-initial unique $(SIM_VLT) \
                  --output-groups $(VL_GROUPS) -CFLAGS -O1
 
-# Arguments: options, name in messages
+# Arguments: trellis states, name in messages
 define mlse_lib_build
 @mkdir -p $(@D)
 @rm -f $@
 @echo "build $(2)"
-+@{ verilator $(VL_LIB_FLAGS) $(1) --lib-create dm_mlse_block --top-module dm_mlse_block -Mdir $(@D) \
-    $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk $(vl_jobs); } \
-  > $(@D)/build.log 2>&1 \
++@{ verilator $(VL_LIB_FLAGS) -GSTATES=$(1) --lib-create dm_mlse_block --top-module dm_mlse_block \
+    -Mdir $(@D) $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk \
+    $(vl_jobs); } > $(@D)/build.log 2>&1 \
   || { tail -n 40 $(@D)/build.log; echo "build $(2): FAILED, log $(@D)/build.log"; exit 1; }
 endef
 
-$(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
-	$(call mlse_lib_build,,MLSE block library)
+# The wrapper that Verilator writes has no parameters, while dm_mlse sets
+# STATES on the block, so the lanes read a copy of it that takes STATES and
+# stops the simulation when it differs from the count the library was built
+# for. Argument: trellis states.
+define mlse_lib_wrapper
+@sed -e 's/^module dm_mlse_block (/module dm_mlse_block #(parameter int STATES = $(1)) (/' \
+     -e 's/^endmodule/    initial if (STATES != $(1)) $$fatal(1, "dm_mlse_block library built for $(1) states");\nendmodule/' \
+     $(@D)/dm_mlse_block.sv > $@
+@grep -q 'parameter int STATES' $@ || { rm -f $@; echo "no STATES in $@"; exit 1; }
+endef
 
-$(MLSE_LIB_F): $(RTL_F)
+$(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
+	$(call mlse_lib_build,4,MLSE block library)
+
+$(MLSE_LIB_DIR)/dm_mlse_block_lib.sv: $(MLSE_LIB)
+	$(call mlse_lib_wrapper,4)
+
+$(MLSE_LIB_F): $(RTL_F) $(MLSE_LIB_DIR)/dm_mlse_block_lib.sv
 	@mkdir -p $(@D)
-	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block.sv > $@
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block_lib.sv > $@
 
 # The eight-state lane links a block library built with STATES at 8, in a
-# folder of its own, since the wrapper Verilator writes has no parameters.
+# folder of its own.
 MLSE8_LIB_DIR := $(BUILD)/mlse_lib8
 MLSE8_LIB     := $(MLSE8_LIB_DIR)/libdm_mlse_block.a
 MLSE8_LIB_F   := $(MLSE8_LIB_DIR)/dm_lane.f
 MLSE8_LIB_OPTS = +define+DM_MLSE_LIB -f $(MLSE8_LIB_F) $(abspath $(MLSE8_LIB))
 
 $(MLSE8_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
-	$(call mlse_lib_build,-GSTATES=8,eight-state MLSE block library)
+	$(call mlse_lib_build,8,eight-state MLSE block library)
 
-$(MLSE8_LIB_F): $(RTL_F)
+$(MLSE8_LIB_DIR)/dm_mlse_block_lib.sv: $(MLSE8_LIB)
+	$(call mlse_lib_wrapper,8)
+
+$(MLSE8_LIB_F): $(RTL_F) $(MLSE8_LIB_DIR)/dm_mlse_block_lib.sv
 	@mkdir -p $(@D)
-	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE8_LIB_DIR))/dm_mlse_block.sv > $@
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE8_LIB_DIR))/dm_mlse_block_lib.sv > $@
 
 # ---- Lane testbenches --------------------------------------------------------
 

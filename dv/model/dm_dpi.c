@@ -11,6 +11,7 @@
 
 #include "dm_bt.h"
 #include "dm_bt_int.h"
+#include "dm_bt_mlse8.h"
 #include "dm_chan.h"
 #include "dm_dpi.h"
 #include "dm_presets.h"
@@ -180,19 +181,43 @@ int tb_chan_bit_errors(int64_t first, const svBitVecVal *data) {
 // -----------------------------------------------------------------------------
 static dm_bt_t *model;
 static int      model_lanes;
+static int      model_states = 4;
 
 int tb_bt_open(int lanes) {
   dm_bt_free(model);
   model       = dm_bt_create(lanes);
   model_lanes = lanes;
+  if (model) dm_bt_set_states(model, model_states);
   return model ? 0 : -1;
 }
+
+// MLSE_STATES of the lane under test. The value is kept for every model that
+// tb_bt_open creates, and applied at once to an open model that has not yet
+// run a cycle. A model that has run keeps its states, and tb_bt_begin stops
+// the simulation if it is driven after a change.
+void dm_dpi_set_states(int states) {
+  if (states != 4 && states != 8) {
+    fprintf(stderr, "dm_dpi_set_states: MLSE_STATES %d is not 4 or 8\n", states);
+    abort();
+  }
+  model_states = states;
+  if (model && dm_bt_cycle(model) < 0) dm_bt_set_states(model, states);
+}
+
+int tb_bt_states(void) { return model ? dm_bt_states(model) : model_states; }
 
 dm_bt_t *dm_dpi_model(void) { return model; }
 
 void tb_bt_set_options(int options) { dm_bt_set_options(model, (uint32_t)options); }
 
-void tb_bt_begin(int rst_n, int presetn) { dm_bt_begin(model, rst_n, presetn); }
+void tb_bt_begin(int rst_n, int presetn) {
+  if (dm_bt_states(model) != model_states) {
+    fprintf(stderr, "tb_bt_begin: the model runs with %d states, the lane is built with %d\n",
+            dm_bt_states(model), model_states);
+    abort();
+  }
+  dm_bt_begin(model, rst_n, presetn);
+}
 
 int tb_bt_apb(int write, int addr, unsigned wdata, int strb, unsigned *prdata,
               unsigned *prdata_mask, int *pslverr, int *pslverr_known) {
@@ -314,6 +339,7 @@ int      tb_bt_commit_count(void) { return dm_bt_commit_count(model); }
 unsigned tb_bt_mlse_merges(void) { return dm_bt_mlse_merges(model); }
 unsigned tb_bt_mlse_vectors(void) { return dm_bt_mlse_vectors(model); }
 int      tb_bt_level_entry(int index) { return dm_bt_level_entry(model, index); }
+int      tb_bt_level_entries(void) { return dm_bt_level_entries(model); }
 
 int tb_bt_active_cursor(void) {
   int16_t coef[DM_BT_TAPS];
@@ -339,6 +365,7 @@ int tb_bt_cdr_phase(void) { return dm_bt_cdr_phase(model); }
 int tb_bt_cdr_freq(void) { return dm_bt_cdr_freq(model); }
 int tb_bt_target_scale(void) { return dm_bt_target_scale(model); }
 int tb_bt_target_alpha(void) { return dm_bt_target_alpha(model); }
+int tb_bt_target_beta(void) { return dm_bt_target_beta(model); }
 int tb_bt_adapt_updates(void) { return (int)dm_bt_adapt_updates(model); }
 
 // TI-ADC calibration ports and status, monitor counters, SNR and histogram
@@ -487,6 +514,8 @@ static const reg_entry_t regs[] = {
   {"SNR_ERROR_LO",   DM_SNR_ERROR_LO,     1,         ACC_RO,  0xFFFFFFFFu, DM_SNR_ERROR_LO_RESET, 0, 0},
   {"SNR_ERROR_HI",   DM_SNR_ERROR_HI,     1,         ACC_RO,  0x0000FFFFu, DM_SNR_ERROR_HI_RESET, 0, 0},
   {"SNR_RESULT",     DM_SNR_RESULT,       1,         ACC_RO,  0xFFFFFFFFu, DM_SNR_RESULT_RESET, 0, 0},
+  {"LEVEL_WIDE",     BT_LEVEL_WIDE(0),    BT_LEVEL_WIDE_ENTRIES, ACC_RW, DM_LEVEL_TABLE_MASK,
+   DM_LEVEL_TABLE_RESET(0), DM_LEVEL_TABLE_RESET(0), DM_LEVEL_TABLE_BITS},
 };
 
 #define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
@@ -634,6 +663,11 @@ static const field_entry_t fields[] = {
   {"MON_CMD.SNAPSHOT",           DM_MON_CMD_SNAPSHOT},
   {"MON_CMD.CLEAR",              DM_MON_CMD_CLEAR},
   {"MON_CMD.HIST_START",         DM_MON_CMD_HIST_START},
+  {"MLSE_CTRL.STATES",           BT_MLSE_STATES_MASK},
+  {"ADAPT_INIT.BETA",            BT_BETA_MASK},
+  {"ADAPT_TARGET.BETA",          BT_BETA_MASK},
+  {"LEVEL_INIT.BETA",            BT_BETA_MASK},
+  {"LEVEL_WIDE.ENTRY",           DM_LEVEL_TABLE_MASK},
 };
 
 #define FIELD_COUNT ((int)(sizeof(fields) / sizeof(fields[0])))
@@ -663,14 +697,22 @@ int tb_reg_entries(const char *name) {
   return r ? r->entries : 0;
 }
 
-// The level table and the preset that PRESET_SEL selects at reset are the
-// arrays whose entries reset to different values
+// The level tables and the preset that PRESET_SEL selects at reset are the
+// arrays whose entries reset to different values. LEVEL_TABLE reaches entries
+// 0 to 15 of the table in either build, which is 16a + 4a' + a'' with eight
+// states, and LEVEL_WIDE 16 to 63 read 0 with four.
+static unsigned level_reset(int entry) {
+  if (model_states == 8) return (unsigned)(4096 * (2 * ((entry & 63) >> 4) - 3));
+  return entry < (int)DM_LEVEL_ENTRIES ? DM_LEVEL_TABLE_RESET(entry) : 0;
+}
+
 unsigned tb_reg_reset(const char *name, int entry) {
   const reg_entry_t *r = reg_find(name);
   if (!r) return 0;
-  if (r->addr == DM_LEVEL_TABLE(0)) return DM_LEVEL_TABLE_RESET(entry);
+  if (r->addr == DM_LEVEL_TABLE(0) || r->addr == BT_LEVEL_WIDE(0)) return level_reset(entry);
   if (r->addr == DM_PRESET_COEF(0)) return (unsigned)dm_preset_reset[0][entry & (DM_TAPS - 1)];
   if (r->addr == DM_PRESET_CURSOR) return (unsigned)dm_preset_reset[0][DM_TAPS];
+  if (r->addr == DM_MLSE_CTRL) return r->reset | (unsigned)model_states << BT_MLSE_STATES_LSB;
   return entry ? r->reset_rest : r->reset;
 }
 
@@ -679,9 +721,22 @@ int tb_reg_access(const char *name) {
   return r ? r->access : -1;
 }
 
+// The BETA fields hold state only with eight states. MLSE_CTRL.STATES is a
+// constant, so it is left out of the mask of MLSE_CTRL and in its reset.
 unsigned tb_reg_mask(const char *name) {
   const reg_entry_t *r = reg_find(name);
-  return r ? r->mask : 0;
+  if (!r) return 0;
+  int beta = r->addr == DM_ADAPT_INIT || r->addr == DM_ADAPT_TARGET || r->addr == DM_LEVEL_INIT;
+  return r->mask | (beta && model_states == 8 ? BT_BETA_MASK : 0);
+}
+
+// Mask of one entry of an array, 0 for an entry that reads 0 and ignores
+// writes (LEVEL_WIDE 16 to 63 with four states)
+unsigned tb_reg_entry_mask(const char *name, int entry) {
+  const reg_entry_t *r = reg_find(name);
+  if (!r || entry < 0 || entry >= r->entries) return 0;
+  if (r->addr == BT_LEVEL_WIDE(0) && model_states != 8 && entry >= (int)DM_LEVEL_ENTRIES) return 0;
+  return tb_reg_mask(name);
 }
 
 int tb_reg_sign_bits(const char *name) {
@@ -719,7 +774,7 @@ unsigned tb_field_mask(const char *name) {
 // their blocks reach into them.
 typedef struct {
   int      shift;
-  int16_t  table[16];
+  int16_t  table[BT_LEVEL_WIDE_ENTRIES];
   int      lanes;
   int64_t  first;
   int64_t  count;
@@ -736,7 +791,112 @@ typedef struct {
 
 static viterbi_t vit;
 
+// -----------------------------------------------------------------------------
+// Eight-state full-length run
+// -----------------------------------------------------------------------------
+// The trellis state after each symbol, metrics less the lowest, is kept so
+// that each block can be started from the full-length run's state ahead of
+// its window. New state s = 2a + u takes candidate k = 2m + t from
+// p = 4m + 2u + t, with a' = 2m + u and a'' = 2 h[p] + t.
+typedef struct {
+  int     pm[DM_BT_MLSE8_STATES];
+  uint8_t member;
+} viterbi8_state_t;
+
+static int viterbi8_source(int s, int k) { return 4 * (k >> 1) + 2 * (s & 1) + (k & 1); }
+
+static int viterbi8_entry(int s, int k, int member) {
+  return 16 * (s >> 1) + 4 * (2 * (k >> 1) + (s & 1)) + 2 * member + (k & 1);
+}
+
+static int viterbi8_le(const int64_t *c, int x, int y) { return c[x] <= c[y]; }
+
+static int viterbi8_tree(const int64_t *c) {
+  int w01 = viterbi8_le(c, 0, 1) ? 0 : 1;
+  int w23 = viterbi8_le(c, 2, 3) ? 2 : 3;
+  return viterbi8_le(c, w01, w23) ? w01 : w23;
+}
+
+static void viterbi8_full(int64_t n, uint8_t *sym, viterbi8_state_t *after) {
+  uint16_t *decision = (uint16_t *)malloc((size_t)n * sizeof(uint16_t));
+  if (!decision) abort();
+  int64_t pm[DM_BT_MLSE8_STATES] = {0};
+  uint8_t member = 0;
+  for (int64_t q = 0; q < n; q++) {
+    int bm[BT_LEVEL_WIDE_ENTRIES];
+    int64_t next[DM_BT_MLSE8_STATES];
+    uint8_t next_member = 0;
+    for (int i = 0; i < BT_LEVEL_WIDE_ENTRIES; i++) bm[i] = dm_bt_mlse_bm(vit.y[q], vit.table[i], vit.shift);
+    decision[q] = 0;
+    for (int s = 0; s < DM_BT_MLSE8_STATES; s++) {
+      int64_t c[4];
+      for (int k = 0; k < 4; k++) {
+        int p = viterbi8_source(s, k);
+        c[k] = pm[p] + bm[viterbi8_entry(s, k, member >> p & 1)];
+      }
+      int win = viterbi8_tree(c);
+      next[s] = c[win];
+      next_member |= (uint8_t)((win >> 1) << s);
+      decision[q] |= (uint16_t)(win << (2 * s));
+    }
+    int64_t lowest = next[0];
+    for (int s = 1; s < DM_BT_MLSE8_STATES; s++)
+      if (next[s] < lowest) lowest = next[s];
+    for (int s = 0; s < DM_BT_MLSE8_STATES; s++) {
+      pm[s] = next[s] - lowest;
+      after[q].pm[s] = (int)pm[s];
+    }
+    member = next_member;
+    after[q].member = member;
+  }
+
+  // best state by the tree over pairs, the lower state on a tie
+  int left = viterbi8_tree(pm), right = 4 + viterbi8_tree(pm + 4);
+  int state = pm[left] <= pm[right] ? left : right;
+  for (int64_t q = n - 1; q >= 0; q--) {
+    sym[q] = (uint8_t)(state >> 1);
+    state = viterbi8_source(state, decision[q] >> (2 * state) & 3);
+  }
+  free(decision);
+}
+
+// A block is an overlap-deficit event when it fails the merge check or when
+// its zero start leaves step 16 in another state than the full-length run
+static void viterbi8_check_run(void) {
+  int     lanes = vit.lanes;
+  int64_t n = vit.count * lanes;
+  uint8_t *full = (uint8_t *)malloc((size_t)n);
+  viterbi8_state_t *after = (viterbi8_state_t *)malloc((size_t)n * sizeof(viterbi8_state_t));
+  if (!full || !after) abort();
+  viterbi8_full(n, full, after);
+  vit.runs++;
+
+  for (int64_t k = 1; k + 1 < vit.count; k++) {
+    if (!vit.mlse[k]) continue;
+    for (int b = 0; b < lanes / 32; b++) {
+      int64_t start = k * lanes + 32 * b;
+      const int16_t *y = &vit.y[start - 16];
+      uint8_t block_sym[32], block_rel[32];
+      int merge;
+      dm_bt_mlse8_block(y, vit.table, vit.shift, 0, block_sym, block_rel, &merge);
+      int deficit = merge || !dm_bt_mlse8_from(y, vit.table, vit.shift, after[start - 17].pm,
+                                               after[start - 17].member);
+      vit.blocks++;
+      vit.merges += merge;
+      vit.deficits += deficit;
+      if (!deficit && memcmp(&vit.sym[start], &full[start], 32)) vit.mismatches++;
+    }
+  }
+  free(after);
+  free(full);
+  vit.count = 0;
+}
+
 static void viterbi_check_run(void) {
+  if (model_states == 8 && vit.count >= 3) {
+    viterbi8_check_run();
+    return;
+  }
   int     lanes = vit.lanes;
   int64_t n = vit.count * lanes;
   if (vit.count < 3) {
@@ -777,7 +937,11 @@ void tb_viterbi_reset(int shift) {
   vit.lanes = model_lanes ? model_lanes : chan_lanes;
 }
 
-void tb_viterbi_table(int index, int value) { vit.table[index & 15] = (int16_t)value; }
+// Rounded level table entry, 0 to 15, or 0 to 63 in the eight-state build
+void tb_viterbi_table(int index, int value) {
+  vit.table[index & (model_states == 8 ? BT_LEVEL_WIDE_ENTRIES - 1 : DM_LEVEL_ENTRIES - 1)] =
+      (int16_t)value;
+}
 
 void tb_viterbi_push(int64_t vector, const svBitVecVal *y, const svBitVecVal *lane_sym,
                      int lane_mlse) {

@@ -20,6 +20,7 @@ package tb_loops_pkg;
   import "DPI-C" function int tb_bt_cdr_freq();
   import "DPI-C" function int tb_bt_target_scale();
   import "DPI-C" function int tb_bt_target_alpha();
+  import "DPI-C" function int tb_bt_target_beta();
   import "DPI-C" function int tb_bt_adapt_updates();
   import "DPI-C" function int tb_bt_active_tap(input int k);
 
@@ -1840,6 +1841,9 @@ package tb_loops_pkg;
       loops.check_still_locked("after the settling time");
       tb_log::figure($sformatf("ber_loops profile %0d: alpha %0d/256 after %0d settling cycles",
                                profile, tb_bt_target_alpha(), SETTLE_CYCLES));
+      if (WIDE_BUILD)
+        tb_log::figure($sformatf("ber_loops profile %0d: beta %0d/256 after %0d settling cycles",
+                                 profile, tb_bt_target_beta(), SETTLE_CYCLES));
       env.sb.restart_data();
       env.sb.data_centred = 1;
       env.run(LANE_LATENCY + 4);
@@ -1867,6 +1871,9 @@ package tb_loops_pkg;
       loops.check_still_locked("after the BER run");
       tb_log::figure($sformatf("ber_loops profile %0d: alpha %0d/256 after the run (model %.4f), scale %0d",
                                profile, tb_bt_target_alpha(), alpha, tb_bt_target_scale()));
+      if (WIDE_BUILD)
+        tb_log::figure($sformatf("ber_loops profile %0d: beta %0d/256 after the run (model %.4f)",
+                                 profile, tb_bt_target_beta(), beta));
 
       // Requirement against the model at its BER point
       ratio         = point_ber > 0.0 ? measured_ber / point_ber : 0.0;

@@ -1862,7 +1862,7 @@ package tb_tests_pkg;
     // duobinary target (y = L(a + a')), because on a 1 + 0D target every
     // state picks the same predecessor and no block ever fails to merge.
     task t_mlse_viterbi();
-      int          entry[LEVEL_ENTRIES];
+      int          entry[TABLE_ENTRIES];
       int          shift = 3;
       int unsigned merges;
       longint      blocks;
@@ -1871,11 +1871,6 @@ package tb_tests_pkg;
       longint      mismatched;
       longint      pushed;
 
-      // The full-length run here is the four-state one
-      if (WIDE_BUILD) begin
-        tb_log::error("mlse_viterbi runs on the four-state build, block_invariant on this one");
-        return;
-      end
       bring_up(1, 8, tb_chan_snr_ber1e4(1));
       coef_b[0] = coef_a[0];
       for (int k = 1; k < TAPS; k++) coef_b[k] = coef_a[k] + coef_a[k-1];

@@ -2298,7 +2298,8 @@ package tb_tests_pkg;
       lane_reset_with(tb_regs::MLSE_VECTORS, 0, 0);
       if (env.apb.rdata != 0) tb_log::error("MLSE_VECTORS not cleared by rst_n");
       check_table(entry, "table kept through rst_n");
-      env.read_check(tb_regs::MLSE_CTRL, MLSE_ENABLE, "MLSE_CTRL kept through rst_n");
+      env.read_check(tb_regs::MLSE_CTRL, readback("MLSE_CTRL", MLSE_ENABLE),
+                     "MLSE_CTRL kept through rst_n");
       run_paths(LANE_LATENCY + 100);
       env.read(tb_regs::MLSE_VECTORS, count);
       if (count != env.apb.access_cycle - 60 - reset_to[$])
@@ -2333,7 +2334,8 @@ package tb_tests_pkg;
       env.step();
       if (!env.apb.done || env.apb.access_cycle != env.cycle - 1)
         tb_log::error("access in the first cycle after presetn did not complete");
-      else if (env.apb.rdata != 0) tb_log::error("MLSE_CTRL not reset by presetn");
+      else if (env.apb.rdata != readback("MLSE_CTRL", 0))
+        tb_log::error("MLSE_CTRL not reset by presetn");
       env.wait_apb();
       ctrl    = 0;
       dp_ctrl = 0;

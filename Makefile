@@ -95,7 +95,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -793,6 +793,24 @@ synth-mlse: FORCE
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
 	  rtl/if/dm_level_host_if.sv rtl/if/dm_level_if.sv rtl/level/dm_level_est.sv syn/dm_level_est_wrap.sv),time)
+
+# One step's branch metrics between registers, in the squared form the MLSE
+# is built with and without the squarer (syn/dm_mlse_bm_abs.sv, an area
+# comparison that no RTL uses). The u_bm row of each run is the metric logic
+# alone. The old results are removed, because the flow does not track syn/.
+BM_SRCS    := $(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_bm.sv syn/dm_mlse_bm_abs.sv syn/dm_mlse_bm_wrap.sv)
+BM_FORMS   := squared absolute
+bm_tag      = $(if $(syn_states_tag),$(syn_states_tag)_)$(1)
+
+synth-bm-squared:  SYN_FLOW += VERILOG_TOP_PARAMS="STATES $(MLSE_STATES) ABSOLUTE 0"
+synth-bm-absolute: SYN_FLOW += VERILOG_TOP_PARAMS="STATES $(MLSE_STATES) ABSOLUTE 1"
+
+synth-bm: FORCE
+	@for form in $(BM_FORMS); do $(MAKE) --no-print-directory synth-bm-$$form || exit 1; done
+
+$(addprefix synth-bm-,$(BM_FORMS)): synth-bm-%: FORCE
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_mlse_bm_wrap_w1_$(call bm_tag,$*)
+	$(call syn_run,dm_mlse_bm_wrap,1,$(BM_SRCS),time,$(call bm_tag,$*))
 
 # One FFE position between launch registers. The lane maps the slice once for
 # all positions, so the u_slice row is the figure per position. The flow does

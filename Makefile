@@ -783,6 +783,14 @@ synth-acs: FORCE
 	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
 	  syn/dm_mlse_acs_wrap.sv),time,$(syn_states_tag))
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
+	@echo "Worst arrival per launch and capture bank:"
+	@SYN_TOP=dm_mlse_acs_wrap SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) \
+	  $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/acs_paths.tcl \
+	  > $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log; \
+	       echo "synth-acs: bank timing FAILED"; exit 1; }
+	@grep '^acs:' $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log \
+	  | tee $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).md
 
 synth-mlse: FORCE
 	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \

@@ -172,8 +172,9 @@ Second review of the own loops
 ==============================
 
 The redesign that adds the preset list, the preset ranking with early fail
-and the clock recovery detector on the learned levels was reviewed on the
-same terms. Its findings are listed in the following table.
+and the clock recovery detector on the learned levels, and the eight-state
+MLSE build, were reviewed on the same terms. The findings are listed in the
+following table.
 
 ====  ==========================================================  ========  ==========================================================  ============================================================
 ID    Failing case                                                Severity  Fix                                                         Coverage
@@ -190,6 +191,23 @@ D2    A lane under host ownership relocks. The host commits its   Medium    The 
       commits once per search keeps the lane from locking                   ``STATUS.SEQ_BANK`` shows the window, and the host's set
                                                                             reaches the active bank through the sequencer's commit at
                                                                             MLSE enable
+D3    Eight-state trellis. A state reaches four of the eight      High      The eight-state build keeps 14-bit metrics, so 3 BMmax      ``model/mlse8`` (a saturated case whose candidates differ by
+      states in one step, so the spread of the path metrics                 stays below 2**13 and every modulo compare is exact         3 BMmax fails at 13 bits and equals the full-length run at
+      reaches 2 BMmax and two candidates can differ by 3 BMmax =                                                                        14), ``unit/mlse8`` (the same case through the RTL against
+      6,141. At the four-state width of 13 bits the sign of that                                                                        the full-length run)
+      difference flips, the ACS keeps the worse survivor, and
+      the bit-true model wraps the same way, so exactness tests
+      still pass
+D4    Eight-state build on the long profile. Sign-sign LMS on     Medium    The double-precision model gives the gap per profile        ``make snr-points-8`` (the gap per profile),
+      beta settles at its minimum-MSE point, away from the                  (0.077 on the long profile at 11 % more BER, below 0.015    ``s8/ber_loops_p0`` to ``p2`` (own-loop BER, misses listed
+      minimum-BER point of the model, and the alpha dither tunes            on the others). Beta follows the error correlation two      in the README), ``build/model/run_loops --states 8`` with
+      against a biased beta                                                 symbols apart beside alpha, and with the dither on, alpha   the dither on and off
+                                                                            and beta are dithered in turn. The dither stays off at
+                                                                            reset, as in the four-state build
+D5    A slower eight-state ACS step lengthens the chain by a few  Medium    The eight-state chain fits the four-state pipeline (two     ``latency_mlse`` and ``s8/latency_mlse`` (63 cycles on both
+      cycles, the late-tap delay grows from 53 to about 57                  steps of 1,019 ps per 2,080 ps cycle), so both builds have  builds), ``make jitter-model`` and ``make jitter-model
+      cycles, and gains set for 1 dB of peaking at 53 cycles                the same MLSE latency, the same late-tap delay and one set  JITTER_STATES=8``
+      give about 1.7 dB                                                     of reset gains
 ====  ==========================================================  ========  ==========================================================  ============================================================
 
 Transmit lane

@@ -1705,7 +1705,9 @@ Monitor
 -------
 
 The SNR estimate uses the target above, and its position steps through 2 to
-``LANE_WIDTH - 1`` like that of the level estimator.
+``LANE_WIDTH - 1`` like that of the level estimator. With ``beta`` the error
+term can reach about 2**25 at extreme settings (``L`` 511, ``alpha`` 255,
+``beta`` 127), so ``E`` is exact for windows of up to 2**23 samples.
 
 Registers
 ---------

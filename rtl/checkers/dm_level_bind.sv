@@ -19,6 +19,7 @@ bind dm_level_est dm_level_checker #(
     .init      (host.init | host.seq_init),
     .freeze    (host.freeze && !follow),
     .step      (host.step),
+    .acquire   (acquire),
     .init_scale(host.seq_init ? host.seq_scale : host.init_scale),
     .init_alpha(host.seq_init ? host.seq_alpha : host.init_alpha),
     .init_beta (host.seq_init ? host.seq_beta : host.init_beta),

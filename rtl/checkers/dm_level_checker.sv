@@ -22,6 +22,7 @@ module dm_level_checker
     input logic                                           init,
     input logic                                           freeze,
     input logic [      LEVEL_STEP_W-1:0]                  step,
+    input logic                                           acquire,
     input logic [           SCALE_W-1:0]                  init_scale,
     input logic [           ALPHA_W-1:0]                  init_alpha,
     input logic [            BETA_W-1:0]                  init_beta,
@@ -134,7 +135,8 @@ module dm_level_checker
           int'(late_sym[position_ref-FIRST])
       );
       sample_y <= int'(signed'(late_y[position_ref]));
-      sample_step <= int'(step);
+      sample_step <= STATES == MLSE_WIDE_STATES && acquire ? (int'(step) + 2 > 7 ? 7 : int'(step) + 2) :
+                                                             int'(step);
     end
   end
 

@@ -1203,29 +1203,32 @@ $(BUILD)/model/run_loops: dv/model/run_loops.c $(MODEL_OBJS)
 # reset values apart from the cold-start settings of the datasheet, which are
 # the same on every profile. Each profile is split into ACQ_PARTS processes,
 # at most ACQ_JOBS at a time, and the figures are taken from their run lines.
-# ACQ_ARGS passes further options, such as --reg ADAPT_CTRL=0x383386C6.
-ACQ_RUNS  ?= 180
-ACQ_ENDS  ?= 5
-ACQ_SMALL ?= 2
-ACQ_SEED  ?= 1001
-ACQ_PARTS ?= 5
-ACQ_JOBS  ?= 5
-ACQ_DIR   ?= $(BUILD)/acq
-ACQ_ARGS  ?=
+# ACQ_STATES selects the MLSE_STATES of the model, and with 8 the SNR points
+# of the eight-state receiver. ACQ_ARGS passes further options, such as
+# --reg ADAPT_CTRL=0x383386C6.
+ACQ_STATES ?= 4
+ACQ_RUNS   ?= 180
+ACQ_ENDS   ?= 5
+ACQ_SMALL  ?= 2
+ACQ_SEED   ?= 1001
+ACQ_PARTS  ?= 5
+ACQ_JOBS   ?= 5
+ACQ_DIR    ?= $(BUILD)/acq$(filter-out 4,$(ACQ_STATES))
+ACQ_ARGS   ?=
 
 acq-model: $(BUILD)/model/run_loops
 	@mkdir -p $(ACQ_DIR)
 	@rm -f $(ACQ_DIR)/profile_*.log
 	@for profile in 0 1 2; do for part in $$(seq 0 $$(($(ACQ_PARTS) - 1))); do echo $$profile $$part; done; done | \
-	  xargs -P $(ACQ_JOBS) -n 2 sh -c 'nice -n 10 $< --profile $$0 --sweep $(ACQ_RUNS) --ends $(ACQ_ENDS) \
-	    --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) $(ACQ_ARGS) \
+	  xargs -P $(ACQ_JOBS) -n 2 sh -c 'nice -n 10 $< --states $(ACQ_STATES) --profile $$0 --sweep $(ACQ_RUNS) \
+	    --ends $(ACQ_ENDS) --small $(ACQ_SMALL) --seed $(ACQ_SEED) --part $$1/$(ACQ_PARTS) $(ACQ_ARGS) \
 	    > $(ACQ_DIR)/profile_$$0_part_$$1.log 2>&1; [ $$? -le 1 ]'; rc=$$?; \
 	echo "Lock time in cycles from the lane enable (limit 60000), BER after lock over 2e6 bits (limit 1e-3)"; \
 	echo "R longest ranking, E longest failed preset search, F runs whose first-ranked preset failed"; \
 	printf '%-8s %5s %6s %8s %8s %8s %8s  %4s %5s %6s  %-9s %5s %5s %4s\n' profile runs missed p50 p90 \
 	  p99 worst seed phase ppm "worst BER" R E F; \
 	for profile in 0 1 2; do \
-	  $< --profile $$profile --summary "$(ACQ_DIR)/profile_$${profile}_part_*.log" \
+	  $< --states $(ACQ_STATES) --profile $$profile --summary "$(ACQ_DIR)/profile_$${profile}_part_*.log" \
 	    > $(ACQ_DIR)/profile_$$profile.log || rc=1; \
 	  grep -q '^table ' $(ACQ_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
 	  sed -n 's/^table //p' $(ACQ_DIR)/profile_$$profile.log; \
@@ -1266,15 +1269,30 @@ alpha-model: $(BUILD)/model/alpha_model $(BUILD)/model/width_loops
 
 # Jitter transfer of the bit-true clock recovery at full width, locked from
 # the cold-start settings under adaptation ownership, with sinusoidal jitter
-# swept across the loop bandwidth. JITTER_ARGS passes options such as
-# --profile or --gain. Outside CI.
-JITTER_ARGS ?=
+# swept across the loop bandwidth. Each of JITTER_PROFILES runs in its own
+# process, at most JITTER_JOBS at a time, on the MLSE_STATES build that
+# JITTER_STATES gives. JITTER_ARGS passes further options, such as --gain.
+# Outside CI.
+JITTER_STATES   ?= 4
+JITTER_PROFILES ?= 0 1 2
+JITTER_JOBS     ?= 3
+JITTER_ARGS     ?=
+JITTER_DIR      ?= $(BUILD)/jitter$(filter-out 4,$(JITTER_STATES))
 
 $(BUILD)/model/jitter_model: dv/model/jitter_model.c $(MODEL_OBJS)
 	gcc $(MODEL_CFLAGS) -o $@ $^ -lm
 
 jitter-model: $(BUILD)/model/jitter_model
-	nice -n 5 $< $(JITTER_ARGS)
+	@mkdir -p $(JITTER_DIR)
+	@rm -f $(JITTER_DIR)/profile_*.log
+	@for profile in $(JITTER_PROFILES); do echo $$profile; done | \
+	  xargs -P $(JITTER_JOBS) -n 1 sh -c 'nice -n 10 $< --states $(JITTER_STATES) --profile $$0 $(JITTER_ARGS) \
+	    > $(JITTER_DIR)/profile_$$0.log 2>&1'; rc=$$?; \
+	for profile in $(JITTER_PROFILES); do \
+	  echo "---- profile $$profile"; cat $(JITTER_DIR)/profile_$$profile.log; \
+	  grep -q '^peak ' $(JITTER_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \
+	done; \
+	[ $$rc -eq 0 ]
 
 # ---- Mutants -----------------------------------------------------------------
 

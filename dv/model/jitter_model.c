@@ -39,9 +39,11 @@ static const double default_freqs[] = {
 
 typedef struct {
   int         profile;
+  int         states;
   double      snr_db;
   int         snr_given;
   const char *points;
+  int         points_given;
   double      amplitude;
   int         kp;
   int         ki;
@@ -76,8 +78,10 @@ static void usage(void) {
   fprintf(stderr,
           "usage: jitter_model [options]\n"
           "  --profile N       channel profile 0 short, 1 long, 2 jittery (0)\n"
+          "  --states 4|8      MLSE_STATES of the lane build (4)\n"
           "  --snr DB          SNR, default the profile's point in --points\n"
-          "  --points FILE     SNR points (dv/tests/cases/snr_points.txt)\n"
+          "  --points FILE     SNR points (dv/tests/cases/snr_points.txt, or\n"
+          "                    dv/tests/cases/snr_points_8.txt with --states 8)\n"
           "  --amplitude UI    sinusoidal jitter amplitude (0.05)\n"
           "  --gain KP,KI      CDR_GAIN.KP_TRK and KI_TRK (reset values)\n"
           "  --log2 N          CDR_CTRL.UPDATE_LOG2 (reset value)\n"
@@ -92,6 +96,7 @@ static void usage(void) {
 
 static void parse(settings_t *s, int argc, char **argv) {
   memset(s, 0, sizeof(*s));
+  s->states         = 4;
   s->points         = "dv/tests/cases/snr_points.txt";
   s->amplitude      = 0.05;
   s->kp             = -1;
@@ -110,7 +115,8 @@ static void parse(settings_t *s, int argc, char **argv) {
     const char *key = argv[i], *value = argv[++i];
     if (!strcmp(key, "--profile")) s->profile = atoi(value);
     else if (!strcmp(key, "--snr")) s->snr_db = atof(value), s->snr_given = 1;
-    else if (!strcmp(key, "--points")) s->points = value;
+    else if (!strcmp(key, "--states")) s->states = atoi(value);
+    else if (!strcmp(key, "--points")) s->points = value, s->points_given = 1;
     else if (!strcmp(key, "--amplitude")) s->amplitude = atof(value);
     else if (!strcmp(key, "--gain")) {
       if (sscanf(value, "%d,%d", &s->kp, &s->ki) != 2) usage();
@@ -132,6 +138,8 @@ static void parse(settings_t *s, int argc, char **argv) {
     } else usage();
   }
   if (s->profile < 0 || s->profile > 2 || s->amplitude <= 0.0 || s->freq_count < 2) usage();
+  if (s->states != 4 && s->states != 8) usage();
+  if (s->states == 8 && !s->points_given) s->points = "dv/tests/cases/snr_points_8.txt";
   if ((s->kp >= 0 && (s->kp > 31 || s->ki < 0 || s->ki > 31)) || s->log2 > 4) usage();
 }
 
@@ -241,6 +249,7 @@ static int run(const settings_t *s) {
   dm_chan_t *chan  = dm_chan_create(s->profile, 1, LANES);
   dm_bt_t   *model = dm_bt_create(LANES);
   if (!chan || !model) return 1;
+  dm_bt_set_states(model, s->states);
   dm_chan_set_snr_db(chan, s->snr_db);
   dm_chan_set_sj(chan, 0.0, 0.0);
 
@@ -264,9 +273,9 @@ static int run(const settings_t *s) {
   fit_t   fit;
   double complex response[POINTS_MAX], reference = 1.0;
 
-  printf("profile %s  SNR %.2f dB  width %d  amplitude %.3f UI  CDR_GAIN 0x%08x  "
+  printf("profile %s  states %d  SNR %.2f dB  width %d  amplitude %.3f UI  CDR_GAIN 0x%08x  "
          "UPDATE_LOG2 %d  DITHER %d\n",
-         dm_chan_profile_name(s->profile), s->snr_db, LANES, s->amplitude,
+         dm_chan_profile_name(s->profile), s->states, s->snr_db, LANES, s->amplitude,
          s->kp >= 0 ? (DM_CDR_GAIN_RESET & 0xFFFFu) | (uint32_t)s->kp << 16 | (uint32_t)s->ki << 24
                     : DM_CDR_GAIN_RESET,
          s->log2 >= 0 ? s->log2
@@ -338,9 +347,10 @@ static int run(const settings_t *s) {
     double db = 20.0 * log10(cabs(response[i]));
     if (db > peak) peak = db, peak_freq = s->freqs[i];
   }
-  printf("lock %lld cycles  relocks after lock %u  alpha %d/256  L %d  F %d at lock, %d at the end\n",
+  printf("lock %lld cycles  relocks after lock %u  alpha %d/256  beta %d/256  L %d  F %d at lock, "
+         "%d at the end\n",
          (long long)(lock - enable), dm_bt_seq_relocks(model) - relocks, dm_bt_target_alpha(model),
-         dm_bt_target_scale(model), freq_at_lock, dm_bt_cdr_freq(model));
+         dm_bt_target_beta(model), dm_bt_target_scale(model), freq_at_lock, dm_bt_cdr_freq(model));
   printf("peak %.3f dB at %.3e per symbol (%.3f MHz)\n", peak, peak_freq, peak_freq * 107.52e3);
   int relocked = dm_bt_seq_relocks(model) != relocks;
   dm_bt_free(model);

@@ -27,6 +27,11 @@
 #define SWEEP_RUNS_MAX 4096
 #define HIST_BIN       5000
 #define SMALL_OFFSETS  7
+#define WIDE_ENTRIES   64
+#define WIDE_BASE      0xB00u
+#define BETA_LSB       24
+#define DESIGN_Y_PEAK  400.0
+#define DESIGN_Y_STEP  144.0
 
 // -----------------------------------------------------------------------------
 // Cold-start settings, the same on every profile
@@ -43,8 +48,12 @@ static const double small_ppm[SMALL_OFFSETS] = {0.0, 1.0, -1.0, 3.0, -3.0, 10.0,
 // -----------------------------------------------------------------------------
 typedef struct {
   int         profile;
+  int         states;
   double      snr_db;
   int         snr_given;
+  double      point_alpha;
+  double      point_beta;
+  double      point_ber;
   double      ppm;
   double      phase_ui;
   unsigned    seed;
@@ -61,6 +70,7 @@ typedef struct {
   int         scale_limit;
   long        trace_alpha;
   const char *points;
+  int         points_given;
   int         overrides;
   uint32_t    override_addr[OVERRIDES_MAX];
   uint32_t    override_value[OVERRIDES_MAX];
@@ -78,8 +88,6 @@ typedef struct {
   int         preset_profile;
   int         only;
   int         common_scale;
-  int         states;
-  int         points_given;
   long        event_after;
   double      event_ppm;
   double      event_jump;
@@ -126,6 +134,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: run_loops [options]\n"
           "  --profile N        channel profile 0 short, 1 long, 2 jittery (0)\n"
+          "  --states 4|8       MLSE_STATES of the lane build (4)\n"
           "  --snr DB           SNR, default the profile's point in --points\n"
           "  --points FILE      SNR points (dv/tests/cases/snr_points.txt, or\n"
           "                     dv/tests/cases/snr_points_8.txt with --states 8)\n"
@@ -135,7 +144,8 @@ static void usage(void) {
           "  --cycles N         cycles after the lane enable (80000)\n"
           "  --owner host|adapt shadow bank owner (adapt)\n"
           "  --mlse on|off      SEQ_CTRL.MLSE (on)\n"
-          "  --start cold|design  cold-start settings, or the channel's own design (cold)\n"
+          "  --start cold|design  cold-start settings, or the channel's own design (cold),\n"
+          "                     with --states 8 the two-tap design at the point's alpha and beta\n"
           "  --preset-profile N design the preset on profile N instead of the channel's own,\n"
           "                     or in place of the preset list, as preset 0 without ranking\n"
           "  --only K           search preset K of the list alone, without ranking\n"
@@ -144,7 +154,8 @@ static void usage(void) {
           "                     or its reset value, with --start design\n"
           "  --bits N           stop once N bits are counted after lock (0, run all cycles)\n"
           "  --skip N           count bits from N cycles after lock (0)\n"
-          "  --scale-limit N    redesign the preset at scale N when the design is above it (0)\n"
+          "  --scale-limit N    redesign the preset at scale N when the design is above it (0),\n"
+          "                     not with the two-tap design\n"
           "  --at C:NAME=VALUE  register written C cycles after the lane enable\n"
           "  --alpha-every N    print alpha, scale and the running BER every N cycles\n"
           "  --perturb K,D      add D to design tap K, trace its accumulator every 256 cycles\n"
@@ -156,7 +167,6 @@ static void usage(void) {
           "  --part K/N         only the runs of a sweep whose number is K modulo N\n"
           "  --summary PATTERN  figures of the sweep logs that PATTERN names, from their run lines\n"
           "  --lanes N          lane width, 224 or a reduced width as the lane tests use (224)\n"
-          "  --states N         MLSE_STATES of the build, 4 or 8 (4)\n"
           "  --event N          cycles after lock of a channel event (0, none)\n"
           "  --event-ppm X      clock offset from the event on\n"
           "  --event-jump UI    phase jump of the channel at the event\n");
@@ -178,6 +188,7 @@ static uint32_t reg_address(const char *text) {
 static void parse(settings_t *s, int argc, char **argv) {
   memset(s, 0, sizeof(*s));
   s->seed = 1;
+  s->states = 4;
   s->cycles = 80000;
   s->adapt_owner = 1;
   s->mlse = 1;
@@ -187,7 +198,6 @@ static void parse(settings_t *s, int argc, char **argv) {
   s->small = 3;
   s->parts = 1;
   s->lanes = LANES_MAX;
-  s->states = 4;
   s->preset_profile = -1;
   s->only = -1;
   for (int i = 1; i < argc; i++) {
@@ -200,6 +210,7 @@ static void parse(settings_t *s, int argc, char **argv) {
     const char *value = argv[++i];
     if (!strcmp(key, "--profile")) s->profile = atoi(value);
     else if (!strcmp(key, "--snr")) s->snr_db = atof(value), s->snr_given = 1;
+    else if (!strcmp(key, "--states")) s->states = atoi(value);
     else if (!strcmp(key, "--points")) s->points = value, s->points_given = 1;
     else if (!strcmp(key, "--ppm")) s->ppm = atof(value);
     else if (!strcmp(key, "--phase")) s->phase_ui = atof(value);
@@ -218,7 +229,6 @@ static void parse(settings_t *s, int argc, char **argv) {
         usage();
     }
     else if (!strcmp(key, "--lanes")) s->lanes = atoi(value);
-    else if (!strcmp(key, "--states")) s->states = atoi(value);
     else if (!strcmp(key, "--start")) s->design = !strcmp(value, "design");
     else if (!strcmp(key, "--preset-profile")) s->preset_profile = atoi(value);
     else if (!strcmp(key, "--only")) s->only = atoi(value) & (DM_BT_PRESETS - 1);
@@ -262,27 +272,84 @@ static void parse(settings_t *s, int argc, char **argv) {
   if (s->lanes < 32 || s->lanes > LANES_MAX || s->lanes % 32) usage();
   if (s->states != 4 && s->states != 8) usage();
   if (s->states == 8 && !s->points_given) s->points = "dv/tests/cases/snr_points_8.txt";
+  if (s->states == 8 && s->design && s->scale_limit > 0) usage();
 }
 
-static double read_point(const char *path, int profile) {
-  FILE *file = fopen(path, "r");
-  char line[256], name[64];
+// A four-state row gives snr_db, alpha and ber, an eight-state row snr_db,
+// alpha, beta and ber
+static void read_point(settings_t *s) {
+  FILE *file = fopen(s->points, "r");
+  char line[512], name[64];
   int number;
-  double value;
+  double snr_db, alpha, third, fourth;
   if (!file) {
-    fprintf(stderr, "run_loops: cannot open %s\n", path);
+    fprintf(stderr, "run_loops: cannot open %s\n", s->points);
     exit(1);
   }
   while (fgets(line, sizeof(line), file)) {
     if (line[0] == '#') continue;
-    if (sscanf(line, "%d %63s %lf", &number, name, &value) == 3 && number == profile) {
-      fclose(file);
-      return value;
-    }
+    int fields = sscanf(line, "%d %63s %lf %lf %lf %lf", &number, name, &snr_db, &alpha, &third,
+                        &fourth);
+    if (fields < 3 || number != s->profile) continue;
+    if (s->states == 8 && fields < 6) break;
+    fclose(file);
+    if (!s->snr_given) s->snr_db = snr_db;
+    s->point_alpha = fields >= 4 ? alpha : 0.0;
+    s->point_beta = s->states == 8 ? third : 0.0;
+    s->point_ber = s->states == 8 ? fourth : (fields >= 5 ? third : 0.0);
+    return;
   }
   fclose(file);
-  fprintf(stderr, "run_loops: no SNR for profile %d in %s\n", profile, path);
+  fprintf(stderr, "run_loops: no %s point for profile %d in %s\n",
+          s->states == 8 ? "eight-state" : "SNR", s->profile, s->points);
   exit(1);
+}
+
+// -----------------------------------------------------------------------------
+// Two-tap design
+// -----------------------------------------------------------------------------
+// MMSE design for 1 + alpha D + beta D^2 with its 64-entry table, as
+// dm_float_design2 makes it, in the integer form of dm_chan_design_target.
+// The main tap is 256 unless another tap would pass 500, the table peak 400
+// or the largest step between adjacent current symbols 144.
+static double lev(int symbol) { return 2.0 * symbol - 3.0; }
+
+typedef struct {
+  int coef[DM_CHAN_TAPS];
+  int scale;
+  int entry[WIDE_ENTRIES];
+} two_tap_t;
+
+static int design_two_tap(const dm_chan_t *c, double alpha, double beta, two_tap_t *design) {
+  int *coef = design->coef, *entry = design->entry;
+  double real[DM_CHAN_TAPS], quantized[DM_CHAN_TAPS], table[WIDE_ENTRIES], real_scale;
+  if (dm_chan_design_target2_real(c, CURSOR, alpha, beta, real, &real_scale)) return -1;
+  if (dm_chan_design_levels64(c, CURSOR, real, table)) return -1;
+
+  double largest = 0.0, peak = 0.0, step = 0.0;
+  for (int k = 0; k < DM_CHAN_TAPS; k++) largest = fmax(largest, fabs(real[k]));
+  for (int i = 0; i < WIDE_ENTRIES; i++) peak = fmax(peak, fabs(table[i]));
+  for (int i = 16; i < WIDE_ENTRIES; i++) step = fmax(step, fabs(table[i] - table[i - 16]));
+  double factor = 256.0;
+  if (largest * factor > 500.0) factor = 500.0 / largest;
+  if (peak * factor / 64.0 > DESIGN_Y_PEAK) factor *= DESIGN_Y_PEAK / (peak * factor / 64.0);
+  if (step * factor / 64.0 > DESIGN_Y_STEP) factor *= DESIGN_Y_STEP / (step * factor / 64.0);
+
+  for (int k = 0; k < DM_CHAN_TAPS; k++) {
+    double v = floor(real[k] * factor + 0.5);
+    coef[k] = (int)fmin(511.0, fmax(-512.0, v));
+    quantized[k] = coef[k] / 64.0;
+  }
+  if (dm_chan_design_levels64(c, CURSOR, quantized, table)) return -1;
+
+  // L is the part of the table linear in the current symbol, since the
+  // terms of the two earlier symbols sum to 0 over the table
+  double linear = 0.0;
+  for (int i = 0; i < WIDE_ENTRIES; i++) linear += table[i] * lev(i >> 4);
+  design->scale = (int)floor(linear / (16.0 * 20.0) + 0.5);
+  for (int i = 0; i < WIDE_ENTRIES; i++)
+    entry[i] = (int)fmin(32767.0, fmax(-32768.0, floor(64.0 * table[i] + 0.5)));
+  return 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -302,7 +369,16 @@ static void queue(uint32_t addr, uint32_t value) {
   write_count++;
 }
 
-static void program(const settings_t *s, const int *coef, int scale) {
+// Target of the two-tap design in the ALPHA and BETA fields, 256 is 1.0
+static uint32_t target_code(double value) {
+  return (uint32_t)(int)floor(256.0 * value + 0.5) & 0xFFu;
+}
+
+// The slicer cannot acquire on a partial-response set, because the early-tap
+// lock test has no alpha or beta term. The two-tap design therefore goes to
+// the shadow bank, which the sequencer commits at MLSE enable under host
+// ownership, and preset 0 keeps the full-response design.
+static void program(const settings_t *s, const int *coef, int scale, const two_tap_t *two_tap) {
   write_count = 0;
   double mean = 2.0 * dm_chan_profile_lsb_per_level(s->profile);
   int los_low = (int)(mean / 4.0), los_high = (int)(mean / 2.0);
@@ -337,10 +413,21 @@ static void program(const settings_t *s, const int *coef, int scale) {
     }
   }
   if (!s->adapt_owner) {
-    for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)coef[k] & DM_COEF_MASK);
+    const int *shadow = two_tap ? two_tap->coef : coef;
+    for (int k = 0; k < DM_BT_TAPS; k++) queue(DM_SHADOW_COEF(k), (uint32_t)shadow[k] & DM_COEF_MASK);
     queue(DM_SHADOW_CURSOR, (uint32_t)cursor);
   }
-  if (s->design) {
+
+  // two-tap target, scale and table
+  if (two_tap) {
+    uint32_t target = (uint32_t)two_tap->scale | target_code(s->point_alpha) << DM_ADAPT_ALPHA_LSB |
+                      target_code(s->point_beta) << BETA_LSB;
+    for (int i = 0; i < WIDE_ENTRIES; i++)
+      queue(WIDE_BASE + DM_ARRAY_STRIDE * (uint32_t)i, (uint32_t)two_tap->entry[i] & 0xFFFFu);
+    queue(DM_LEVEL_INIT, target);
+    queue(DM_ADAPT_INIT, target);
+    queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
+  } else if (s->design) {
     queue(DM_ADAPT_INIT, (uint32_t)scale);
     queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);
   } else {
@@ -380,18 +467,21 @@ static const char *state_names[] = {"disabled", "wait", "search", "phase", "trai
 static int run_once(settings_t s, result_t *result, int quiet) {
   dm_chan_t *chan = dm_chan_create(s.profile, s.seed, s.lanes);
   dm_bt_t *model = dm_bt_create(s.lanes);
-  if (model) dm_bt_set_states(model, s.states);
   if (!chan || !model) {
     fprintf(stderr, "run_loops: cannot open the channel or the model\n");
     return -1;
   }
+  dm_bt_set_states(model, s.states);
   dm_chan_set_snr_db(chan, s.snr_db);
   dm_chan_set_ppm(chan, s.ppm);
   dm_chan_set_phase_offset(chan, s.phase_ui);
 
   int coef[DM_CHAN_TAPS], scale = 0;
+  two_tap_t two_tap;
+  int wide = s.design && s.states == 8;
   dm_chan_t *design = s.preset_profile >= 0 ? dm_chan_create(s.preset_profile, s.seed, s.lanes) : chan;
-  if (!design || dm_chan_design_ffe(design, CURSOR, coef, &scale)) {
+  if (!design || dm_chan_design_ffe(design, CURSOR, coef, &scale) ||
+      (wide && design_two_tap(design, s.point_alpha, s.point_beta, &two_tap))) {
     fprintf(stderr, "run_loops: FFE design failed\n");
     return -1;
   }
@@ -407,7 +497,7 @@ static int run_once(settings_t s, result_t *result, int quiet) {
 
   int design_tap = coef[s.perturb_tap];
   coef[s.perturb_tap] += s.perturb_delta;
-  program(&s, coef, scale);
+  program(&s, coef, scale, wide ? &two_tap : NULL);
 
   static int64_t chan_vector[HISTORY];
   static int64_t symbol_offset[HISTORY];
@@ -513,11 +603,11 @@ static int run_once(settings_t s, result_t *result, int quiet) {
       result->relock_lock = cycle - event_cycle;
     if (s.trace && (state != last_state || search_failed))
       printf("cycle %7lld  %-8s bin %d cause %d preset %d  F %6d  PH %6d  L %3d alpha %3d  "
-             "updates %u\n",
+             "beta %4d  updates %u\n",
              (long long)(cycle - (enable_cycle < 0 ? 0 : enable_cycle)), state_names[state & 7],
              dm_bt_seq_bin(model), dm_bt_seq_cause(model), dm_bt_seq_preset(model),
              dm_bt_cdr_freq(model), dm_bt_cdr_phase(model), dm_bt_target_scale(model),
-             dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
+             dm_bt_target_alpha(model), dm_bt_target_beta(model), dm_bt_adapt_updates(model));
     last_state = state;
     if (lock_cycle >= 0 && state == 6) {
       int64_t last_count = dm_bt_seq_window_count(model);
@@ -570,17 +660,11 @@ static int run_once(settings_t s, result_t *result, int quiet) {
         if (s.stop_bits && bits >= s.stop_bits && end_cycle > cycle + 1) end_cycle = cycle + 1;
       }
     }
-    if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0 &&
-        s.states == 8)
+    if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0)
       printf("cycle %7lld  %-8s alpha %3d  beta %4d  L %3d  BER %.3e over %lld bits\n",
              (long long)(cycle - enable_cycle), state_names[state & 7], dm_bt_target_alpha(model),
              dm_bt_target_beta(model), dm_bt_target_scale(model),
              bits ? (double)errors / (double)bits : 0.0, (long long)bits);
-    else if (s.trace_alpha && enable_cycle >= 0 && (cycle - enable_cycle) % s.trace_alpha == 0)
-      printf("cycle %7lld  %-8s alpha %3d  L %3d  BER %.3e over %lld bits\n",
-             (long long)(cycle - enable_cycle), state_names[state & 7], dm_bt_target_alpha(model),
-             dm_bt_target_scale(model), bits ? (double)errors / (double)bits : 0.0,
-             (long long)bits);
     dm_bt_end(model, 1);
   }
 
@@ -596,15 +680,26 @@ static int run_once(settings_t s, result_t *result, int quiet) {
     return 0;
   }
 
-  printf("profile %d %s  SNR %.2f dB  ppm %+.1f  phase %.3f UI  seed %u  owner %s  mlse %s  "
-         "margin %.3f\n",
-         s.profile, dm_chan_profile_name(s.profile), s.snr_db, s.ppm, s.phase_ui, s.seed,
+  printf("profile %d %s  states %d  SNR %.2f dB  ppm %+.1f  phase %.3f UI  seed %u  owner %s  "
+         "mlse %s  margin %.3f\n",
+         s.profile, dm_chan_profile_name(s.profile), s.states, s.snr_db, s.ppm, s.phase_ui, s.seed,
          s.adapt_owner ? "adapt" : "host", s.mlse ? "on" : "off", s.margin);
   printf("design scale %d  final state %s  relocks %u  cause %d  F %d  PH %d  L %d  alpha %d  "
-         "updates %u\n",
+         "beta %d  updates %u\n",
          scale, state_names[dm_bt_seq_state(model) & 7], dm_bt_seq_relocks(model),
          dm_bt_seq_cause(model), dm_bt_cdr_freq(model), dm_bt_cdr_phase(model),
-         dm_bt_target_scale(model), dm_bt_target_alpha(model), dm_bt_adapt_updates(model));
+         dm_bt_target_scale(model), dm_bt_target_alpha(model), dm_bt_target_beta(model),
+         dm_bt_adapt_updates(model));
+  if (wide) {
+    int low = two_tap.entry[0], high = two_tap.entry[0];
+    for (int i = 1; i < WIDE_ENTRIES; i++) {
+      if (two_tap.entry[i] < low) low = two_tap.entry[i];
+      if (two_tap.entry[i] > high) high = two_tap.entry[i];
+    }
+    printf("two-tap design alpha %d/256 beta %d/256  scale %d  main tap %d  table %.2f to %.2f\n",
+           (int)floor(256.0 * s.point_alpha + 0.5), (int)floor(256.0 * s.point_beta + 0.5),
+           two_tap.scale, two_tap.coef[CURSOR], low / 64.0, high / 64.0);
+  }
   if (result->rank_cycles >= 0)
     printf("ranking %lld cycles  order %d %d %d %d  scores %d %d %d %d\n",
            (long long)result->rank_cycles, result->order[0], result->order[1], result->order[2],
@@ -627,6 +722,9 @@ static int run_once(settings_t s, result_t *result, int quiet) {
   }
   printf("BER %.3e  (%lld errors in %lld bits after lock, symbol delta %d, %lld beats unaligned)\n",
          ber, (long long)errors, (long long)bits, delta, (long long)unaligned);
+  if (s.point_ber > 0.0 && !s.snr_given)
+    printf("model at its point: alpha %.4f beta %+.4f BER %.3e, ratio %.2f\n", s.point_alpha,
+           s.point_beta, s.point_ber, ber / s.point_ber);
 
   dm_bt_free(model);
   dm_chan_free(chan);
@@ -787,7 +885,7 @@ static int summary(const settings_t *s) {
 int main(int argc, char **argv) {
   settings_t s;
   parse(&s, argc, argv);
-  if (!s.snr_given) s.snr_db = read_point(s.points, s.profile);
+  if (!s.snr_given || s.states == 8) read_point(&s);
   if (s.summary) return summary(&s);
   if (s.sweep) return sweep(s);
   result_t r;

@@ -1285,9 +1285,9 @@ $(BUILD)/model/jitter_model: dv/model/jitter_model.c $(MODEL_OBJS)
 jitter-model: $(BUILD)/model/jitter_model
 	@mkdir -p $(JITTER_DIR)
 	@rm -f $(JITTER_DIR)/profile_*.log
-	@for profile in $(JITTER_PROFILES); do echo $$profile; done | \
+	@rc=0; for profile in $(JITTER_PROFILES); do echo $$profile; done | \
 	  xargs -P $(JITTER_JOBS) -n 1 sh -c 'nice -n 10 $< --states $(JITTER_STATES) --profile $$0 $(JITTER_ARGS) \
-	    > $(JITTER_DIR)/profile_$$0.log 2>&1'; rc=$$?; \
+	    > $(JITTER_DIR)/profile_$$0.log 2>&1' || rc=1; \
 	for profile in $(JITTER_PROFILES); do \
 	  echo "---- profile $$profile"; cat $(JITTER_DIR)/profile_$$profile.log; \
 	  grep -q '^peak ' $(JITTER_DIR)/profile_$$profile.log || { echo "profile $$profile: no result"; rc=1; }; \

@@ -16,6 +16,7 @@
 #define RESET_CYCLES   4
 #define LOCK_LIMIT     100000
 #define POINTS_MAX     32
+#define OVERRIDES_MAX  8
 #define PI             3.14159265358979323846
 
 // -----------------------------------------------------------------------------
@@ -55,7 +56,21 @@ typedef struct {
   double      periods;
   int         freq_count;
   double      freqs[POINTS_MAX];
+  int         overrides;
+  uint32_t    override_addr[OVERRIDES_MAX];
+  uint32_t    override_value[OVERRIDES_MAX];
 } settings_t;
+
+typedef struct {
+  const char *name;
+  uint32_t    addr;
+} name_t;
+
+static const name_t names[] = {
+  {"ADAPT_CTRL", DM_ADAPT_CTRL}, {"ADAPT_INIT", DM_ADAPT_INIT}, {"CDR_CTRL", DM_CDR_CTRL},
+  {"CDR_GAIN", DM_CDR_GAIN},     {"LEVEL_CTRL", DM_LEVEL_CTRL}, {"SEQ_LOCK", DM_SEQ_LOCK},
+  {"SEQ_TIME", DM_SEQ_TIME},
+};
 
 typedef struct {
   uint32_t addr;
@@ -90,8 +105,21 @@ static void usage(void) {
           "  --settle N        cycles after lock before the first point (100000)\n"
           "  --measure N       cycles of each point at least (40000)\n"
           "  --periods X       jitter periods of each point at least (20)\n"
-          "  --freqs F,F,...   jitter frequencies in cycles per symbol, lowest first\n");
+          "  --freqs F,F,...   jitter frequencies in cycles per symbol, lowest first\n"
+          "  --reg NAME=VALUE  register written after the others, NAME or hex address\n");
   exit(2);
+}
+
+static uint32_t reg_address(const char *text) {
+  for (size_t i = 0; i < sizeof(names) / sizeof(names[0]); i++)
+    if (!strcmp(names[i].name, text)) return names[i].addr;
+  char *end;
+  unsigned long value = strtoul(text, &end, 16);
+  if (*end || value >= DM_MAP_SIZE) {
+    fprintf(stderr, "jitter_model: unknown register %s\n", text);
+    exit(2);
+  }
+  return (uint32_t)value;
 }
 
 static void parse(settings_t *s, int argc, char **argv) {
@@ -135,6 +163,15 @@ static void parse(settings_t *s, int argc, char **argv) {
         if (end == text) usage();
         text = *end == ',' ? end + 1 : end;
       }
+    } else if (!strcmp(key, "--reg")) {
+      char name[64];
+      const char *equals = strchr(value, '=');
+      if (!equals || equals - value >= (long)sizeof(name) || s->overrides == OVERRIDES_MAX) usage();
+      memcpy(name, value, (size_t)(equals - value));
+      name[equals - value] = 0;
+      s->override_addr[s->overrides] = reg_address(name);
+      s->override_value[s->overrides] = (uint32_t)strtoul(equals + 1, NULL, 0);
+      s->overrides++;
     } else usage();
   }
   if (s->profile < 0 || s->profile > 2 || s->amplitude <= 0.0 || s->freq_count < 2) usage();
@@ -193,6 +230,7 @@ static void program(const settings_t *s, const int *coef) {
   if (s->dither >= 0)
     queue(DM_ADAPT_CTRL, (DM_ADAPT_CTRL_RESET & ~DM_ADAPT_CTRL_DITHER) |
                              (s->dither ? DM_ADAPT_CTRL_DITHER : 0u));
+  for (int i = 0; i < s->overrides; i++) queue(s->override_addr[i], s->override_value[i]);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
 }
@@ -281,6 +319,8 @@ static int run(const settings_t *s) {
          s->log2 >= 0 ? s->log2
                       : (int)((DM_CDR_CTRL_RESET & DM_CDR_CTRL_UPDATE_LOG2_MASK) >> DM_CDR_CTRL_UPDATE_LOG2_LSB),
          s->dither >= 0 ? s->dither : (DM_ADAPT_CTRL_RESET & DM_ADAPT_CTRL_DITHER) != 0);
+  for (int i = 0; i < s->overrides; i++)
+    printf("register 0x%03x written 0x%08x\n", s->override_addr[i], s->override_value[i]);
   printf("%12s %12s %10s %10s %9s %9s %10s\n", "f/symbol", "f (MHz)", "period", "|H| (dB)",
          "arg (deg)", "|1-H| dB", "error (UI)");
 

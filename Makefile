@@ -16,6 +16,8 @@ TX_SVA_F     := rtl/dm_tx_lane_sva.f
 TB_F         := dv/tb/tb_lane.f
 TESTS_LIST   := dv/tests/tests.list
 W32_LIST     := dv/tests/tests_w32.list
+S8_LIST      := dv/tests/tests_s8.list
+S8_W32_LIST  := dv/tests/tests_s8_w32.list
 KNOWN_LIST   := dv/tests/known_issues.list
 VLT_WAIVERS  := rtl/lint/waivers.vlt
 TX_WAIVERS   := rtl/lint/waivers_tx.vlt
@@ -47,6 +49,8 @@ UNITS     := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 MODEL_TESTS := $(patsubst dv/model/test_%.c,%,$(wildcard dv/model/test_*.c))
 TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/null)
 W32_TESTS := $(addprefix w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W32_LIST) 2>/dev/null))
+S8_TESTS  := $(addprefix s8/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_LIST) 2>/dev/null))
+S8_W32_TESTS := $(addprefix s8w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_W32_LIST) 2>/dev/null))
 
 # ---- Tools -------------------------------------------------------------------
 
@@ -95,7 +99,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -113,31 +117,51 @@ clean:
 
 # ---- Lint --------------------------------------------------------------------
 
-lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w)) lint-tx
+# The eight-state build is linted beside the default one at both widths,
+# with the same waivers, so a waiver that only one build needs says so.
+lint: $(foreach w,$(WIDTHS),lint-verilator-$(w) lint-slang-$(w)) \
+      $(foreach w,$(WIDTHS),lint-verilator-states8-$(w) lint-slang-states8-$(w)) lint-tx
 
 lint-tx: $(foreach w,$(WIDTHS),lint-tx-verilator-$(w) lint-tx-slang-$(w))
 
+# Arguments: width, further options, log name, name in messages
+define lint_verilator
+@mkdir -p $(BUILD)/lint
+@if verilator --lint-only -Wall --top-module dm_lane -GLANE_WIDTH=$(1) $(2) \
+    $(VLT_WAIVERS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+    > $(BUILD)/lint/verilator_$(3).log 2>&1; then \
+  echo "lint verilator $(4): clean"; \
+else \
+  cat $(BUILD)/lint/verilator_$(3).log; \
+  echo "lint verilator $(4): FAILED"; exit 1; \
+fi
+endef
+
+define lint_slang
+@mkdir -p $(BUILD)/lint
+@if slang --top dm_lane -G LANE_WIDTH=$(1) $(2) -Wextra -Werror \
+    -f $(SLANG_FLAGS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
+    > $(BUILD)/lint/slang_$(3).log 2>&1; then \
+  echo "lint slang $(4): clean"; \
+else \
+  cat $(BUILD)/lint/slang_$(3).log; \
+  echo "lint slang $(4): FAILED"; exit 1; \
+fi
+endef
+
+# Make takes the rule with the shorter stem, so lint-verilator-states8-32
+# reaches the eight-state rule.
 lint-verilator-%: FORCE
-	@mkdir -p $(BUILD)/lint
-	@if verilator --lint-only -Wall --top-module dm_lane -GLANE_WIDTH=$* \
-	    $(VLT_WAIVERS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
-	    > $(BUILD)/lint/verilator_$*.log 2>&1; then \
-	  echo "lint verilator LANE_WIDTH=$*: clean"; \
-	else \
-	  cat $(BUILD)/lint/verilator_$*.log; \
-	  echo "lint verilator LANE_WIDTH=$*: FAILED"; exit 1; \
-	fi
+	$(call lint_verilator,$*,,$*,LANE_WIDTH=$*)
 
 lint-slang-%: FORCE
-	@mkdir -p $(BUILD)/lint
-	@if slang --top dm_lane -G LANE_WIDTH=$* -Wextra -Werror \
-	    -f $(SLANG_FLAGS) $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
-	    > $(BUILD)/lint/slang_$*.log 2>&1; then \
-	  echo "lint slang LANE_WIDTH=$*: clean"; \
-	else \
-	  cat $(BUILD)/lint/slang_$*.log; \
-	  echo "lint slang LANE_WIDTH=$*: FAILED"; exit 1; \
-	fi
+	$(call lint_slang,$*,,$*,LANE_WIDTH=$*)
+
+lint-verilator-states8-%: FORCE
+	$(call lint_verilator,$*,-GMLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
+
+lint-slang-states8-%: FORCE
+	$(call lint_slang,$*,-G MLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
 
 # The transmit lane is linted as its own top from its own lists, so the
 # receive lane's lists and waivers stay as they are.
@@ -200,18 +224,54 @@ MLSE_LIB_OPTS  = +define+DM_MLSE_LIB -f $(MLSE_LIB_F) $(abspath $(MLSE_LIB))
 VL_LIB_FLAGS  := --cc --assert -Wno-fatal -fno-dfg --x-assign unique --x-initial unique $(SIM_VLT) \
                  --output-groups $(VL_GROUPS) -CFLAGS -O1
 
-$(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build MLSE block library"
-	+@{ verilator $(VL_LIB_FLAGS) --lib-create dm_mlse_block --top-module dm_mlse_block -Mdir $(@D) \
-	    $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk $(vl_jobs); } \
-	  > $(@D)/build.log 2>&1 \
-	  || { tail -n 40 $(@D)/build.log; echo "build MLSE block library: FAILED, log $(@D)/build.log"; exit 1; }
+# Arguments: trellis states, name in messages
+define mlse_lib_build
+@mkdir -p $(@D)
+@rm -f $@
+@echo "build $(2)"
++@{ verilator $(VL_LIB_FLAGS) -GSTATES=$(1) --lib-create dm_mlse_block --top-module dm_mlse_block \
+    -Mdir $(@D) $(call f_opt,$(RTL_F)) && $(MAKE) --no-print-directory -C $(@D) -f Vdm_mlse_block.mk \
+    $(vl_jobs); } > $(@D)/build.log 2>&1 \
+  || { tail -n 40 $(@D)/build.log; echo "build $(2): FAILED, log $(@D)/build.log"; exit 1; }
+endef
 
-$(MLSE_LIB_F): $(RTL_F)
+# The wrapper that Verilator writes has no parameters, while dm_mlse sets
+# STATES on the block, so the lanes read a copy of it that takes STATES and
+# stops the simulation when it differs from the count the library was built
+# for. Argument: trellis states.
+define mlse_lib_wrapper
+@sed -e 's/^module dm_mlse_block (/module dm_mlse_block #(parameter int STATES = $(1)) (/' \
+     -e 's/^endmodule/    initial if (STATES != $(1)) $$fatal(1, "dm_mlse_block library built for $(1) states");\nendmodule/' \
+     $(@D)/dm_mlse_block.sv > $@
+@grep -q 'parameter int STATES' $@ || { rm -f $@; echo "no STATES in $@"; exit 1; }
+endef
+
+$(MLSE_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
+	$(call mlse_lib_build,4,MLSE block library)
+
+$(MLSE_LIB_DIR)/dm_mlse_block_lib.sv: $(MLSE_LIB)
+	$(call mlse_lib_wrapper,4)
+
+$(MLSE_LIB_F): $(RTL_F) $(MLSE_LIB_DIR)/dm_mlse_block_lib.sv
 	@mkdir -p $(@D)
-	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block.sv > $@
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE_LIB_DIR))/dm_mlse_block_lib.sv > $@
+
+# The eight-state lane links a block library built with STATES at 8, in a
+# folder of its own.
+MLSE8_LIB_DIR := $(BUILD)/mlse_lib8
+MLSE8_LIB     := $(MLSE8_LIB_DIR)/libdm_mlse_block.a
+MLSE8_LIB_F   := $(MLSE8_LIB_DIR)/dm_lane.f
+MLSE8_LIB_OPTS = +define+DM_MLSE_LIB -f $(MLSE8_LIB_F) $(abspath $(MLSE8_LIB))
+
+$(MLSE8_LIB): $(RTL_F) $(SIM_VLT) $(MLSE_LIB_SRCS)
+	$(call mlse_lib_build,8,eight-state MLSE block library)
+
+$(MLSE8_LIB_DIR)/dm_mlse_block_lib.sv: $(MLSE8_LIB)
+	$(call mlse_lib_wrapper,8)
+
+$(MLSE8_LIB_F): $(RTL_F) $(MLSE8_LIB_DIR)/dm_mlse_block_lib.sv
+	@mkdir -p $(@D)
+	@printf '%s\n' $(filter-out %/dm_mlse_block.sv,$(RTL_SRCS)) $(abspath $(MLSE8_LIB_DIR))/dm_mlse_block_lib.sv > $@
 
 # ---- Lane testbenches --------------------------------------------------------
 
@@ -225,6 +285,20 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
                      $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
 	$(call vl_build,tb_lane,$@,$(VL_COV_FLAGS) +define+TB_LANES=32 $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
 	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane at width 32)
+
+# The eight-state build (MLSE_STATES 8) at full width and at width 32. The
+# testbench passes TB_MLSE_STATES to the lane and to the model.
+S8_OPT := +define+TB_MLSE_STATES=8
+
+$(BUILD)/lane8/sim: $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $(MLSE8_LIB_F) $(MLSE8_LIB) \
+                    $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	$(call vl_build,tb_lane,$@,$(S8_OPT) $(LANE_WIDTH_OPT) $(MLSE8_LIB_OPTS) $(call f_opt,$(SVA_F)) \
+	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane with eight states)
+
+$(BUILD)/lane8_32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
+                       $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	$(call vl_build,tb_lane,$@,$(VL_COV_FLAGS) $(S8_OPT) +define+TB_LANES=32 $(call f_opt,$(RTL_F)) \
+	  $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane with eight states at width 32)
 
 # ---- Eight lanes -------------------------------------------------------------
 
@@ -292,16 +366,6 @@ $(UNIT_RESULTS): $(BUILD)/test/unit/%.res: FORCE $(BUILD)/unit/%/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/unit/$*/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
 
-# The eight-state MLSE build has no reference model yet, so its unit build is
-# a smoke run on a clean channel, outside make test.
-$(BUILD)/unit/mlse_states8/sim: dv/unit/mlse/states8.f dv/unit/mlse/tb_mlse_states8.sv \
-                                $$(wildcard rtl/mlse/*.sv rtl/checkers/dm_mlse_*.sv) $(SIM_VLT)
-	$(call vl_build,tb_mlse_states8,$@,$(VL_COV_FLAGS) $(call f_opt,$<),unit/mlse_states8)
-
-$(BUILD)/test/unit/mlse_states8.res: FORCE $(BUILD)/unit/mlse_states8/sim
-	@rm -f $(@:.res=.dat)
-	@$(call run_sim,$(BUILD)/unit/mlse_states8/sim,$(COV_RUN_FLAGS),$(UNIT_TIMEOUT))
-
 # C self-tests of the reference model
 $(BUILD)/model/test_%: dv/model/test_%.c $(MODEL_OBJS)
 	@rm -f $@
@@ -321,6 +385,16 @@ $(BUILD)/test/w32/%.res: FORCE $(BUILD)/lane32/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/lane32/sim,$(call test_args,$*) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
 
+# Eight-state runs take their arguments from the two eight-state lists
+s8_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(S8_LIST) $(S8_W32_LIST))
+
+$(BUILD)/test/s8/%.res: FORCE $(BUILD)/lane8/sim
+	@$(call run_sim,$(BUILD)/lane8/sim,$(call s8_test_args,$*),$(TEST_TIMEOUT))
+
+$(BUILD)/test/s8w32/%.res: FORCE $(BUILD)/lane8_32/sim
+	@rm -f $(@:.res=.dat)
+	@$(call run_sim,$(BUILD)/lane8_32/sim,$(call s8_test_args,$*) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
+
 # An unknown test name must stop the lane testbench with an error that names
 # the test, and never crash it.
 $(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
@@ -332,12 +406,14 @@ $(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
 	else echo "PASS" > $@; fi
 
 # Every testbench of make test
-sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(UNIT_SIMS) $(MODEL_SIMS)
+sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(BUILD)/lane8/sim $(BUILD)/lane8_32/sim \
+      $(UNIT_SIMS) $(MODEL_SIMS)
 
 TEST_RESULTS  := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
 W32_RESULTS   := $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
+S8_RESULTS    := $(foreach t,$(S8_TESTS) $(S8_W32_TESTS),$(BUILD)/test/$(t).res)
 CHECK_NAMES   := $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
-                 tb/unknown_test octal/eight_lanes
+                 $(S8_TESTS) $(S8_W32_TESTS) tb/unknown_test octal/eight_lanes
 
 # Build failures are kept going (-k) and show up as failed tests.
 test: FORCE
@@ -370,13 +446,14 @@ test: FORCE
 # longest, then the runs measured to take longest, so that no long run is
 # left to start at the end.
 LONG_RUNS := $(OCTAL_DIR)/eight_lanes.res \
-             $(filter $(W32_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS), \
+             $(filter $(W32_RESULTS) $(UNIT_RESULTS) $(TEST_RESULTS) $(S8_RESULTS), \
                $(BUILD)/test/w32/cal_conv_p1.res $(BUILD)/test/unit/tical.res \
-               $(BUILD)/test/ber_loops_p0.res $(BUILD)/test/acq_long_p150.res \
+               $(BUILD)/test/ber_loops_p0.res $(BUILD)/test/s8/ber_loops_p0.res \
+               $(BUILD)/test/acq_long_p150.res $(BUILD)/test/s8/ber_loops_p1.res \
                $(BUILD)/test/acq_jittery_p150.res $(BUILD)/test/w32/cal_conv_p0.res \
                $(BUILD)/test/w32/cal_conv_p2.res)
 
-test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(BUILD)/test/tb/unknown_test.res \
+test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(S8_RESULTS) $(BUILD)/test/tb/unknown_test.res \
            $(UNIT_RESULTS) $(MODEL_RESULTS)
 
 # ---- Transmit lane -----------------------------------------------------------
@@ -424,7 +501,7 @@ test-runs: $(TX_RESULTS)
 # run without counts fails the report, unless the test is a listed known issue.
 COV_DIR     := $(BUILD)/coverage
 COV_UNITS   := ingress ffe slicer level mlse decoder stream regs cdr adapt seq tical monitor common top tx
-COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS) $(TX_W32_TESTS)
+COV_RUNS     = $(addprefix unit/,$(UNITS)) $(W32_TESTS) $(S8_W32_TESTS) $(TX_W32_TESTS)
 
 # Transmit lane counts
 # The width-32 transmit testbench and its runs are declared with the transmit
@@ -456,7 +533,7 @@ coverage: FORCE
 
 # ---- Elaboration -------------------------------------------------------------
 
-elab: $(foreach w,$(WIDTHS),elab-$(w)) boundary elab-tx
+elab: $(foreach w,$(WIDTHS),elab-$(w) elab-states8-$(w)) boundary elab-tx
 
 elab-tx: $(foreach w,$(WIDTHS),elab-tx-$(w))
 
@@ -470,13 +547,17 @@ ELAB_READ_32  :=
 ELAB_FLAT_32  := flatten;
 ELAB_READ_224 := --keep-hierarchy --disable-instance-caching=false
 ELAB_FLAT_224 :=
-ELAB_SCRIPT = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=$* $(ELAB_READ_$*) $(call f_opt,$(RTL_F)); \
-              write_rtlil $(BUILD)/elab/read_$*.il; \
+# The eight-state build is read with its parameter set by the front end,
+# which gives the same netlist as chparam on a default read.
+# Arguments: width, further front end options, file name tag
+elab_script = read_slang -D SYNTHESIS --top dm_lane -G LANE_WIDTH=$(1) $(2) $(ELAB_READ_$(1)) \
+                $(call f_opt,$(RTL_F)); \
+              write_rtlil $(BUILD)/elab/read_$(3).il; \
               hierarchy -check -top dm_lane; \
               proc; \
-              $(ELAB_FLAT_$*) \
+              $(ELAB_FLAT_$(1)) \
               opt_clean; \
-              tee -o $(BUILD)/elab/stat_$*.txt stat; \
+              tee -o $(BUILD)/elab/stat_$(3).txt stat; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*; \
               check -assert
 
@@ -485,17 +566,25 @@ UNDRIVEN = awk '/^ *cell \$$buf / { buf = 1; a = ""; next } \
                 buf && /connect \\Y / { y = $$3 " " $$4 } \
                 /^ *end$$/ { if (buf && a ~ /^[0-9]+.x+$$/) print "undriven: " y; buf = 0 }'
 
+# Arguments: width, further front end options, file name tag, name in messages
+define elab_run
+@mkdir -p $(BUILD)/elab
+@if yosys -q -l $(BUILD)/elab/elab_$(3).log -p '$(call elab_script,$(1),$(2),$(3))' > /dev/null 2>&1 \
+    && ! $(UNDRIVEN) $(BUILD)/elab/read_$(3).il | tee -a $(BUILD)/elab/elab_$(3).log | grep -q .; then \
+  echo "elab $(4): $$(grep -c '^=== ' $(BUILD)/elab/stat_$(3).txt) modules," \
+    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/stat_$(3).txt) cells," \
+    "no latch, loop, undriven or multiply driven net"; \
+else \
+  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$(3).log | head -n 40; \
+  echo "elab $(4): FAILED, log $(BUILD)/elab/elab_$(3).log"; exit 1; \
+fi
+endef
+
 elab-%: FORCE
-	@mkdir -p $(BUILD)/elab
-	@if yosys -q -l $(BUILD)/elab/elab_$*.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
-	    && ! $(UNDRIVEN) $(BUILD)/elab/read_$*.il | tee -a $(BUILD)/elab/elab_$*.log | grep -q .; then \
-	  echo "elab LANE_WIDTH=$*: $$(grep -c '^=== ' $(BUILD)/elab/stat_$*.txt) modules," \
-	    "$$(awk '/^ +[0-9]+ +cells$$/ { cells = $$1 } END { print cells }' $(BUILD)/elab/stat_$*.txt) cells," \
-	    "no latch, loop, undriven or multiply driven net"; \
-	else \
-	  grep -E -A3 '^(ERROR|Warning|undriven:)|error:' $(BUILD)/elab/elab_$*.log | head -n 40; \
-	  echo "elab LANE_WIDTH=$*: FAILED, log $(BUILD)/elab/elab_$*.log"; exit 1; \
-	fi
+	$(call elab_run,$*,,$*,LANE_WIDTH=$*)
+
+elab-states8-%: FORCE
+	$(call elab_run,$*,-G MLSE_STATES=8,states8_$*,LANE_WIDTH=$* MLSE_STATES=8)
 
 # The transmit lane is flattened at both widths. It takes seconds at full
 # width, and a loop that runs through several of its units is then found at
@@ -783,6 +872,14 @@ synth-acs: FORCE
 	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
 	  syn/dm_mlse_acs_wrap.sv),time,$(syn_states_tag))
 	@echo "ACS step delay: the arrival above runs from the launch register clock through one step to the capture register."
+	@echo "Worst arrival per launch and capture bank:"
+	@SYN_TOP=dm_mlse_acs_wrap SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) \
+	  $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/acs_paths.tcl \
+	  > $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log 2>&1 \
+	  || { tail -n 30 $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log; \
+	       echo "synth-acs: bank timing FAILED"; exit 1; }
+	@grep '^acs:' $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).log \
+	  | tee $(BUILD)/synth/acs_paths_$(call syn_name,dm_mlse_acs_wrap,32,$(syn_states_tag)).md
 
 synth-mlse: FORCE
 	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
@@ -793,6 +890,24 @@ synth-mlse: FORCE
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
 	  rtl/if/dm_level_host_if.sv rtl/if/dm_level_if.sv rtl/level/dm_level_est.sv syn/dm_level_est_wrap.sv),time)
+
+# One step's branch metrics between registers, in the squared form the MLSE
+# is built with and without the squarer (syn/dm_mlse_bm_abs.sv, an area
+# comparison that no RTL uses). The u_bm row of each run is the metric logic
+# alone. The old results are removed, because the flow does not track syn/.
+BM_SRCS    := $(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_bm.sv syn/dm_mlse_bm_abs.sv syn/dm_mlse_bm_wrap.sv)
+BM_FORMS   := squared absolute
+bm_tag      = $(if $(syn_states_tag),$(syn_states_tag)_)$(1)
+
+synth-bm-squared:  SYN_FLOW += VERILOG_TOP_PARAMS="STATES $(MLSE_STATES) ABSOLUTE 0"
+synth-bm-absolute: SYN_FLOW += VERILOG_TOP_PARAMS="STATES $(MLSE_STATES) ABSOLUTE 1"
+
+synth-bm: FORCE
+	@for form in $(BM_FORMS); do $(MAKE) --no-print-directory synth-bm-$$form || exit 1; done
+
+$(addprefix synth-bm-,$(BM_FORMS)): synth-bm-%: FORCE
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_mlse_bm_wrap_w1_$(call bm_tag,$*)
+	$(call syn_run,dm_mlse_bm_wrap,1,$(BM_SRCS),time,$(call bm_tag,$*))
 
 # One FFE position between launch registers. The lane maps the slice once for
 # all positions, so the u_slice row is the figure per position. The flow does

@@ -3,6 +3,8 @@
 // =============================================================================
 #include "dm_bt.h"
 #include "dm_chan.h"
+#include "dm_bt_mlse8.h"
+#include "dm_dpi.h"
 #include "dm_presets.h"
 #include "../../sw/dm_lane_regs.h"
 
@@ -3654,6 +3656,143 @@ static void test_wide_snr(void) {
   dm_bt_free(r.m);
 }
 
+// Register table of the lane testbench against the model's register file:
+// every RW entry resets to the table's value and reads back the table's mask
+// of an all-ones write, in both builds
+int         tb_bt_open(int lanes);
+int         tb_reg_count(void);
+const char *tb_reg_name(int index);
+int         tb_reg_addr(const char *name);
+int         tb_reg_entries(const char *name);
+unsigned    tb_reg_reset(const char *name, int entry);
+int         tb_reg_access(const char *name);
+unsigned    tb_reg_entry_mask(const char *name, int entry);
+int         tb_reg_sign_bits(const char *name);
+int         tb_reg_mapped(int addr);
+unsigned    tb_field_mask(const char *name);
+
+static void test_wide_dpi_table(int states) {
+  rig_t r;
+  memset(&r, 0, sizeof(r));
+  dm_dpi_set_states(states);
+  CHECK(tb_bt_open(32) == 0, "DPI model opens");
+  r.m = dm_dpi_model();
+  r.lanes = 32;
+  r.rst_n = r.presetn = r.tready = 1;
+  dm_bt_set_options(r.m, UNITS);
+  CHECK(dm_bt_states(r.m) == states, "DPI model has %d states", states);
+  // resets first, since LEVEL_TABLE and LEVEL_WIDE share entries 0 to 15
+  int resets = 0, masks = 0, entries = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    for (int i = 0; i < tb_reg_count(); i++) {
+      const char *name = tb_reg_name(i);
+      if (tb_reg_access(name) != 0) continue;
+      uint32_t base = (uint32_t)tb_reg_addr(name);
+      int bits = tb_reg_sign_bits(name);
+      for (int e = 0; e < tb_reg_entries(name); e++) {
+        uint32_t addr = base + 4u * (uint32_t)e;
+        if (pass == 0) {
+          uint32_t reset = rig_read(&r, NULL, addr, NULL);
+          uint32_t want = tb_reg_reset(name, e);
+          if (!strcmp(name, "PRESET_COEF") || !strcmp(name, "PRESET_CURSOR")) want = reset;
+          if (bits && (want >> (bits - 1) & 1)) want |= ~((1u << bits) - 1);
+          resets += reset == want;
+          CHECK(reset == want, "%d states: %s[%d] resets to 0x%08x, table 0x%08x", states, name,
+                e, reset, want);
+          entries++;
+          continue;
+        }
+
+        // the lane's side effects are left off as the testbench leaves them
+        uint32_t value = 0xFFFFFFFFu;
+        if (!strcmp(name, "CTRL")) value &= ~DM_CTRL_COEF_OWNER;
+        if (!strcmp(name, "SEQ_CTRL")) value &= ~DM_SEQ_CTRL_AUTO;
+        rig_write(&r, NULL, addr, value);
+        uint32_t mask = tb_reg_entry_mask(name, e) & value;
+        if (!strcmp(name, "MLSE_CTRL")) mask |= (uint32_t)states << 8;
+        if (bits && (mask >> (bits - 1) & 1)) mask |= ~((1u << bits) - 1);
+        uint32_t seen = rig_read(&r, NULL, addr, NULL);
+        masks += seen == mask;
+        CHECK(seen == mask, "%d states: %s[%d] reads 0x%08x after all ones, table 0x%08x", states,
+              name, e, seen, mask);
+      }
+    }
+  }
+  CHECK(resets == entries && masks == entries, "%d resets and %d masks of %d entries", resets,
+        masks, entries);
+  CHECK(tb_reg_mapped(0xB00) && tb_reg_mapped(0xBFC) && !tb_reg_mapped(0xAFC), "LEVEL_WIDE mapped");
+  CHECK(tb_field_mask("MLSE_CTRL.STATES") == 0xF00u && tb_field_mask("ADAPT_INIT.BETA") == 0xFF000000u,
+        "field masks");
+  tb_bt_open(32);
+  dm_dpi_set_states(4);
+}
+
+// Full-length check of the testbench in the eight-state build against the
+// trellis invariant of the reference model on a random table and uniform y
+// with SHIFT 0, where metrics cap and events are common. The stream opens
+// with 64 noiseless symbols, so both full-length runs, one from symbol 0 and
+// one from symbol 16, are in one state before the first block of uniform y.
+void tb_viterbi_reset(int shift);
+void tb_viterbi_table(int index, int value);
+void tb_viterbi_push(int64_t vector, const uint32_t *y, const uint32_t *lane_sym, int lane_mlse);
+int  tb_viterbi_finish(int64_t *blocks, int64_t *deficit_events, int64_t *merge_events,
+                       int64_t *mismatched_blocks);
+
+static void pack(uint32_t *words, int lsb, int width, unsigned value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if (value >> i & 1) words[bit >> 5] |= 1u << (bit & 31);
+  }
+}
+
+static void test_wide_viterbi(void) {
+  enum { LANES = 32, VECTORS = 3000, N = 16 + LANES * VECTORS };
+  static int16_t y[N];
+  static uint8_t sym[N];
+  int16_t table[64];
+  for (int i = 0; i < 64; i++) table[i] = (int16_t)((int)(rng() % 601) - 300);
+  uint8_t a[N + 2] = {0};
+  for (int q = 0; q < N; q++) {
+    a[q + 2] = (uint8_t)(rng() & 3);
+    y[q] = (int16_t)(q < 64 ? table[16 * a[q + 2] + 4 * a[q + 1] + a[q]] : (int)(rng() % 601) - 300);
+  }
+
+  // the lane's decisions are the model's blocks, cut from symbol 16 on
+  for (int k = 1; k + 1 < VECTORS; k++) {
+    int merge;
+    uint8_t rel[32];
+    dm_bt_mlse8_block(&y[16 + LANES * k - 16], table, 0, 0, &sym[16 + LANES * k], rel, &merge);
+  }
+  dm_dpi_set_states(8);
+  tb_bt_open(LANES);
+  tb_viterbi_reset(0);
+  for (int i = 0; i < 64; i++) tb_viterbi_table(i, table[i]);
+  for (int k = 0; k < VECTORS; k++) {
+    uint32_t y_words[10] = {0}, sym_words[2] = {0};
+    for (int p = 0; p < LANES; p++) {
+      pack(y_words, 10 * p, 10, (uint16_t)y[16 + LANES * k + p] & 0x3FFu);
+      pack(sym_words, 2 * p, 2, sym[16 + LANES * k + p]);
+    }
+    tb_viterbi_push(k, y_words, sym_words, 1);
+  }
+  int64_t blocks, events, merges, mismatched;
+  int failed = tb_viterbi_finish(&blocks, &events, &merges, &mismatched);
+  dm_bt_mlse8_stats_t stats;
+  dm_bt_mlse8_invariant(y, N, table, 0, &stats);
+  CHECK(!failed && mismatched == 0, "eight-state full-length check, %lld mismatched blocks",
+        (long long)mismatched);
+  CHECK(blocks == VECTORS - 2 && stats.blocks == VECTORS - 1, "blocks %lld and %lld",
+        (long long)blocks, (long long)stats.blocks);
+  CHECK(events == stats.events && merges == stats.merge_events && events > 0,
+        "events %lld (merge %lld), invariant %lld (merge %lld)", (long long)events,
+        (long long)merges, (long long)stats.events, (long long)stats.merge_events);
+  CHECK(stats.clean_differs == 0, "invariant holds");
+  printf("INFO    eight-state full-length check: %lld blocks, %lld events, %lld merge events\n",
+         (long long)blocks, (long long)events, (long long)merges);
+  tb_bt_open(LANES);
+  dm_dpi_set_states(4);
+}
+
 int main(void) {
   test_arithmetic();
   test_passthrough();
@@ -3701,6 +3840,9 @@ int main(void) {
   test_wide_dither(4);
   test_wide_dither(8);
   test_wide_snr();
+  test_wide_dpi_table(4);
+  test_wide_dpi_table(8);
+  test_wide_viterbi();
   if (failures) {
     printf("%d checks failed\nTEST FAILED\n", failures);
     return 1;

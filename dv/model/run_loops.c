@@ -27,9 +27,7 @@
 #define SWEEP_RUNS_MAX 4096
 #define HIST_BIN       5000
 #define SMALL_OFFSETS  7
-#define WIDE_ENTRIES   64
-#define WIDE_BASE      0xB00u
-#define BETA_LSB       24
+#define WIDE_ENTRIES   DM_LEVEL_WIDE_ENTRIES
 #define DESIGN_Y_PEAK  400.0
 #define DESIGN_Y_STEP  144.0
 
@@ -421,9 +419,9 @@ static void program(const settings_t *s, const int *coef, int scale, const two_t
   // two-tap target, scale and table
   if (two_tap) {
     uint32_t target = (uint32_t)two_tap->scale | target_code(s->point_alpha) << DM_ADAPT_ALPHA_LSB |
-                      target_code(s->point_beta) << BETA_LSB;
+                      target_code(s->point_beta) << DM_ADAPT_BETA_LSB;
     for (int i = 0; i < WIDE_ENTRIES; i++)
-      queue(WIDE_BASE + DM_ARRAY_STRIDE * (uint32_t)i, (uint32_t)two_tap->entry[i] & 0xFFFFu);
+      queue(DM_LEVEL_WIDE(i), (uint32_t)two_tap->entry[i] & DM_LEVEL_TABLE_MASK);
     queue(DM_LEVEL_INIT, target);
     queue(DM_ADAPT_INIT, target);
     queue(DM_SLICER_CFG, (uint32_t)scale | margin << DM_SLICER_CFG_MARGIN_LSB);

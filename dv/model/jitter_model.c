@@ -16,6 +16,7 @@
 #define RESET_CYCLES   4
 #define LOCK_LIMIT     100000
 #define POINTS_MAX     32
+#define OVERRIDES_MAX  8
 #define PI             3.14159265358979323846
 
 // -----------------------------------------------------------------------------
@@ -39,9 +40,11 @@ static const double default_freqs[] = {
 
 typedef struct {
   int         profile;
+  int         states;
   double      snr_db;
   int         snr_given;
   const char *points;
+  int         points_given;
   double      amplitude;
   int         kp;
   int         ki;
@@ -53,7 +56,21 @@ typedef struct {
   double      periods;
   int         freq_count;
   double      freqs[POINTS_MAX];
+  int         overrides;
+  uint32_t    override_addr[OVERRIDES_MAX];
+  uint32_t    override_value[OVERRIDES_MAX];
 } settings_t;
+
+typedef struct {
+  const char *name;
+  uint32_t    addr;
+} name_t;
+
+static const name_t names[] = {
+  {"ADAPT_CTRL", DM_ADAPT_CTRL}, {"ADAPT_INIT", DM_ADAPT_INIT}, {"CDR_CTRL", DM_CDR_CTRL},
+  {"CDR_GAIN", DM_CDR_GAIN},     {"LEVEL_CTRL", DM_LEVEL_CTRL}, {"SEQ_LOCK", DM_SEQ_LOCK},
+  {"SEQ_TIME", DM_SEQ_TIME},
+};
 
 typedef struct {
   uint32_t addr;
@@ -76,8 +93,10 @@ static void usage(void) {
   fprintf(stderr,
           "usage: jitter_model [options]\n"
           "  --profile N       channel profile 0 short, 1 long, 2 jittery (0)\n"
+          "  --states 4|8      MLSE_STATES of the lane build (4)\n"
           "  --snr DB          SNR, default the profile's point in --points\n"
-          "  --points FILE     SNR points (dv/tests/cases/snr_points.txt)\n"
+          "  --points FILE     SNR points (dv/tests/cases/snr_points.txt, or\n"
+          "                    dv/tests/cases/snr_points_8.txt with --states 8)\n"
           "  --amplitude UI    sinusoidal jitter amplitude (0.05)\n"
           "  --gain KP,KI      CDR_GAIN.KP_TRK and KI_TRK (reset values)\n"
           "  --log2 N          CDR_CTRL.UPDATE_LOG2 (reset value)\n"
@@ -86,12 +105,26 @@ static void usage(void) {
           "  --settle N        cycles after lock before the first point (100000)\n"
           "  --measure N       cycles of each point at least (40000)\n"
           "  --periods X       jitter periods of each point at least (20)\n"
-          "  --freqs F,F,...   jitter frequencies in cycles per symbol, lowest first\n");
+          "  --freqs F,F,...   jitter frequencies in cycles per symbol, lowest first\n"
+          "  --reg NAME=VALUE  register written after the others, NAME or hex address\n");
   exit(2);
+}
+
+static uint32_t reg_address(const char *text) {
+  for (size_t i = 0; i < sizeof(names) / sizeof(names[0]); i++)
+    if (!strcmp(names[i].name, text)) return names[i].addr;
+  char *end;
+  unsigned long value = strtoul(text, &end, 16);
+  if (*end || value >= DM_MAP_SIZE) {
+    fprintf(stderr, "jitter_model: unknown register %s\n", text);
+    exit(2);
+  }
+  return (uint32_t)value;
 }
 
 static void parse(settings_t *s, int argc, char **argv) {
   memset(s, 0, sizeof(*s));
+  s->states         = 4;
   s->points         = "dv/tests/cases/snr_points.txt";
   s->amplitude      = 0.05;
   s->kp             = -1;
@@ -110,7 +143,8 @@ static void parse(settings_t *s, int argc, char **argv) {
     const char *key = argv[i], *value = argv[++i];
     if (!strcmp(key, "--profile")) s->profile = atoi(value);
     else if (!strcmp(key, "--snr")) s->snr_db = atof(value), s->snr_given = 1;
-    else if (!strcmp(key, "--points")) s->points = value;
+    else if (!strcmp(key, "--states")) s->states = atoi(value);
+    else if (!strcmp(key, "--points")) s->points = value, s->points_given = 1;
     else if (!strcmp(key, "--amplitude")) s->amplitude = atof(value);
     else if (!strcmp(key, "--gain")) {
       if (sscanf(value, "%d,%d", &s->kp, &s->ki) != 2) usage();
@@ -129,9 +163,20 @@ static void parse(settings_t *s, int argc, char **argv) {
         if (end == text) usage();
         text = *end == ',' ? end + 1 : end;
       }
+    } else if (!strcmp(key, "--reg")) {
+      char name[64];
+      const char *equals = strchr(value, '=');
+      if (!equals || equals - value >= (long)sizeof(name) || s->overrides == OVERRIDES_MAX) usage();
+      memcpy(name, value, (size_t)(equals - value));
+      name[equals - value] = 0;
+      s->override_addr[s->overrides] = reg_address(name);
+      s->override_value[s->overrides] = (uint32_t)strtoul(equals + 1, NULL, 0);
+      s->overrides++;
     } else usage();
   }
   if (s->profile < 0 || s->profile > 2 || s->amplitude <= 0.0 || s->freq_count < 2) usage();
+  if (s->states != 4 && s->states != 8) usage();
+  if (s->states == 8 && !s->points_given) s->points = "dv/tests/cases/snr_points_8.txt";
   if ((s->kp >= 0 && (s->kp > 31 || s->ki < 0 || s->ki > 31)) || s->log2 > 4) usage();
 }
 
@@ -185,6 +230,7 @@ static void program(const settings_t *s, const int *coef) {
   if (s->dither >= 0)
     queue(DM_ADAPT_CTRL, (DM_ADAPT_CTRL_RESET & ~DM_ADAPT_CTRL_DITHER) |
                              (s->dither ? DM_ADAPT_CTRL_DITHER : 0u));
+  for (int i = 0; i < s->overrides; i++) queue(s->override_addr[i], s->override_value[i]);
   queue(DM_UPDATE, DM_UPDATE_APPLY);
   queue(DM_CTRL, ctrl | DM_CTRL_LANE_EN);
 }
@@ -241,6 +287,7 @@ static int run(const settings_t *s) {
   dm_chan_t *chan  = dm_chan_create(s->profile, 1, LANES);
   dm_bt_t   *model = dm_bt_create(LANES);
   if (!chan || !model) return 1;
+  dm_bt_set_states(model, s->states);
   dm_chan_set_snr_db(chan, s->snr_db);
   dm_chan_set_sj(chan, 0.0, 0.0);
 
@@ -264,14 +311,16 @@ static int run(const settings_t *s) {
   fit_t   fit;
   double complex response[POINTS_MAX], reference = 1.0;
 
-  printf("profile %s  SNR %.2f dB  width %d  amplitude %.3f UI  CDR_GAIN 0x%08x  "
+  printf("profile %s  states %d  SNR %.2f dB  width %d  amplitude %.3f UI  CDR_GAIN 0x%08x  "
          "UPDATE_LOG2 %d  DITHER %d\n",
-         dm_chan_profile_name(s->profile), s->snr_db, LANES, s->amplitude,
+         dm_chan_profile_name(s->profile), s->states, s->snr_db, LANES, s->amplitude,
          s->kp >= 0 ? (DM_CDR_GAIN_RESET & 0xFFFFu) | (uint32_t)s->kp << 16 | (uint32_t)s->ki << 24
                     : DM_CDR_GAIN_RESET,
          s->log2 >= 0 ? s->log2
                       : (int)((DM_CDR_CTRL_RESET & DM_CDR_CTRL_UPDATE_LOG2_MASK) >> DM_CDR_CTRL_UPDATE_LOG2_LSB),
          s->dither >= 0 ? s->dither : (DM_ADAPT_CTRL_RESET & DM_ADAPT_CTRL_DITHER) != 0);
+  for (int i = 0; i < s->overrides; i++)
+    printf("register 0x%03x written 0x%08x\n", s->override_addr[i], s->override_value[i]);
   printf("%12s %12s %10s %10s %9s %9s %10s\n", "f/symbol", "f (MHz)", "period", "|H| (dB)",
          "arg (deg)", "|1-H| dB", "error (UI)");
 
@@ -338,9 +387,10 @@ static int run(const settings_t *s) {
     double db = 20.0 * log10(cabs(response[i]));
     if (db > peak) peak = db, peak_freq = s->freqs[i];
   }
-  printf("lock %lld cycles  relocks after lock %u  alpha %d/256  L %d  F %d at lock, %d at the end\n",
+  printf("lock %lld cycles  relocks after lock %u  alpha %d/256  beta %d/256  L %d  F %d at lock, "
+         "%d at the end\n",
          (long long)(lock - enable), dm_bt_seq_relocks(model) - relocks, dm_bt_target_alpha(model),
-         dm_bt_target_scale(model), freq_at_lock, dm_bt_cdr_freq(model));
+         dm_bt_target_beta(model), dm_bt_target_scale(model), freq_at_lock, dm_bt_cdr_freq(model));
   printf("peak %.3f dB at %.3e per symbol (%.3f MHz)\n", peak, peak_freq, peak_freq * 107.52e3);
   int relocked = dm_bt_seq_relocks(model) != relocks;
   dm_bt_free(model);

@@ -577,9 +577,9 @@ package tb_tests_pkg;
         if (lane_kept && name == "STATUS") mask = ST_OWNER | ST_PENDING | ST_LOCKED;
         for (int e = 0; e < tb_reg_entries(name); e++) begin
           expected = access == ACC_WO ? 0 : tb_reg_reset(name, e);
-          if (name == "LEVEL_TABLE" && expected != 4096 * level_of(e >> 2))
+          if (name == "LEVEL_TABLE" && expected != reset_entry(e))
             tb_log::error($sformatf("header reset of LEVEL_TABLE[%0d] is 0x%08h, datasheet %0d", e,
-                                    expected, 4096 * level_of(e >> 2)));
+                                    expected, reset_entry(e)));
           if (access != ACC_WO) expected = reset_value(name, e);
           if (name == "PRESET_COEF") expected = readback(name, tb_preset_reset_value(0, e));
           if (name == "PRESET_CURSOR") expected = tb_preset_reset_value(0, TAPS);

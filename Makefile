@@ -689,6 +689,18 @@ boundary: FORCE
 # which prints area and the worst setup path of every unit. The per-module
 # table comes from the flow's own statistics.
 SYN_THREADS ?= 4
+
+# MLSE_STATES=8 runs a wrapper with a STATES parameter in the eight-state
+# build under its own run name. syn/config.mk takes the count from
+# SYN_STATES, which is left out of four-state runs so that they match the
+# runs made before the parameter existed. The lane tops stay four-state.
+MLSE_STATES ?= 4
+ifeq ($(filter 4 8,$(MLSE_STATES)),)
+$(error MLSE_STATES must be 4 or 8)
+endif
+syn_states_tag = $(if $(filter-out 4,$(MLSE_STATES)),states$(MLSE_STATES))
+syn_states_env = $(if $(syn_states_tag),SYN_STATES=$(MLSE_STATES))
+
 SYN_FLOW     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/synth/orfs
 SYN_AREA     = awk '/^=== / { module = $$2 } / cells$$/ && NF == 3 { cells = $$1 } \
@@ -701,7 +713,7 @@ define syn_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
 	@echo "synth $(call syn_name,$(1),$(2),$(5)): log $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log"
-	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_SRCS="$(3)" SYN_TAG=$(5) \
+	@SYN_TOP=$(1) SYN_WIDTH=$(2) SYN_SRCS="$(3)" SYN_TAG=$(5) $(syn_states_env) \
 	  $(SYN_USAGE) -o $(BUILD)/synth/usage_$(call syn_name,$(1),$(2),$(5)).txt \
 	  $(SYN_FLOW) synth > $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log 2>&1 \
 	  || { tail -n 30 $(BUILD)/synth/$(call syn_name,$(1),$(2),$(5)).log; \
@@ -736,23 +748,28 @@ SYN_STA_TIMEOUT ?= 1800
 # name, wrapper, width, stubs and any sources beyond the lane list. A stub
 # (syn/<module>_stub.sv) stands in for a replicated module, so the run gives
 # the logic the copies share. Units run one at a time, and a unit runs again
-# only when one of its sources changes.
+# only when one of its sources changes. With MLSE_STATES=8 a unit whose
+# wrapper has a STATES parameter gets its own run and row, and the others
+# keep their four-state ones.
 SYN_ROWS :=
 syn_tag   = $(if $(strip $(1)),shared)
+syn_unit_states = $(if $(shell grep -l 'parameter *int *STATES' syn/$(1).sv 2> /dev/null),$(syn_states_tag))
+syn_unit_tag    = $(subst $(space),_,$(strip $(call syn_tag,$(1)) $(call syn_unit_states,$(2))))
+syn_unit_file   = $(BUILD)/synth/unit_$(1)$(if $(call syn_unit_states,$(2)),_$(syn_states_tag)).md
 syn_srcs  = $(filter-out $(foreach m,$(1),%/$(m).sv),$(RTL_SRCS)) \
             $(filter-out $(RTL_SRCS),$(abspath $(wildcard $(2)))) \
             $(abspath $(foreach m,$(1),syn/$(m)_stub.sv) syn/$(3).sv)
 
 define syn_unit
-SYN_ROWS += $(BUILD)/synth/unit_$(1).md
+SYN_ROWS += $(call syn_unit_file,$(1),$(2))
 .PHONY: synth-unit-$(1)
-synth-unit-$(1): $(BUILD)/synth/unit_$(1).md
-$(BUILD)/synth/unit_$(1).md: $(wildcard $(RTL_SRCS) $(5)) $(foreach m,$(4),syn/$(m)_stub.sv) \
+synth-unit-$(1): $(call syn_unit_file,$(1),$(2))
+$(call syn_unit_file,$(1),$(2)): $(wildcard $(RTL_SRCS) $(5)) $(foreach m,$(4),syn/$(m)_stub.sv) \
                              syn/$(2).sv syn/config.mk syn/report.tcl syn/unit_row.sh
-	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))
-	$$(call syn_run,$(2),$(3),$$(call syn_srcs,$(4),$(5),$(2)),time,$(call syn_tag,$(4)))
-	@syn/unit_row.sh "$(1)" $(BUILD)/synth/timing_$(call syn_name,$(2),$(3),$(call syn_tag,$(4))).md \
-	  "$(if $(4),shared logic with $(4) stubbed$(comma) )whole unit at width $(3)" > $$@
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_unit_tag,$(4),$(2)))
+	$$(call syn_run,$(2),$(3),$$(call syn_srcs,$(4),$(5),$(2)),time,$(call syn_unit_tag,$(4),$(2)))
+	@syn/unit_row.sh "$(1)" $(BUILD)/synth/timing_$(call syn_name,$(2),$(3),$(call syn_unit_tag,$(4),$(2))).md \
+	  "$(if $(4),shared logic with $(4) stubbed$(comma) )whole unit at width $(3)$(if $(call syn_unit_states,$(2)),$(comma) $(MLSE_STATES) states)" > $$@
 endef
 syn_unit_line = $(eval $(call syn_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
 
@@ -771,6 +788,8 @@ endef
 syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
 
 comma := ,
+empty :=
+space := $(empty) $(empty)
 
 #                   name         wrapper              width  stubs          sources beyond the lane list
 $(call syn_unit_line, ingress,     dm_ingress_wrap,     224,   ,              )
@@ -814,6 +833,7 @@ define syn_table
 endef
 
 synth: FORCE
+	@test $(MLSE_STATES) = 4 || { echo "synth: the MLSE block row is a four-state figure, run synth-unit-<name> for MLSE_STATES=$(MLSE_STATES)"; exit 1; }
 	@$(MAKE) --no-print-directory boundary
 	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS) $(TX_SYN_ROWS)
 	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
@@ -858,16 +878,8 @@ boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
 	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
-# MLSE_STATES=8 runs either target on the eight-state trellis under its own
-# run name. The wrapper takes the count as STATES, and the flow parameters
-# given on the command line replace those of syn/config.mk.
-MLSE_STATES ?= 4
-syn_states_tag = $(if $(filter-out 4,$(MLSE_STATES)),states$(MLSE_STATES))
-
-ifneq ($(MLSE_STATES),4)
-synth-acs synth-mlse: SYN_FLOW += VERILOG_TOP_PARAMS="LANES 32 STATES $(MLSE_STATES)"
-endif
-
+# MLSE_STATES=8 runs any of the three below in the eight-state build under
+# its own run name.
 synth-acs: FORCE
 	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
 	  syn/dm_mlse_acs_wrap.sv),time,$(syn_states_tag))
@@ -889,7 +901,8 @@ synth-mlse: FORCE
 
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
-	  rtl/if/dm_level_host_if.sv rtl/if/dm_level_if.sv rtl/level/dm_level_est.sv syn/dm_level_est_wrap.sv),time)
+	  rtl/if/dm_level_host_if.sv rtl/if/dm_level_if.sv rtl/level/dm_level_est.sv \
+	  syn/dm_level_est_wrap.sv),time,$(syn_states_tag))
 
 # One step's branch metrics between registers, in the squared form the MLSE
 # is built with and without the squarer (syn/dm_mlse_bm_abs.sv, an area

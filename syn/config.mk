@@ -3,7 +3,8 @@
 # =============================================================================
 
 # The top Makefile passes SYN_TOP, SYN_WIDTH and SYN_SRCS in the environment,
-# and SYN_BLACKBOXES and SYN_TAG for a run that leaves modules out.
+# SYN_BLACKBOXES and SYN_TAG for a run that leaves modules out, and
+# SYN_STATES for an eight-state run.
 SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
@@ -19,10 +20,13 @@ export SYNTH_BLACKBOXES   = $(SYN_BLACKBOXES)
 
 # The wrappers take the width as LANES and the two lane tops as LANE_WIDTH. A
 # top without that parameter, such as the one-position FFE wrapper, ignores it.
+# The MLSE state count goes to a wrapper as STATES in the same way, and only
+# when SYN_STATES is set. The lane tops are always taken in the four-state
+# build.
 ifneq ($(filter dm_lane dm_tx_lane,$(SYN_TOP)),)
 export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)
 else
-export VERILOG_TOP_PARAMS = LANES $(SYN_WIDTH)
+export VERILOG_TOP_PARAMS = LANES $(SYN_WIDTH)$(if $(SYN_STATES), STATES $(SYN_STATES))
 endif
 
 # ---- Synthesis ---------------------------------------------------------------

@@ -5,7 +5,8 @@
 module dm_adapt_wrap
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -47,6 +48,7 @@ module dm_adapt_wrap
     output logic        [COUNT_W-1:0]               loop_csr_adapt_updates,
     output logic        [SCALE_W-1:0]               target_scale,
     output logic        [ALPHA_W-1:0]               target_alpha,
+    output logic signed [ BETA_W-1:0]               target_beta,
     output logic                                    target_acquire
 );
 
@@ -94,7 +96,8 @@ module dm_adapt_wrap
   assign loop_csr.adapt_cfg = loop_csr_adapt_cfg;
 
   dm_adapt #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_unit (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -115,6 +118,7 @@ module dm_adapt_wrap
 
   assign target_scale           = target.scale;
   assign target_alpha           = target.alpha;
+  assign target_beta            = target.beta;
   assign target_acquire         = target.acquire;
 
 endmodule

@@ -5,54 +5,56 @@
 module dm_cdr_wrap
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      presetn,
-    input  logic                                      early_tap_valid,
-    input  logic                                      early_tap_mlse,
-    input  logic       [        LANES-1:0][  Y_W-1:0] early_tap_y,
-    input  logic       [        LANES-1:0][SYM_W-1:0] early_tap_sym,
-    input  logic       [        LANES-1:0]            early_tap_rel,
-    input  logic                                      late_tap_valid,
-    input  logic                                      late_tap_mlse,
-    input  logic       [        LANES-1:0][  Y_W-1:0] late_tap_y,
-    input  logic       [        LANES-1:0][SYM_W-1:0] late_tap_sym,
-    input  logic       [        LANES-1:0]            late_tap_rel,
-    input  logic       [      SCALE_W-1:0]            target_scale,
-    input  logic       [      ALPHA_W-1:0]            target_alpha,
-    input  logic       [LEVEL_ENTRIES-1:0][  Y_W-1:0] levels_table_y,
-    input  logic                                      seq_active,
-    input  seq_state_e                                seq_state,
-    input  logic                                      seq_locked,
-    input  logic                                      seq_acq_start,
-    input  logic                                      seq_cdr_run,
-    input  logic                                      seq_cdr_late,
-    input  logic                                      seq_cdr_hold,
-    input  logic                                      seq_track_gains,
-    input  logic                                      seq_adapt_allow,
-    input  logic                                      seq_mlse_mode,
-    input  logic                                      seq_mlse_en,
-    input  logic                                      seq_path_mlse,
-    input  logic                                      seq_freq_preset,
-    input  logic                                      seq_rank,
-    input  logic       [       FREQ_W-1:0]            seq_freq_bin,
-    input  cdr_cfg_t                                  loop_csr_cdr_cfg,
-    input  seq_cfg_t                                  loop_csr_seq_cfg,
-    input  logic       [         PI_W-1:0]            loop_csr_pi_manual,
-    output logic       [       FREQ_W-1:0]            loop_csr_cdr_freq,
-    output logic       [      PHASE_W-1:0]            loop_csr_cdr_phase,
-    output logic                                      phase_enable,
-    output logic       [         PI_W-1:0]            phase_code,
-    output logic                                      phase_prop_valid,
-    output logic       [   CDR_PROP_W-1:0]            phase_prop
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   presetn,
+    input  logic                                   early_tap_valid,
+    input  logic                                   early_tap_mlse,
+    input  logic       [     LANES-1:0][  Y_W-1:0] early_tap_y,
+    input  logic       [     LANES-1:0][SYM_W-1:0] early_tap_sym,
+    input  logic       [     LANES-1:0]            early_tap_rel,
+    input  logic                                   late_tap_valid,
+    input  logic                                   late_tap_mlse,
+    input  logic       [     LANES-1:0][  Y_W-1:0] late_tap_y,
+    input  logic       [     LANES-1:0][SYM_W-1:0] late_tap_sym,
+    input  logic       [     LANES-1:0]            late_tap_rel,
+    input  logic       [   SCALE_W-1:0]            target_scale,
+    input  logic       [   ALPHA_W-1:0]            target_alpha,
+    input  logic       [   ENTRIES-1:0][  Y_W-1:0] levels_table_y,
+    input  logic                                   seq_active,
+    input  seq_state_e                             seq_state,
+    input  logic                                   seq_locked,
+    input  logic                                   seq_acq_start,
+    input  logic                                   seq_cdr_run,
+    input  logic                                   seq_cdr_late,
+    input  logic                                   seq_cdr_hold,
+    input  logic                                   seq_track_gains,
+    input  logic                                   seq_adapt_allow,
+    input  logic                                   seq_mlse_mode,
+    input  logic                                   seq_mlse_en,
+    input  logic                                   seq_path_mlse,
+    input  logic                                   seq_freq_preset,
+    input  logic                                   seq_rank,
+    input  logic       [    FREQ_W-1:0]            seq_freq_bin,
+    input  cdr_cfg_t                               loop_csr_cdr_cfg,
+    input  seq_cfg_t                               loop_csr_seq_cfg,
+    input  logic       [      PI_W-1:0]            loop_csr_pi_manual,
+    output logic       [    FREQ_W-1:0]            loop_csr_cdr_freq,
+    output logic       [   PHASE_W-1:0]            loop_csr_cdr_phase,
+    output logic                                   phase_enable,
+    output logic       [      PI_W-1:0]            phase_code,
+    output logic                                   phase_prop_valid,
+    output logic       [CDR_PROP_W-1:0]            phase_prop
 );
 
   dm_decision_if #(.LANES(LANES)) early_tap ();
   dm_decision_if #(.LANES(LANES)) late_tap ();
   dm_target_if target ();
-  dm_level_if levels ();
+  dm_level_if #(.ENTRIES(ENTRIES)) levels ();
   dm_seq_if seq ();
   dm_loop_csr_if loop_csr ();
   dm_phase_if phase ();
@@ -95,7 +97,8 @@ module dm_cdr_wrap
   assign loop_csr.pi_manual = loop_csr_pi_manual;
 
   dm_cdr #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_unit (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -9,11 +9,14 @@
 (* keep_hierarchy *)
 module dm_mlse_block
   import dm_pkg::*;
-(
+#(
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
+) (
     input  logic                                                clk,
     input  logic                                                load,
     input  logic [  MLSE_STEPS-1:0][          Y_W-1:0]          window,
-    input  logic [MLSE_STEPS/2-1:0][LEVEL_ENTRIES-1:0][Y_W-1:0] group_table,
+    input  logic [MLSE_STEPS/2-1:0][      ENTRIES-1:0][Y_W-1:0] group_table,
     input  logic [MLSE_STEPS/2-1:0][ MLSE_SHIFT_W-1:0]          group_shift,
     input  logic [MLSE_STEPS/2-1:0][MLSE_MARGIN_W-1:0]          stage_margin,
     output logic [  MLSE_BLOCK-1:0][        SYM_W-1:0]          sym,
@@ -21,16 +24,18 @@ module dm_mlse_block
     output logic                                                merge
 );
 
-  typedef logic [MLSE_STATES-1:0][MLSE_STATES-1:0][MLSE_BM_W-1:0] bm_set_t;
+  typedef logic [ENTRIES-1:0][MLSE_BM_W-1:0] bm_set_t;
 
-  bm_set_t                           front_d [2];
-  bm_set_t                           front_q [2];
+  bm_set_t                           front_d  [2];
+  bm_set_t                           front_q  [2];
   logic    [MLSE_STEPS-1:2][Y_W-1:0] travel_q;
 
   // ---- First group ----------------------------------------------------------
 
   for (genvar j = 0; j < 2; j++) begin : g_front
-    dm_mlse_bm u_bm (
+    dm_mlse_bm #(
+        .STATES(STATES)
+    ) u_bm (
         .table_y(group_table[0]),
         .shift  (group_shift[0]),
         .y      (window[j]),

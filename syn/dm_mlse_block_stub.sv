@@ -7,11 +7,14 @@
 (* keep_hierarchy *)
 module dm_mlse_block
   import dm_pkg::*;
-(
+#(
+    parameter  int STATES  = MLSE_STATES,
+    localparam int ENTRIES = mlse_entries(STATES)
+) (
     input  logic                                                clk,
     input  logic                                                load,
     input  logic [  MLSE_STEPS-1:0][          Y_W-1:0]          window,
-    input  logic [MLSE_STEPS/2-1:0][LEVEL_ENTRIES-1:0][Y_W-1:0] group_table,
+    input  logic [MLSE_STEPS/2-1:0][      ENTRIES-1:0][Y_W-1:0] group_table,
     input  logic [MLSE_STEPS/2-1:0][ MLSE_SHIFT_W-1:0]          group_shift,
     input  logic [MLSE_STEPS/2-1:0][MLSE_MARGIN_W-1:0]          stage_margin,
     output logic [  MLSE_BLOCK-1:0][        SYM_W-1:0]          sym,

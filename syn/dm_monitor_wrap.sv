@@ -7,6 +7,7 @@ module dm_monitor_wrap
   import dm_monitor_pkg::*;
 #(
     parameter  int LANES   = LANE_WIDTH_DEFAULT,
+    parameter  int STATES  = MLSE_STATES,
     localparam int MERGE_W = $clog2(LANES / MLSE_BLOCK + 1)
 ) (
     input  logic                                         clk,
@@ -23,6 +24,7 @@ module dm_monitor_wrap
     input  logic        [        LANES-1:0]              late_tap_rel,
     input  logic        [      SCALE_W-1:0]              target_scale,
     input  logic        [      ALPHA_W-1:0]              target_alpha,
+    input  logic signed [       BETA_W-1:0]              target_beta,
     input  logic        [      MERGE_W-1:0]              merges,
     input  logic                                         relock,
     input  logic                                         los_event,
@@ -63,6 +65,7 @@ module dm_monitor_wrap
 
   assign target.scale    = target_scale;
   assign target.alpha    = target_alpha;
+  assign target.beta     = target_beta;
 
   assign csr.hist_cfg    = csr_hist_cfg;
   assign csr.snr_log2    = csr_snr_log2;
@@ -74,17 +77,18 @@ module dm_monitor_wrap
   assign csr.data_read   = csr_data_read;
 
   dm_monitor #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_unit (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .early_tap  (early_tap),
-      .late_tap   (late_tap),
-      .target     (target),
-      .merges     (merges),
-      .relock     (relock),
-      .los_event  (los_event),
-      .csr        (csr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .early_tap(early_tap),
+      .late_tap (late_tap),
+      .target   (target),
+      .merges   (merges),
+      .relock   (relock),
+      .los_event(los_event),
+      .csr      (csr)
   );
 
   assign csr_hist_state  = csr.hist_state;

@@ -5,7 +5,8 @@
 module dm_seq_wrap
   import dm_pkg::*;
 #(
-    parameter int LANES = LANE_WIDTH_DEFAULT
+    parameter int LANES  = LANE_WIDTH_DEFAULT,
+    parameter int STATES = MLSE_STATES
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -40,6 +41,7 @@ module dm_seq_wrap
     output logic          [       PRESETS-1:0][   SEQ_SCORE_W-1:0] loop_csr_seq_score,
     input  logic          [       SCALE_W-1:0]                     target_scale,
     input  logic          [       ALPHA_W-1:0]                     target_alpha,
+    input  logic signed   [        BETA_W-1:0]                     target_beta,
     input  logic                                                   target_acquire,
     output logic                                                   coef_adapt_enable,
     output logic                                                   coef_seq_preset,
@@ -52,6 +54,7 @@ module dm_seq_wrap
     output logic                                                   level_seq_init,
     output logic          [       SCALE_W-1:0]                     level_seq_scale,
     output logic          [       ALPHA_W-1:0]                     level_seq_alpha,
+    output logic          [        BETA_W-1:0]                     level_seq_beta,
     input  logic                                                   phase_prop_valid,
     input  logic          [    CDR_PROP_W-1:0]                     phase_prop,
     output logic                                                   seq_active,
@@ -107,6 +110,7 @@ module dm_seq_wrap
 
   assign target.scale        = target_scale;
   assign target.alpha        = target_alpha;
+  assign target.beta         = target_beta;
   assign target.acquire      = target_acquire;
 
   assign coef.owner          = coef_owner;
@@ -117,7 +121,8 @@ module dm_seq_wrap
   assign phase.prop          = phase_prop;
 
   dm_seq #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .STATES(STATES)
   ) u_unit (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -153,6 +158,7 @@ module dm_seq_wrap
   assign level_seq_init          = level.seq_init;
   assign level_seq_scale         = level.seq_scale;
   assign level_seq_alpha         = level.seq_alpha;
+  assign level_seq_beta          = level.seq_beta;
 
   assign seq_active              = seq.active;
   assign seq_state               = seq.state;

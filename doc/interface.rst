@@ -1721,7 +1721,9 @@ The 64 entries are read and written through ``LEVEL_WIDE[64]`` at 0xB00 to
 in both builds and reaches entries 0 to 15. In the four-state build entries
 0 to 15 of ``LEVEL_WIDE`` are the 16 entries of ``LEVEL_TABLE`` and entries
 16 to 63 read 0 and ignore writes. Addresses of the range 0xB00 to 0xBFC
-are mapped in both builds.
+are mapped in both builds, and in both ``LEVEL_TABLE`` and entries 0 to 15 of
+``LEVEL_WIDE`` name the same entries. A write to ``MLSE_CTRL`` leaves
+``STATES`` unchanged and completes without an error.
 
 Registers
 =========
@@ -1805,8 +1807,8 @@ Offset       Name                 Type    Description
 0x40C        CDR_FREQ             RO      Frequency integrator
 0x410        CDR_PHASE            RO      Phase accumulator
 0x500        ADAPT_CTRL           RW      Adaptation control and steps
-0x504        ADAPT_INIT           RW      Initial target scale and alpha
-0x508        ADAPT_TARGET         RO      Current target scale and alpha
+0x504        ADAPT_INIT           RW      Initial target scale, alpha and beta
+0x508        ADAPT_TARGET         RO      Current target scale, alpha and beta
 0x50C        ADAPT_UPDATES        RO      Updates made
 0x600        SEQ_CTRL             RW      Sequencer control
 0x604        SEQ_LOCK             RW      Lock test window and threshold
@@ -1821,13 +1823,13 @@ Offset       Name                 Type    Description
 0x628        SEQ_EARLY            RW      Early end of a search bin
 0x62C        SEQ_SCORE01          RO      Ranking scores of presets 0 and 1
 0x630        SEQ_SCORE23          RO      Ranking scores of presets 2 and 3
-0x700        MLSE_CTRL            RW      MLSE enable
+0x700        MLSE_CTRL            RW      MLSE enable and state count
 0x704        MLSE_CFG             RW      Margin and metric shift, shadowed
 0x708        MLSE_MERGES          RO      Merge-check events
 0x70C        MLSE_VECTORS         RO      Vectors decided by the MLSE
 0x710        MLSE_CMD             WO      MLSE counter clear
 0x740        LEVEL_CTRL           RW      Level estimator control
-0x744        LEVEL_INIT           RW      Scale and alpha for the initial table
+0x744        LEVEL_INIT           RW      Scale, alpha and beta for the initial table
 0x748        LEVEL_CMD            WO      Level table initialisation
 0x780-0x7BC  LEVEL_TABLE[16]      RW      Level table entries
 0x800        CAL_CTRL             RW      Calibration control and steps
@@ -2168,7 +2170,7 @@ Preset load with a pending or same-cycle commit    The preset loads, every other
 Host writes to staging during a publish            Not possible on APB, a publish acts within one cycle
 Shadow write after a commit request                The commit copies the shadow as it was at its boundary
 ``APPLY`` while ``rst_n`` is low                   Accepted, the values apply once the lane runs
-``LEVEL_TABLE`` write or ``INIT`` in ``rst_n``     Accepted, the table is kept through ``rst_n``
+Level table write or ``INIT`` in ``rst_n``         Accepted, the table is kept through ``rst_n``
 Host table write and learning update, same entry   The host write wins, the update is lost
 ``INIT`` load and a host table write, one edge     The host write wins for its entry
 ``INIT`` load and a learning update, one edge      The ``INIT`` value is loaded, the update is lost
@@ -2190,7 +2192,7 @@ Host owner change during acquisition               Refused only while a commit i
 Relock in a cycle that disables the sequencer      Disabled, no relock counted or recorded
 Relock and a lock-test window end, one cycle       The relock wins
 ``MLSE_CTRL`` or ``PATH_MLSE`` with ``AUTO`` at 1  Written and read back, ignored until ``AUTO`` is 0
-Sequencer and host ``LEVEL_CMD.INIT``, one cycle   The sequencer's scale and alpha are loaded
+Sequencer and host ``LEVEL_CMD.INIT``, one cycle   The sequencer's scale, alpha and beta are loaded
 ``CDR_CTRL`` written between update edges          Acts at the first update edge that takes it, section 4.2
 ``MANUAL`` or ``ENABLE`` changed in processing     Loads at the update edge, and the load wins over the update
 ``MANUAL`` set on a slice that saturates           The register values apply, the slice is left out of every sum

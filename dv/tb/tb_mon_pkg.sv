@@ -904,8 +904,8 @@ package tb_mon_pkg;
       bring_up(0);
       env.run(200);
 
-      // Register map and reset values
-      for (int addr = 'ha00; addr < 'hc00; addr += 4) begin
+      // Register map and reset values, up to the level table window at 0xB00
+      for (int addr = 'ha00; addr < 'hb00; addr += 4) begin
         bit named = addr inside {ADDR_MON_CMD, ADDR_HIST_CFG, ADDR_HIST_POS, ADDR_HIST_STATUS,
                                  ADDR_HIST_INDEX, ADDR_HIST_DATA, ADDR_SNR_CFG} ||
             (addr >= ADDR_SNAP && addr <= ADDR_SNR_RESULT &&

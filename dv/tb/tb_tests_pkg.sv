@@ -1830,6 +1830,10 @@ package tb_tests_pkg;
 
       env.collect = 1;
       run_paths(length(3000));
+
+      // The slicer cannot decide the two-tap target, so the eight-state build
+      // checks data only up to the switch back.
+      if (WIDE_BUILD) env.sb.check_data = 0;
       set_mlse(0);
       run_paths(LANE_LATENCY + 8);
       env.collect = 0;

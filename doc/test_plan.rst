@@ -338,6 +338,66 @@ scale and margin stay those of the cold start. ``host_relock`` keeps its own
 1+0.5D shadow set, derived from the channel's design, and tests under
 adaptation ownership start from the preset with ``alpha`` at 0.
 
+Eight-state build
+=================
+
+The eight-state build (``MLSE_STATES`` 8) has its own two lane testbenches,
+``build/lane8/sim`` at full width and ``build/lane8_32/sim`` at width 32, and
+its own lists, ``dv/tests/tests_s8.list`` and ``dv/tests/tests_s8_w32.list``.
+The results are named ``s8/<test>`` and ``s8w32/<test>``. The testbench sets
+the model to eight states before the first cycle and stops if the two
+disagree. Every test compares with the bit-true model in every cycle, as in
+the four-state build. The host-loaded tests load the two-tap design of the
+profile's eight-state point (``dv/tests/cases/snr_points_8.txt``), with its
+taps, its 64-entry table through ``LEVEL_WIDE`` and its ``alpha`` and
+``beta``. The slicer cannot decide that target, so their data checks run
+only while the MLSE path is selected.
+
+==========================  =========================================================
+Test                        Content
+==========================  =========================================================
+``s8/bitexact_mlse_p*``     Two-tap design, adaptation frozen, MLSE path, every FFE
+                            output, decision and beat against the model, BER against
+                            the transmitter below 1e-5
+``s8/throughput``           As ``throughput`` on the eight-state lane
+``s8/latency_mlse``         Latency in MLSE mode, at most 64 cycles
+``s8/path_switch``          MLSE enable and disable in mid-traffic, no symbol lost
+``s8/ber_p0..p2``           Host-loaded BER at the eight-state point against the
+                            eight-state double-precision model, ratio at most 1.5,
+                            2x10^6 symbols
+``s8/ber_loops_p0..p2``     Own-loop BER from the common cold-start setting, measured
+                            after the loops settle, against the model's BER at its
+                            point, ratio at most 1.5
+``s8/acq_*``                Acquisition from the common setting, one run per profile
+``s8w32/block_invariant``   20,000 vectors of the long profile 6 dB below its point
+                            on a ``1 + D + 0.4375D^2`` design with the table held.
+                            Every block against the full-length reduced-state run of
+                            the model on the same FFE outputs, events counted by the
+                            datasheet's definition, no block outside an event may
+                            differ
+``s8w32/mlse_viterbi``      The four-state test's full-length check on the eight-state
+                            trellis
+``s8w32/host_relock``       A relock under host ownership with a two-tap shadow set
+``s8w32/reset_lane``,       Each reset alone in mid-traffic with an access in the
+``reset_regs``,             first cycle after it
+``reset_mlse``
+``s8w32/precode_mlse``      Precoding with burst errors across a block boundary, a
+                            vector boundary and at the last position of a block
+``s8w32/regs_states``       ``MLSE_CTRL.STATES``, the ``BETA`` fields, ``LEVEL_WIDE``
+                            and ``LEVEL_TABLE`` sharing entries 0 to 15, in both
+                            builds (also run as ``w32/regs_states``)
+``s8w32/regs_reset``,       Reset values and access rules of every register
+``regs_access``
+``s8w32/level_write``       Host writes and ``INIT`` of the 64-entry table
+==========================  =========================================================
+
+The eight-state trellis also has a unit testbench, ``unit/mlse8``, against the
+bit-true eight-state model and its full-length run (random, tied, saturated
+and profile ``y``, every shift, enable and valid gaps, resets in flight), and
+the model self-test ``model/mlse8`` checks the block invariant on the three
+profiles and on random streams and the saturated case at 13 and 14 metric
+bits.
+
 Formal proofs
 =============
 

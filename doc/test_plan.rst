@@ -68,50 +68,50 @@ Unit tests
 
 The units with a testbench of their own are listed below.
 
-==============  ===============================================================
-Test            Content
-==============  ===============================================================
-``acs``         Add-compare-select step against an integer enumeration of the
-                four candidates, ties, metric wrap, margins
-``mlse``        MLSE against an independent C block Viterbi written from the
-                datasheet: random and saturated ``y`` and tables, every shift,
-                margins at the threshold, ties, long runs past the metric wrap,
-                every block position, enable and valid gaps, resets in flight,
-                settings under traffic, counters and their clear
-``mlse8``       Eight-state MLSE (``MLSE_STATES`` = 8) against the bit-true
-                eight-state model: random, tied, saturated and profile ``y``,
-                random 64-entry tables, the saturated case whose candidates
-                differ by 3 BMmax, every shift, margins at the threshold, enable
-                and valid gaps, resets in flight, counters and their clear
-``ingress``     Alignment, correction arithmetic, settings timing, LOS windows
-                and thresholds, LOS settings written around every window
-                boundary, resets
-``ram_1r1w``    Delay line on flops and on a macro tiling, same-address reads
-``ffe``         Every output against the bit-true model, all cursors, full
-                scale, commits from every source at offsets -2 to +2,
-                publishes, ownership changes, preset-load cancels
-``slicer``      Thresholds, ties, margins, the 50-cycle delay, the path select
-                with a driven MLSE input, settings timing, resets
-``decoder``     Precoding inverse with carries, Gray decode, PRBS31 lock,
-                no lock on an all-zero stream, counting, burst unlock, enable,
-                clear, lags, resets
-``stream``      Sink contract, drops and gaps, start on empty, drain, resets,
-                lock gating, occupancy, against a queue model
-``tical``       TI-ADC calibration with the ingress and the channel model in a
-                closed loop, against a cycle model: convergence from random
-                mismatches on the three profiles, trim and gain means over a
-                long run, a saturated slice, LOS, override with gaps in the
-                sample valid, and freeze
-``monitor``     Histogram, SNR estimate, disagreement and event counters
-                against a cycle model, saturation, snapshot under traffic,
-                clear against an event in the same cycle
-``model/bt``    Self-test of the bit-true model on hand-worked cases
-``model/chan``  Self-test of the channel model, BER with a designed FFE
-``model/mlse8`` Eight-state trellis model: noiseless streams, the saturated
-                case at 13 and 14 metric bits, and the block invariant
-                against the full-length run on the three profiles and on
-                random streams
-==============  ===============================================================
+================  ===============================================================
+Test              Content
+================  ===============================================================
+``acs``           Add-compare-select step against an integer enumeration of the
+                  four candidates, ties, metric wrap, margins
+``mlse``          MLSE against an independent C block Viterbi written from the
+                  datasheet: random and saturated ``y`` and tables, every shift,
+                  margins at the threshold, ties, long runs past the metric wrap,
+                  every block position, enable and valid gaps, resets in flight,
+                  settings under traffic, counters and their clear
+``mlse8``         Eight-state MLSE (``MLSE_STATES`` = 8) against the bit-true
+                  eight-state model: random, tied, saturated and profile ``y``,
+                  random 64-entry tables, the saturated case whose candidates
+                  differ by 3 BMmax, every shift, margins at the threshold, enable
+                  and valid gaps, resets in flight, counters and their clear
+``ingress``       Alignment, correction arithmetic, settings timing, LOS windows
+                  and thresholds, LOS settings written around every window
+                  boundary, resets
+``ram_1r1w``      Delay line on flops and on a macro tiling, same-address reads
+``ffe``           Every output against the bit-true model, all cursors, full
+                  scale, commits from every source at offsets -2 to +2,
+                  publishes, ownership changes, preset-load cancels
+``slicer``        Thresholds, ties, margins, the 50-cycle delay, the path select
+                  with a driven MLSE input, settings timing, resets
+``decoder``       Precoding inverse with carries, Gray decode, PRBS31 lock,
+                  no lock on an all-zero stream, counting, burst unlock, enable,
+                  clear, lags, resets
+``stream``        Sink contract, drops and gaps, start on empty, drain, resets,
+                  lock gating, occupancy, against a queue model
+``tical``         TI-ADC calibration with the ingress and the channel model in a
+                  closed loop, against a cycle model: convergence from random
+                  mismatches on the three profiles, trim and gain means over a
+                  long run, a saturated slice, LOS, override with gaps in the
+                  sample valid, and freeze
+``monitor``       Histogram, SNR estimate, disagreement and event counters
+                  against a cycle model, saturation, snapshot under traffic,
+                  clear against an event in the same cycle
+``model/bt``      Self-test of the bit-true model on hand-worked cases
+``model/chan``    Self-test of the channel model, BER with a designed FFE
+``model/mlse8``   Eight-state trellis model: noiseless streams, the saturated
+                  case at 13 and 14 metric bits, and the block invariant
+                  against the full-length run on the three profiles and on
+                  random streams
+================  ===============================================================
 
 Lane tests
 ==========
@@ -544,10 +544,12 @@ Cover point                     Checker     Case
 ``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
 ``c_ffe_publish``               ffe         Preset publish
 ``c_regs_commit_refused_hold``  regs        Host commit refused while the sequencer holds the bank
-``c_seq_locked_preset0``       seq         Lock reached with preset 0 in use
-``c_seq_locked_preset1``       seq         Lock reached with preset 1 in use
-``c_seq_locked_preset2``       seq         Lock reached with preset 2 in use
-``c_seq_locked_preset3``       seq         Lock reached with preset 3 in use
+``c_regs_level_wide_write``    regs        ``LEVEL_WIDE`` write to an entry of the eight-state build
+``c_regs_level_wide_absent``   regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the four-state build
+``c_seq_locked_preset0``        seq         Lock reached with preset 0 in use
+``c_seq_locked_preset1``        seq         Lock reached with preset 1 in use
+``c_seq_locked_preset2``        seq         Lock reached with preset 2 in use
+``c_seq_locked_preset3``        seq         Lock reached with preset 3 in use
 ``c_seq_early_fail``            seq         Search bin ended early by ``SEQ_EARLY.THRESH``
 ``c_stream_fifo_full``          stream      Output FIFO full
 ``c_stream_drop_gap``           stream      Beat dropped, then the next written beat carries the gap bit

@@ -544,7 +544,7 @@ Cover point                     Checker     Case
 ``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
 ``c_ffe_publish``               ffe         Preset publish
 ``c_regs_commit_refused_hold``  regs        Host commit refused while the sequencer holds the bank
-``c_regs_level_wide_write``    regs        ``LEVEL_WIDE`` write to an entry of the eight-state build
+``c_regs_level_wide_write``    regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the eight-state build
 ``c_regs_level_wide_absent``   regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the four-state build
 ``c_seq_locked_preset0``        seq         Lock reached with preset 0 in use
 ``c_seq_locked_preset1``        seq         Lock reached with preset 1 in use

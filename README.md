@@ -54,6 +54,17 @@ acquisition BER limit, the acquisition budget with a wrong first preset, the
 own-loop BER ratios and the jitter-transfer peak are still missed, as the
 known issues list.
 
+The receive lane also has a build parameter `MLSE_STATES`. At 4, the
+default, the lane is the four-state lane described here. At 8 it decides
+on the two-tap target 1+alphaD+betaD^2 with an eight-state reduced-state
+trellis, a 64-entry level table and a `beta` loop, on the same ports and
+register map. Both builds are linted, elaborated and tested in `make ci`.
+The eight-state build meets its bit-exactness, block-invariant,
+throughput, latency and host-loaded BER targets. Its own-loop BER,
+acquisition and jitter-transfer targets are missed, as the known issues
+list. Its synthesis at full width, layout and netlist checks are not done
+yet, so no release is named for it.
+
 ## Features
 
 The following units are built and tested in this release.
@@ -79,6 +90,17 @@ The following units are built and tested in this release.
   traceback, merge-check counting and reliability flags from the survivor
   metric margin. The path select moves between the slicer and the MLSE per
   vector at run time.
+- An eight-state build of the MLSE (`MLSE_STATES` 8) on the target
+  1+alphaD+betaD^2: a reduced-state trellis whose state is the last symbol
+  and the subset of the one before, with that symbol kept exactly on each
+  survivor, four-way add-compare-select, 64 branch metrics a step computed a
+  stage ahead, 14-bit modulo metrics, and the block geometry, tie rules,
+  traceback, merge check and reliability flags of the four-state trellis.
+  The level table has 64 entries, initialised with `beta` and learned with
+  a larger step in the acquisition gear, and clock recovery, the lock test,
+  the adaptation error and the SNR estimate use the two-tap target. `beta`
+  adapts from the correlation of error signs two symbols apart, pulls tap
+  C+2, is 0 on the slicer path and takes `ADAPT_INIT.BETA` at MLSE enable.
 - A decoder with the optional 1/(1+D) mod-4 precoding inverse, Gray decode
   and a PRBS31 checker that runs 448 bits per cycle and never locks on an
   all-zero stream.
@@ -167,8 +189,9 @@ any of them fails. CI calls it through `.ci/run`, which installs the Debian
 packages it needs and checks that the HDL tools are present.
 
 - `make lint`: Verilator `-Wall` and slang on both lanes at widths 224 and
-  32.
-- `make elab`: Yosys reads both lanes at both widths and finds no latch,
+  32, the receive lane in both of its builds.
+- `make elab`: Yosys reads both lanes at both widths, the receive lane in
+  both builds, and finds no latch,
   combinational loop, undriven or multiply driven net. It also runs
   `make boundary`, which lists every unit output that feeds another unit
   without a flip-flop and fails on one missing from
@@ -187,8 +210,11 @@ packages it needs and checks that the HDL tools are present.
   (`dv/tests/tx_tests.list` and `dv/tests/tx_tests_w32.list`), and the
   loopback from the transmit lane through the DAC, channel and ADC models
   into the receive lane runs at width 32 (`dv/tests/loopback.list`, also
-  `make loopback`). Tests listed in `dv/tests/known_issues.list` are
-  reported but do not fail the target.
+  `make loopback`). The eight-state build has its own full-width and
+  width-32 testbenches and lists (`dv/tests/tests_s8.list` and
+  `dv/tests/tests_s8_w32.list`, results named `s8/` and `s8w32/`). Tests
+  listed in `dv/tests/known_issues.list` are reported but do not fail the
+  target.
 - `make coverage`: merges the line, branch and cover-point counts that the
   unit tests and the width-32 lane tests leave, and reports them per unit
   with the exclusions of `dv/coverage/exclusions.txt`.
@@ -213,12 +239,19 @@ profile in the double-precision model, the BER against alpha and against the
 sampling phase with the rest points of the loops, and runs the bit-true
 closed loop at both widths, `make snr-points` reruns the
 double-precision search for the alpha and SNR point of each profile
-(`dv/tests/cases/snr_points.txt`), and `make mlse-scale` checks the MLSE
+(`dv/tests/cases/snr_points.txt`), `make snr-points-8` does the same for
+the eight-state receiver with alpha and beta
+(`dv/tests/cases/snr_points_8.txt`), and `make mlse-scale` checks the MLSE
 branch-metric clip at those points. `make octal` builds and runs only the
-eight-lane test.
+eight-lane test. The eight-state build is selected by `MLSE_STATES=8` in
+`make synth-acs`, `make synth-mlse`, `make synth-bm` (the branch metrics of
+one step, squared and, for an area comparison, absolute) and
+`make synth-unit-<name>`, by `ACQ_STATES=8` in `make acq-model` and by
+`JITTER_STATES=8` in `make jitter-model`.
 
-The full-width lane testbench and the eight-lane testbench link the MLSE
-block as a Verilator library built once from the RTL, and
+The full-width lane testbenches of both builds and the eight-lane
+testbench link the MLSE block as a Verilator library built once per build
+from the RTL, and
 `dv/sim/sim.vlt` keeps the MLSE stages and steps out of inlining. The tools are
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and the
 OpenROAD flow scripts with ASAP7, as installed on the build machine.

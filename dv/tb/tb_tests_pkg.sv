@@ -1823,6 +1823,7 @@ package tb_tests_pkg;
         run_paths(LANE_LATENCY + 8);
         env.sb.restart_data();
         env.sb.check_data = 1;
+        env.write(tb_regs::PRBS_CTRL, 1);
       end else begin
         measure_levels(length(3000) / 10, entry);
         mlse_mode(entry);
@@ -1830,11 +1831,17 @@ package tb_tests_pkg;
 
       env.collect = 1;
       run_paths(length(3000));
+
+      // The slicer cannot decide the two-tap output once the MLSE stops
+      if (WIDE_BUILD) begin
+        env.sb.check_data = 0;
+        report_prbs(errors, beats);
+      end
       set_mlse(0);
       run_paths(LANE_LATENCY + 8);
       env.collect = 0;
 
-      report_prbs(errors, beats);
+      if (!WIDE_BUILD) report_prbs(errors, beats);
       report_data({tb_chan_name(profile), " in MLSE mode"});
       tb_log::figure($sformatf("beats by path: slicer %0d, MLSE %0d", path_beats[0],
                                path_beats[1]));
@@ -2562,7 +2569,7 @@ package tb_tests_pkg;
 
       tb_mlse8_reset(shift, LANES);
       foreach (entry[i]) tb_mlse8_table(i, rounded_level(entry[i]));
-      repeat (length(20000)) begin
+      repeat (length(50000)) begin
         env.step();
         if (vif.late_valid) begin
           tb_mlse8_push(env.cycle - 1 - 60, vif.late_y, vif.late_sym, int'(vif.late_mlse));
@@ -2583,11 +2590,11 @@ package tb_tests_pkg;
         tb_log::error($sformatf("%0d blocks outside an event differ from the full-length run",
                                 mismatched));
       if (merges != tb_bt_mlse_merges()) tb_log::error("MLSE_MERGES differs from the model");
-      if (blocks < (length(20000) - 10) * (LANES / MLSE_BLOCK))
+      if (blocks < (length(50000) - 10) * (LANES / MLSE_BLOCK))
         tb_log::error("too few blocks compared");
       if (merge_events == 0 || events == 0)
         tb_log::error("no merge or overlap-deficit event, the channel is too clean for the check");
-      need_mlse_vectors(length(20000));
+      need_mlse_vectors(length(50000));
     endtask
 
   endclass

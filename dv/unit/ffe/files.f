@@ -15,6 +15,7 @@ dv/unit/ffe/ffe_dpi.c
 dv/model/dm_bt.c
 dv/model/dm_bt_regs.c
 dv/model/dm_bt_mlse.c
+dv/model/dm_bt_mlse8.c
 dv/model/dm_bt_level.c
 dv/model/dm_bt_loops.c
 dv/model/dm_bt_tical.c

@@ -41,12 +41,14 @@ fi
 
 # ---- Copies ------------------------------------------------------------------
 
-# A transmit lane test, tx/<name>, runs on the transmit testbench at width 32.
+# A transmit lane test, tx/<name>, runs on the transmit testbench at width 32,
+# and an eight-state test, s8w32/<name>, on the eight-state lane at width 32.
 sim_of() {
   case $1 in
-    unit/*) echo "build/unit/${1#unit/}/sim" ;;
-    tx/*)   echo "build/tx32/sim" ;;
-    *)      echo "build/lane/sim" ;;
+    unit/*)  echo "build/unit/${1#unit/}/sim" ;;
+    tx/*)    echo "build/tx32/sim" ;;
+    s8w32/*) echo "build/lane8_32/sim" ;;
+    *)       echo "build/lane/sim" ;;
   esac
 }
 
@@ -75,7 +77,7 @@ build_sim() {
 
 # The builds are large, so only the logs and results of a copy are kept.
 trim_copy() {
-  rm -rf "$1"/build/lane/obj "$1"/build/tx32/obj "$1"/build/unit/*/obj
+  rm -rf "$1"/build/lane/obj "$1"/build/lane8_32/obj "$1"/build/tx32/obj "$1"/build/unit/*/obj
 }
 
 # ---- Reference runs ----------------------------------------------------------

@@ -2,25 +2,32 @@
 # =============================================================================
 # draw.sh : draw one-line RTL mutants into the mutant table
 # =============================================================================
-# Usage: dv/mutants/draw.sh [-s seed] [-r revision] [count] [unit...]
+# Usage: dv/mutants/draw.sh [-s seed] [-r revision] [-w] [count] [unit...]
 # Naming units draws only from their folders under rtl/, which is how a new
 # unit's share joins the table. Rows are only ever appended, and a line
 # already in the table is not drawn again. Without -s the shuffle is seeded
 # from the number of rows already present, as the first draws were. With -r
 # only the lines added or changed since that git revision are candidates.
+# With -w only the lines built for the eight-state MLSE alone are: those in a
+# branch taken when STATES is MLSE_WIDE_STATES (or WIDE, BETA_BUILT), or in
+# the else branch of a STATES == MLSE_STATES test.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 seed=""
 since=""
-while [[ ${1:-} == -s || ${1:-} == -r ]]; do
+wide=0
+while [[ ${1:-} == -s || ${1:-} == -r || ${1:-} == -w ]]; do
   case $1 in
     -s) seed=$2 ;;
     -r) since=$2 ;;
+    -w) wide=1; shift; continue ;;
   esac
   shift 2
 done
+mark=""
+(( wide == 0 )) || mark=" eight-state"
 count=${1:-30}
 units=("${@:2}")
 table=dv/mutants/mutants.tsv
@@ -67,12 +74,34 @@ candidates=$(
     (( ${#units[@]} == 0 )) || [[ " ${units[*]} " == *" $unit "* ]] || continue
     for file in "$dir"*.sv; do
       [[ -f $file ]] || continue
-      awk -v file="$file" '
+      awk -v file="$file" -v wide="$wide" '
+        function kind(line) {
+          if (line ~ /if \(STATES == MLSE_STATES\)/) return "four"
+          if (line ~ /if \((WIDE|BETA_BUILT|STATES == MLSE_WIDE_STATES)( && [^()]*)?\)/) return "eight"
+          return "plain"
+        }
         {
           text = $0; sub(/\/\/.*/, "", text)
           bare = text; sub(/^[ \t]+/, "", bare); sub(/[ \t]+$/, "", bare)
           seen[bare]++
         }
+
+        # Branches of the eight-state build, by their begin and end
+        {
+          inside = 0
+          for (d = 1; d <= depth; d++) if (frame[d] == "eight") inside = 1
+          if (text ~ /^[ \t]*end else/) {
+            last = frame[depth]
+            frame[depth] = (last == "four" && text !~ /else if/) ? "eight" : \
+                           (last == "eight") ? "plain" : kind(text)
+          } else {
+            opens = gsub(/(^|[^a-zA-Z0-9_])begin([^a-zA-Z0-9_]|$)/, "&", text)
+            closes = gsub(/(^|[^a-zA-Z0-9_])end([^a-zA-Z0-9_]|$)/, "&", text)
+            for (i = 0; i < closes && depth > 0; i++) depth--
+            for (i = 0; i < opens; i++) frame[++depth] = (i == 0) ? kind(text) : "plain"
+          }
+        }
+        wide && !inside { next }
         text ~ /^[ \t]*$/ { next }
         text ~ /begin : g_/ { next }
         text ~ /^[ \t]*(module|endmodule|import|input|output|inout|logic|wire|localparam|parameter|typedef|genvar|function|endfunction|end|begin|else begin|for)([^a-zA-Z0-9_]|$)/ { next }
@@ -140,9 +169,16 @@ mutate() {
   ' "$1" "$2"
 }
 
+# An eight-state row starts on the eight-state unit or lane tests
 default_test() {
   local unit=$1
-  if [[ -f dv/unit/$unit/files.f ]]; then
+  if (( wide )); then
+    if [[ -f dv/unit/${unit}8/files.f ]]; then
+      echo "unit/${unit}8"
+    else
+      awk '!/^[ \t]*(#|$)/ { print "s8w32/" $1; exit }' dv/tests/tests_s8_w32.list 2> /dev/null || echo "-"
+    fi
+  elif [[ -f dv/unit/$unit/files.f ]]; then
     echo "unit/$unit"
   else
     awk '!/^[ \t]*(#|$)/ { print $1; exit }' dv/tests/tests.list 2> /dev/null || echo "-"
@@ -163,8 +199,8 @@ take() {
     pick=$(printf '%s:%s' "$file" "$line" | cksum | cut -d' ' -f1)
     new=$(mutate "$text" "$pick") || continue
     unit=$(cut -d/ -f2 <<< "$file")
-    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tdraw %s%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
-      "$(default_test "$unit")" "$seed" "${since:+ since $since}" >> "$table"
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\tdraw %s%s%s\n' "$next" "$unit" "$file" "$line" "$text" "$new" \
+      "$(default_test "$unit")" "$seed" "${since:+ since $since}" "$mark" >> "$table"
     echo "m$(printf '%03d' "$next") $class $file:$line"
     next=$(( next + 1 ))
     taken=$(( taken + 1 ))

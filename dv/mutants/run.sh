@@ -13,6 +13,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 root=build/mutants
 build_timeout=${MUTANT_BUILD_TIMEOUT:-1800}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 
 # Wall-clock limits of the test runs, for a loaded machine
 run_limits=()
@@ -71,7 +72,7 @@ make_copy() {
 
 build_sim() {
   local copy=$1 sim=$2
-  timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 COVERAGE=no BUILD_JOBS=2 "$sim" \
+  timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 COVERAGE=no BUILD_JOBS="$build_jobs" "$sim" \
     > "$copy/build.log" 2>&1
 }
 
@@ -189,7 +190,8 @@ done
 
 # ---- All rows ----------------------------------------------------------------
 
-# Mutants run side by side, each building on two cores.
+# Mutants run side by side, each building on two cores unless
+# MUTANT_BUILD_JOBS says otherwise.
 jobs_max=${MUTANT_JOBS:-$(( $(nproc) > 8 ? 4 : ($(nproc) + 1) / 2 ))}
 mkdir -p "$root"
 rm -rf "$root"/ref.*

@@ -13,6 +13,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 root=build/mutants
 build_timeout=${MUTANT_BUILD_TIMEOUT:-1800}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 
 # Wall-clock limits of the test runs, for a loaded machine
 run_limits=()
@@ -41,12 +42,14 @@ fi
 
 # ---- Copies ------------------------------------------------------------------
 
-# A transmit lane test, tx/<name>, runs on the transmit testbench at width 32.
+# A transmit lane test, tx/<name>, runs on the transmit testbench at width 32,
+# and an eight-state test, s8w32/<name>, on the eight-state lane at width 32.
 sim_of() {
   case $1 in
-    unit/*) echo "build/unit/${1#unit/}/sim" ;;
-    tx/*)   echo "build/tx32/sim" ;;
-    *)      echo "build/lane/sim" ;;
+    unit/*)  echo "build/unit/${1#unit/}/sim" ;;
+    tx/*)    echo "build/tx32/sim" ;;
+    s8w32/*) echo "build/lane8_32/sim" ;;
+    *)       echo "build/lane/sim" ;;
   esac
 }
 
@@ -69,13 +72,13 @@ make_copy() {
 
 build_sim() {
   local copy=$1 sim=$2
-  timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 COVERAGE=no BUILD_JOBS=2 "$sim" \
+  timeout "$build_timeout" make -C "$copy" --no-print-directory LANES=32 COVERAGE=no BUILD_JOBS="$build_jobs" "$sim" \
     > "$copy/build.log" 2>&1
 }
 
 # The builds are large, so only the logs and results of a copy are kept.
 trim_copy() {
-  rm -rf "$1"/build/lane/obj "$1"/build/tx32/obj "$1"/build/unit/*/obj
+  rm -rf "$1"/build/lane/obj "$1"/build/lane8_32/obj "$1"/build/tx32/obj "$1"/build/unit/*/obj
 }
 
 # ---- Reference runs ----------------------------------------------------------
@@ -187,7 +190,8 @@ done
 
 # ---- All rows ----------------------------------------------------------------
 
-# Mutants run side by side, each building on two cores.
+# Mutants run side by side, each building on two cores unless
+# MUTANT_BUILD_JOBS says otherwise.
 jobs_max=${MUTANT_JOBS:-$(( $(nproc) > 8 ? 4 : ($(nproc) + 1) / 2 ))}
 mkdir -p "$root"
 rm -rf "$root"/ref.*

@@ -395,7 +395,14 @@ FFE output ``y`` is::
     bm(i) = min( min(|y - T[i]|, 127)**2 >> SHIFT, 2047 )
 
 which is the four-state metric on the wider table. The 64 metrics of a step
-depend only on ``y`` and the table. The table of a vector is taken in the
+depend only on ``y`` and the table. The squared error is kept against the
+absolute error ``min(|y - T[i]|, 127) >> SHIFT``, which needs no squarer. In
+the double-precision model the absolute error needs 0.37, 0.65 and 0.89 dB
+more SNR for a BER of 1e-4 on the short, long and jittery profiles (see the
+channel profiles document, Eight-State Receiver), which is more than the
+eight-state trellis gains. The 64 metrics of one step take 3,041.4 um2 in
+the squared form and 1,114.4 um2 without the squarer, at the slow corner
+before placement (``make synth-bm MLSE_STATES=8``). The table of a vector is taken in the
 cycle given for the four-state build.
 
 The path metrics are 14 bits wide and kept modulo 16384. Before step 0 every

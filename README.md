@@ -478,6 +478,89 @@ The area figures are synthesis estimates, and the timing figures are before
 placement, on data pins only. Every row keeps at least 10 % of the period
 (208 ps) of setup slack.
 
+### Eight-state build
+
+The eight-state build (`MLSE_STATES` 8) was measured with its own lists.
+Every lane test below compares `pi_code`, every observation point, beat and
+register read with the eight-state bit-true model in every cycle, and none
+showed a mismatch. The host-loaded tests load the two-tap design of the
+profile's eight-state point (`make snr-points-8`,
+`dv/tests/cases/snr_points_8.txt`): its taps, its 64-entry table and its
+alpha and beta.
+
+| Figure | Result | Target |
+|---|---|---|
+| Throughput, eight-state build | 10,030 beats in 10,030 cycles, 224.00 symbols per cycle | `make test` (s8/throughput) |
+| MLSE enable and disable in mid-traffic | 2,710 beats in 2,710 cycles, 68 path changes, no symbol lost, repeated or shifted | `make test` (s8/path_switch) |
+| Latency, ADC port to output beat, MLSE path | 63 cycles (requirement at most 64), as in the four-state build | `make test` (s8/latency_mlse) |
+| Bit-exactness, adaptation frozen, three profiles | Every FFE output, decision and beat equal to the model. 0 decoded bit errors in 3,000 MLSE beats per profile | `make test` (s8/bitexact_mlse_p0 to p2) |
+| Blocks against the full-length reduced-state run, long profile 6 dB below its point, w32 | BLOCK_FIGURE | `make test` (s8w32/block_invariant) |
+| Acquisition from the cold-start settings, host ownership, one run per profile | Locked at 10,748 (short, -150 ppm), 12,630 (long, +63 ppm) and 15,296 cycles (jittery, -21 ppm), BER after lock 1.4e-4, 2.4e-4 and 1.6e-4 | `make test` (s8/acq_*) |
+| Precoding with bursts across a block boundary, a vector boundary and at a block's last position, w32 | 4 bit errors per burst, flags checked on 1,068 beats | `make test` (s8w32/precode_mlse) |
+| Relock under host ownership with a two-tap set, w32 | Locked at 10,744 cycles and again 9,797 cycles after the relock | `make test` (s8w32/host_relock) |
+
+The BER of the eight-state build is measured at the SNR where the
+eight-state double-precision model gives 1e-4, over 2,000,096 symbols for
+the lane and the model, with the lane loaded from the host.
+
+| Profile | SNR (dB) | alpha | beta | Lane BER | Model BER | Ratio (requirement at most 1.5) | Target |
+|---|---|---|---|---|---|---|---|
+| short | 19.21 | 0.125 | 0 | 1.067e-4 | 1.045e-4 | 1.02 | `make test` (s8/ber_p0) |
+| long | 23.65 | 0.750 | 0.1875 | 9.325e-5 | 9.550e-5 | 0.98 | `make test` (s8/ber_p1) |
+| jittery | 20.90 | 0.3125 | 0.0625 | 9.875e-5 | 9.725e-5 | 1.02 | `make test` (s8/ber_p2) |
+
+With its own loops from the cold-start settings, measured from 120,000
+cycles after lock against the model's BER at its point, the lane gives
+1.777e-4 (short, ratio 1.78), 2.832e-4 (long, alpha 179/256, beta 44/256,
+ratio 2.85) and 2.225e-4 (jittery, ratio 2.23), which miss the
+requirement (`make test`, s8/ber_loops_p0 to p2, known issues).
+
+The eight-state trellis gains little SNR over the four-state one, and costs
+about 2.9 times its area. The SNR gain at 1e-4 is from the double-precision
+models (`make snr-points-8`), and the area is one MLSE block with its shared
+logic at `LANE_WIDTH` 32, at the slow corner before placement
+(`make synth-mlse`, `make synth-mlse MLSE_STATES=8`).
+
+| Profile | Four-state SNR (dB) | Eight-state SNR (dB) | Gain (dB) |
+|---|---|---|---|
+| short | 19.21 | 19.21 | 0.00 |
+| long | 23.91 | 23.65 | 0.26 |
+| jittery | 20.94 | 20.90 | 0.04 |
+
+| Build | Cells | Area (um2) | Worst slack (ps) | ACS step (ps) |
+|---|---|---|---|---|
+| Four states | 1,144,508 | 136,696.7 | +346 | 956 (`make synth-acs`) |
+| Eight states | 3,357,294 | 390,592.0 | +268 | 1,019 (`make synth-acs MLSE_STATES=8`) |
+
+The eight-state row needed 7.9 GB in synthesis and 17.6 GB in timing. The
+four-state row was rerun on this tree, and its 956 ps step is the worst
+path of the step (low-margin flag), 933 ps from path metric to path metric,
+where the 892 ps of the table above comes from an earlier tree.
+
+The closed loop of the eight-state bit-true model was run at full width
+from the cold-start settings like the four-state sweep above
+(`make acq-model ACQ_STATES=8`, 204 runs per profile, seed 1001).
+
+| Profile | Runs | Missed | No lock | Median | 90 % | 99 % | Worst lock (cycles) | R | E | F | Target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| short | 204 | 35 | 1 | 26,262 | 28,674 | 51,634 | no lock | 2,048 | 9,927 | 2 | `make acq-model ACQ_STATES=8` |
+| long | 204 | 191 | 26 | 26,462 | no lock | no lock | no lock | 2,048 | 8,345 | 0 | `make acq-model ACQ_STATES=8` |
+| jittery | 204 | 82 | 0 | 25,571 | 28,177 | 29,120 | 31,840 | 2,048 | 5,079 | 2 | `make acq-model ACQ_STATES=8` |
+
+Most missed runs lock but count a BER of 1e-3 or more over the 2x10^6 bits
+after lock, which fall in the settling of alpha and beta. The four-state
+sweep on the same code missed 5, 141 and 45 runs, against the 24, 77 and
+33 of the table above, which was measured on an earlier tree. The
+difference was not traced.
+
+The jitter transfer of the eight-state closed loop with the reset gains
+peaks at 4.85 dB (short) and 4.44 dB (jittery), against 4.47 and 3.47 dB for
+the four-state loop on the same code. The long profile loses lock during
+the sweep in both builds, after peaks of 3.28 dB (eight states) and
+2.10 dB (four states) below that frequency (`make jitter-model`,
+`make jitter-model JITTER_STATES=8`). The peak sits at the same frequency in
+both builds, because the MLSE pipeline has the same depth.
+
 ## Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 for each unit behind its

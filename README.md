@@ -638,6 +638,60 @@ GB.
 
 ## Known issues
 
+- Eight-state build, own loops: the own-loop BER misses 1.5 times the
+  eight-state model's BER at its point, with 1.78 (short), 2.85 (long) and
+  2.23 (jittery), and `s8/ber_loops_p0` does not lock within 60,000 cycles
+  from its phase and relocks twice after lock. The three tests are listed in
+  `dv/tests/known_issues.list`. The bit-true closed loop at full width gives
+  1.80, 2.96 and 2.49 (`build/model/run_loops --states 8`, seed 1, 0 ppm).
+  Alpha and beta settle within a few steps of the model's picks on the long
+  profile (179 and 44 against 192 and 48), so most of the loss is elsewhere
+  than in the target, and it was not traced. With the alpha and beta dither
+  in turn the ratios are 2.62, 4.19 and 5.91, so the dither stays off at
+  reset in this build too. Beta early in MLSE enable is driven negative
+  while alpha is still low, because the correlation rule rests at -0.125
+  with alpha held at 0.25.
+- Eight-state build, acquisition: `make acq-model ACQ_STATES=8` misses 35,
+  191 and 82 of 204 runs, and 1 short and 26 long runs do not lock. With
+  `LEVEL_CTRL.STEP` 5 and no gear step the long profile never locked, which
+  is why the table learns with two more step bits in the acquisition gear.
+- Eight-state build, jitter transfer: 4.85 dB (short) and 4.44 dB
+  (jittery), and the long profile loses lock during the sweep, against
+  1 dB.
+- Eight-state build, closure: `make coverage` counts the eight-state width-32
+  runs, but the cover points of the eight-state trellis, table and beta loop
+  (every survivor selected, a metric at saturation, an overlap-deficit
+  event, beta at each bound) are not written yet, and no formal proof
+  covers the eight-state table latch or the modulo compare. Full-width
+  synthesis of the eight-state lane, its layout and its netlist checks are
+  not done. The synthesis wrappers take `MLSE_STATES`, and the unit
+  synthesis of the changed units in that build was started outside
+  `.ci/run` but its figures are not in this README.
+- Eight-state build, overlap-deficit event: the event is defined against
+  the trellis state of the full-length run at the end of the warm-up, so it
+  is counted in the model and not in the RTL, and it is exact. A
+  block-local test (17 exact starts that must reach one state) predicts
+  every event on the channel profiles, but misses 30 of 4,231 state events
+  on uniformly random `y` and lets 231 of 209,728 random entry states reach
+  another state (`model/mlse8`), so it is reported and not used.
+- Eight-state build, assertions: no concurrent assertion checks that tap
+  C+2 takes only its late update and the beta pull, or that the dither
+  never steps alpha and beta in one cycle. A pull decided in the cycle of a
+  reload lands on tap C+1 or C+2 of the new cursor, in both builds.
+- Eight-state build, timing: the adaptation error, the lock-test bounds and
+  the clock recovery table lookup of the eight-state build have longer
+  paths than the four-state ones. A restructure of the first two was written
+  but not landed, because it came after the tests of this tree.
+- Four-state build, visible changes: `MLSE_CTRL` now reads 0x400 (`STATES`
+  4) and the range 0xB00 to 0xBFC is mapped (`LEVEL_WIDE`), so software that
+  compared whole `MLSE_CTRL` reads or expected `PSLVERR` there sees a
+  difference. The acquisition gear now subtracts `GEAR_TARGET` from
+  `MU_TARGET` limited to 8, as the datasheet gives it. Before, a
+  `MU_TARGET` above 8 was not limited in the gear. No test wrote one, and
+  the model always followed the datasheet.
+- `make synth-acs` and `make synth-mlse` reuse the results of an earlier
+  run unless they are deleted first. `make synth-mlse MLSE_STATES=8` needs
+  17.6 GB in timing.
 - The acquisition target is missed from the common cold-start setting.
   With the preset list, the ranking and the early fail the long profile
   locks, and the six `acq_long_*` runs and `w32/false_lock_p1` pass again,

@@ -678,10 +678,22 @@ GB.
   C+2 takes only its late update and the beta pull, or that the dither
   never steps alpha and beta in one cycle. A pull decided in the cycle of a
   reload lands on tap C+1 or C+2 of the new cursor, in both builds.
-- Eight-state build, timing: the adaptation error, the lock-test bounds and
-  the clock recovery table lookup of the eight-state build have longer
-  paths than the four-state ones. A restructure of the first two was written
-  but not landed, because it came after the tests of this tree.
+- Eight-state build, timing: the adaptation engine of the eight-state build
+  misses timing at full width, -85 ps before placement at the slow corner
+  (one synthesis through a wrapper outside the repository), on the path
+  from the late-tap symbols through the two-tap target and the error sign
+  into the tap accumulators. Its sequencer with a bound table per symbol
+  triple has 129,318 cells. A restructure that forms the targets of all 64
+  triples from registers (+83 ps, still below the 208 ps of the
+  requirement) and keeps the lock-test bounds per symbol pair (43,868
+  cells, +229 ps) was written after the tests of this tree had run and is
+  not landed. The clock recovery of the eight-state build has 536,593 cells
+  and +418 ps, and its level estimator 40,613 cells and +444 ps (same kind
+  of run).
+- Eight-state build, pull after a reload: the copy of the main tap that
+  sizes the pull of tap C+1 and C+2 lags the reload by one cycle, so a pull
+  in the cycle after a reload would use the old main tap where the model
+  uses the new one. No run hit it.
 - Four-state build, visible changes: `MLSE_CTRL` now reads 0x400 (`STATES`
   4) and the range 0xB00 to 0xBFC is mapped (`LEVEL_WIDE`), so software that
   compared whole `MLSE_CTRL` reads or expected `PSLVERR` there sees a

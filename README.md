@@ -664,9 +664,16 @@ GB.
   event, beta at each bound) are not written yet, and no formal proof
   covers the eight-state table latch or the modulo compare. Full-width
   synthesis of the eight-state lane, its layout and its netlist checks are
-  not done. The synthesis wrappers take `MLSE_STATES`, and the unit
-  synthesis of the changed units in that build was started outside
-  `.ci/run` but its figures are not in this README.
+  not done. The changed units were synthesized alone at full width in both
+  builds (`make synth-unit-<name> MLSE_STATES=8`, on ad11d13). In the
+  eight-state build the level estimator has 40,841 cells and +453 ps, the
+  clock recovery 536,594 cells and +418 ps, the adaptation engine 66,373
+  cells and -85 ps, the sequencer 129,318 cells and +225 ps, the monitor
+  32,429 cells and +797 ps, the register file 24,323 cells and +1,069 ps and
+  the MLSE shared logic 44,183 cells and +1,387 ps. In the same runs the
+  four-state level estimator has 14,190 cells and the four-state sequencer
+  +229 ps, which differ from the synthesis table above because of RTL
+  changes since its run. `make boundary-timing` was not run on this tree.
 - Eight-state build, overlap-deficit event: the event is defined against
   the trellis state of the full-length run at the end of the warm-up, so it
   is counted in the model and not in the RTL, and it is exact. A
@@ -680,9 +687,9 @@ GB.
   reload lands on tap C+1 or C+2 of the new cursor, in both builds.
 - Eight-state build, timing: the adaptation engine of the eight-state build
   misses timing at full width, -85 ps before placement at the slow corner
-  (one synthesis through a wrapper outside the repository), on the path
-  from the late-tap symbols through the two-tap target and the error sign
-  into the tap accumulators. Its sequencer with a bound table per symbol
+  (`make synth-unit-adapt MLSE_STATES=8`), with 888 endpoints below 208 ps,
+  all from the late-tap symbols through the 224-way position pick, the
+  three-term error sum and the error sign into the tap accumulators. Its sequencer with a bound table per symbol
   triple has 129,318 cells. A restructure that forms the targets of all 64
   triples from registers (+83 ps, still below the 208 ps of the
   requirement) and keeps the lock-test bounds per symbol pair (43,868

@@ -494,8 +494,8 @@ alpha and beta.
 | MLSE enable and disable in mid-traffic | 2,710 beats in 2,710 cycles, 68 path changes, no symbol lost, repeated or shifted | `make test` (s8/path_switch) |
 | Latency, ADC port to output beat, MLSE path | 63 cycles (requirement at most 64), as in the four-state build | `make test` (s8/latency_mlse) |
 | Bit-exactness, adaptation frozen, three profiles | Every FFE output, decision and beat equal to the model. 0 decoded bit errors in 3,000 MLSE beats per profile | `make test` (s8/bitexact_mlse_p0 to p2) |
-| Blocks against the full-length reduced-state run, long profile 6 dB below its point, w32 | BLOCK_FIGURE | `make test` (s8w32/block_invariant) |
-| Acquisition from the cold-start settings, host ownership, one run per profile | Locked at 10,748 (short, -150 ppm), 12,630 (long, +63 ppm) and 15,296 cycles (jittery, -21 ppm), BER after lock 1.4e-4, 2.4e-4 and 1.6e-4 | `make test` (s8/acq_*) |
+| Blocks against the full-length reduced-state run, long profile 6 dB below its point, w32 | 49,998 blocks, 1,752 overlap-deficit events (187 of them merge events), 45 events that differ from the full-length run, 0 other blocks different | `make test` (s8w32/block_invariant) |
+| Acquisition from the cold-start settings, host ownership, one run per profile | Locked at 15,296 (short, -150 ppm), 12,630 (long, +63 ppm) and 10,748 cycles (jittery, -21 ppm), BER after lock 1.6e-4, 2.4e-4 and 1.4e-4 | `make test` (s8/acq_*) |
 | Precoding with bursts across a block boundary, a vector boundary and at a block's last position, w32 | 4 bit errors per burst, flags checked on 1,068 beats | `make test` (s8w32/precode_mlse) |
 | Relock under host ownership with a two-tap set, w32 | Locked at 10,744 cycles and again 9,797 cycles after the relock | `make test` (s8w32/host_relock) |
 

@@ -275,11 +275,23 @@ the bit-true model in every cycle, and no test showed a mismatch. The
 transmit tests compare every DAC code, `s_axis_tready`, `irq` and every APB
 response with the transmit lane's bit-true model in every cycle. The
 eight-lane test has no bit-true model and checks each lane against its own
-transmitter and against an undisturbed run. The test figures come from one
-`.ci/run` on a clean clone of f43fdaa, which passed in 40 min 9 s on eight
-cores with 131 tests passed and the 10 failures of the known-issues list.
-It was not run on two cores for this tree (103 min 26 s for release 1.1).
-The commits after f43fdaa change documents only.
+transmitter and against an undisturbed run. The figures of the four-state
+tests come from one `.ci/run` on a clean clone of f43fdaa, which passed in
+40 min 9 s on eight cores with 131 tests passed and the 10 failures of the
+known-issues list. The four-state build is unchanged since then apart from
+`MLSE_CTRL.STATES`, the `LEVEL_WIDE` range and the gear limit of
+`MU_TARGET` (see the known issues). The figures of the eight-state build,
+the mutants and the coverage come from one `.ci/run` on a clean clone of
+9a05a12, which ran 51 min 27 s on eight cores shared with other jobs. Its
+lint, elab and formal stages passed, and 157 tests passed with the 13
+failures of the known-issues list. Its mutant stage failed on m113 and its
+coverage stage on the line coverage of the level estimator (81.0 %, from
+the new constant functions of the 64-entry table). After that run, m113 was
+listed as open and run alone with `dv/mutants/run.sh m113` (rc 0), the
+constant functions were excluded and `make coverage` was run again on the
+counts of that run (passed), and `s8w32/dither_tie` was added and passed.
+A whole `.ci/run` was not repeated on the final tree, and CI was not run on
+two cores (103 min 26 s for release 1.1).
 
 | Figure | Result | Target |
 |---|---|---|
@@ -324,7 +336,7 @@ The commits after f43fdaa change documents only.
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
 | Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 112 rows: 94 killed, 14 proved equivalent by eqy, 4 survived and listed (m021 and m040 waived, m103 and m113 open). Twelve rows (m105 to m116) were drawn with seed 2614 over the lines of the eight-state build. m113 survives `s8w32/dither_tie` and looks equivalent, without a proof. Rows m072 and m076 left the table with their lines. No rows were drawn over the preset ranking, early fail and bank hold | `make mutants` |
-| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.8 %, branch 98.8 %, every unit at or above 90.7 % (clock recovery lines), 45 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 46 cover points of the test plan hit, among them a lock with each preset, an early fail and a refused host commit | `make coverage` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.1 %, branch 97.7 %, with the width-32 runs of both builds, every unit at or above 90.7 % (adaptation branches), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 48 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds. The eight-state cover points of the trellis, table and beta loop are not written yet | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
@@ -412,20 +424,20 @@ are given below.
 | Ingress | 100.0 % | 100.0 % |
 | FFE | 100.0 % | 100.0 % |
 | Slicer and path select | 100.0 % | 100.0 % |
-| Level estimator | 100.0 % | 100.0 % |
+| Level estimator | 100.0 % | 97.6 % |
 | MLSE | 100.0 % | 100.0 % |
 | Decoder | 100.0 % | 100.0 % |
 | Output stream | 100.0 % | 100.0 % |
 | Register file | 100.0 % | 100.0 % |
-| Clock recovery | 90.7 % | 97.2 % |
-| Adaptation | 98.2 % | 96.8 % |
-| Link sequencer | 98.0 % | 97.4 % |
+| Clock recovery | 91.1 % | 97.3 % |
+| Adaptation | 95.0 % | 90.7 % |
+| Link sequencer | 98.2 % | 97.6 % |
 | TI-ADC calibration | 100.0 % | 99.2 % |
 | Monitor | 98.5 % | 99.1 % |
 | RAM wrapper | 100.0 % | 100.0 % |
 | Lane top | 100.0 % | 100.0 % |
 | Transmit lane | 100.0 % | 100.0 % |
-| Total (726 line and 1,191 branch points, 45 excluded) | 98.8 % | 98.8 % |
+| Total (804 line and 1,297 branch points, 48 excluded) | 98.1 % | 97.7 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port

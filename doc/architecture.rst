@@ -158,6 +158,19 @@ The MLSE has no clock gate. Its input registers hold while it is disabled,
 so the chain stops toggling once it has flushed, and synthesis can map the
 load enables onto clock gating where the library allows.
 
+The eight-state build (``MLSE_STATES`` 8) uses the same modules with a
+``STATES`` parameter. Its step keeps the survivor bit of ``a[n-2]`` beside
+each path metric and selects each candidate's branch metric by the source
+state's survivor bit, which arrives with its metric, so the 64 metrics of a
+step are still made a stage ahead. The step measured 1,019 ps
+(``make synth-acs MLSE_STATES=8``), so two still fit in one cycle and the
+chain, the traceback and the latency are those of the four-state build. The
+level estimator holds 64 entries, and clock recovery looks up each
+position's expected value in the 64-entry table, which costs about 228,000
+cells at full width. The adaptation engine forms the two-tap target at its
+one position per vector, and the ``beta`` accumulator sits beside the
+``alpha`` accumulator with its own pull of tap ``C + 2``.
+
 Decoder and PRBS31 checker
 --------------------------
 

@@ -1960,7 +1960,7 @@ CDR_OFFSET         15:0     OFFSET           RW      0           Signed, added t
 CDR_FREQ           15:0     FREQ             RO      0           Signed ``F``, 2**-12 code per cycle
 CDR_PHASE          18:0     PHASE            RO      0           ``PH``, code in bits 18:12
 ADAPT_CTRL         0        FREEZE           RW      0           Updates and commits stopped
-ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha`` adapts in MLSE mode
+ADAPT_CTRL         1        ALPHA_EN         RW      1           ``alpha``, and ``beta`` in the eight-state build, adapt in MLSE mode
 ADAPT_CTRL         2        DITHER           RW      0           ``alpha`` follows the low-margin dither after the gear
 ADAPT_CTRL         7:4      MU               RW      12          Tap step ``2**-MU`` coefficient LSB
 ADAPT_CTRL         11:8     MU_TARGET        RW      6           Target step ``2**-MU_TARGET``, 0 to 8

@@ -287,9 +287,10 @@ lint, elab and formal stages passed, and 157 tests passed with the 13
 failures of the known-issues list. Its mutant stage failed on m113 and its
 coverage stage on the line coverage of the level estimator (81.0 %, from
 the new constant functions of the 64-entry table). After that run, m113 was
-listed as open and run alone with `dv/mutants/run.sh m113` (rc 0), the
-constant functions were excluded and `make coverage` was run again on the
-counts of that run (passed), and `s8w32/dither_tie` was added and passed.
+proved equivalent by eqy and run alone with `dv/mutants/run.sh m113`
+(rc 0), the constant functions were excluded and `make coverage` was run
+again on the counts of that run (passed), and `s8w32/dither_tie` was added
+and passed.
 A whole `.ci/run` was not repeated on the final tree, and CI was not run on
 two cores (103 min 26 s for release 1.1).
 
@@ -335,7 +336,7 @@ two cores (103 min 26 s for release 1.1).
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
-| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 112 rows: 94 killed, 14 proved equivalent by eqy, 4 survived and listed (m021 and m040 waived, m103 and m113 open). Twelve rows (m105 to m116) were drawn with seed 2614 over the lines of the eight-state build. m113 survives `s8w32/dither_tie` and looks equivalent, without a proof. Rows m072 and m076 left the table with their lines. No rows were drawn over the preset ranking, early fail and bank hold | `make mutants` |
+| Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 112 rows: 94 killed, 15 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Twelve rows (m105 to m116) were drawn with seed 2614 over the lines of the eight-state build, and four of them (m105, m111, m113, m115) are proved equivalent, m113 at width 32 only. Rows m072 and m076 left the table with their lines. No rows were drawn over the preset ranking, early fail and bank hold | `make mutants` |
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.1 %, branch 97.7 %, with the width-32 runs of both builds, every unit at or above 90.7 % (adaptation branches), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 48 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds. The eight-state cover points of the trellis, table and beta loop are not written yet | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
@@ -777,9 +778,7 @@ GB.
   because its line left the branch metric unit when the table came to be
   indexed by entry. Mutant m103
   (reset value of the calibration engine's skew sum) survives and is listed
-  as open in `dv/mutants/survivors.tsv`, and so does m113 (the alpha ramp
-  flag left set in a beta round of the eight-state dither), which looks
-  equivalent but has no eqy proof. Two eqy runs were made, the second
+  as open in `dv/mutants/survivors.tsv`. Two eqy runs were made, the second
   with the skew sum and the trim step it feeds left unmatched, and the
   second ran past the 30-minute limit of `dv/mutants/run.sh` undecided.
 - Layout after the changes: `make pnr-slicer` routed every net with 0 DRC

@@ -702,14 +702,12 @@ GB.
   misses timing at full width, -85 ps before placement at the slow corner
   (`make synth-unit-adapt MLSE_STATES=8`), with 888 endpoints below 208 ps,
   all from the late-tap symbols through the 224-way position pick, the
-  three-term error sum and the error sign into the tap accumulators. Its sequencer with a bound table per symbol
-  triple has 129,318 cells. A restructure that forms the targets of all 64
-  triples from registers (+83 ps, still below the 208 ps of the
-  requirement) and keeps the lock-test bounds per symbol pair (43,868
-  cells, +229 ps) was written after the tests of this tree had run and is
-  not landed. The clock recovery of the eight-state build has 536,593 cells
-  and +418 ps, and its level estimator 40,613 cells and +444 ps (same kind
-  of run).
+  three-term error sum and the error sign into the tap accumulators. Its
+  sequencer with a bound table per symbol triple has 129,318 cells. A
+  restructure that forms the targets of all 64 triples from registers
+  (+83 ps, still below the 208 ps of the requirement) and keeps the
+  lock-test bounds per symbol pair (43,868 cells, +229 ps) was written
+  after the tests of this tree had run and is not landed.
 - Eight-state build, pull after a reload: the copy of the main tap that
   sizes the pull of tap C+1 and C+2 lags the reload by one cycle, so a pull
   in the cycle after a reload would use the old main tap where the model

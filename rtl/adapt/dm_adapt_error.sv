@@ -28,18 +28,7 @@ module dm_adapt_error
     output logic                                         second_neg
 );
 
-  // ---------------------------------------------------------------------------
-  // Widths
-  // ---------------------------------------------------------------------------
-  localparam int PRODUCT_W = SCALE_W + ALPHA_W;
-  localparam int LEVEL_W = SCALE_W + 3;
-  localparam int PULL_W = PRODUCT_W + 3;
-  localparam int DIFF_W = LEVEL_W + TARGET_FRAC + 2;
   localparam int HALF = 1 << (TARGET_FRAC - 1);
-
-  typedef logic signed [LEVEL_W-1:0] level_t;
-  typedef logic signed [PULL_W-1:0] pull_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
 
   // ---------------------------------------------------------------------------
   // Position picks
@@ -69,52 +58,12 @@ module dm_adapt_error
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Target terms
-  // ---------------------------------------------------------------------------
-  // t = L a + ((P a' + 128) >> 8) with P = L alpha, because 256 L a leaves
-  // the rounding untouched.
-  level_t scale1;
-  level_t scale3;
-  pull_t  product1;
-  pull_t  product3;
-
-  assign scale1   = LEVEL_W'(scale);
-  assign scale3   = LEVEL_W'(scale) + LEVEL_W'({scale, 1'b0});
-  assign product1 = PULL_W'(product);
-  assign product3 = PULL_W'(product) + PULL_W'({product, 1'b0});
-
-  function automatic level_t level_term(input logic [SYM_W-1:0] symbol);
-    case (symbol)
-      SYM_M3:  return -scale3;
-      SYM_M1:  return -scale1;
-      SYM_P1:  return scale1;
-      default: return scale3;
-    endcase
-  endfunction
-
-  function automatic pull_t pull_term(input logic [SYM_W-1:0] symbol);
-    case (symbol)
-      SYM_M3:  return -product3;
-      SYM_M1:  return -product1;
-      SYM_P1:  return product1;
-      default: return product3;
-    endcase
-  endfunction
-
   if (STATES == MLSE_WIDE_STATES) begin : g_wide
     // -------------------------------------------------------------------------
     // Wide picks
     // -------------------------------------------------------------------------
     // Positions start at 2, so p - 2 always exists. The prior sign at p - 1
     // needs p - 3 and the second sign at p - 2 needs p - 4.
-    localparam int BETA_PRODUCT_W = SCALE_W + BETA_W;
-    localparam int BETA_PULL_W = BETA_PRODUCT_W + 2;
-    localparam int SIGN_W = TARGET_FRAC + 4;
-
-    typedef logic signed [BETA_PULL_W-1:0] beta_pull_t;
-    typedef logic signed [SIGN_W-1:0] sign_t;
-
     logic [  Y_W-1:0] y_second;
     logic [SYM_W-1:0] third;
     logic [SYM_W-1:0] fourth;
@@ -138,90 +87,142 @@ module dm_adapt_error
     assign second_valid = !select[2] && !select[3];
 
     // -------------------------------------------------------------------------
-    // Beta terms
+    // Targets per symbol triple
     // -------------------------------------------------------------------------
-    // Q = L beta joins P a' as Q a'', so t = L a + ((P a' + Q a'' + 128) >> 8)
-    beta_pull_t beta_product1;
-    beta_pull_t beta_product3;
+    // Every target t = L a + ((P a' + Q a'' + 128) >> 8), with P = L alpha
+    // and Q = L beta, is formed from registers beside the position picks, so
+    // only a select and a compare follow the late-tap symbols. The sign of
+    // 256 a + alpha a' + beta a'' is formed the same way. It can be 0, and
+    // then L takes no step.
+    localparam int PAIRS = MLSE_WIDE_ENTRIES / 4;
+    localparam int PULL_SUM_W = SCALE_W + ALPHA_W + 4;
+    localparam int TARGET_W = Y_W + 4;
+    localparam int LEAN_W = TARGET_FRAC + 4;
 
-    assign beta_product1 = BETA_PULL_W'(beta_product);
-    assign beta_product3 = BETA_PULL_W'(beta_product) + (BETA_PULL_W'(beta_product) <<< 1);
+    typedef logic signed [TARGET_W-1:0] target_t;
+    typedef logic signed [LEAN_W-1:0] lean_t;
 
-    function automatic beta_pull_t beta_term(input logic [SYM_W-1:0] symbol);
-      case (symbol)
-        SYM_M3:  return -beta_product3;
-        SYM_M1:  return -beta_product1;
-        SYM_P1:  return beta_product1;
-        default: return beta_product3;
-      endcase
-    endfunction
+    target_t                         pull_of  [            PAIRS];
+    lean_t                           lean_of  [            PAIRS];
+    target_t                         target_of[MLSE_WIDE_ENTRIES];
+    logic    [MLSE_WIDE_ENTRIES-1:0] rises;
+    logic    [MLSE_WIDE_ENTRIES-1:0] falls;
 
-    function automatic logic [1:0] error_sign(
-        input logic [Y_W-1:0] sample, input logic [SYM_W-1:0] symbol,
-        input logic [SYM_W-1:0] symbol_before, input logic [SYM_W-1:0] symbol_second);
-      diff_t offset;
-      diff_t scaled;
-      diff_t rest;
-      diff_t above;
-      diff_t below;
-      offset = DIFF_W'(signed'(sample)) - DIFF_W'(level_term(symbol));
-      scaled = offset <<< TARGET_FRAC;
-      rest   = scaled - DIFF_W'(pull_term(symbol_before)) - DIFF_W'(beta_term(symbol_second));
-      above  = rest - DIFF_W'(HALF + 1);
-      below  = rest + DIFF_W'(HALF - 1);
-      return {!above[DIFF_W-1], below[DIFF_W-1]};
-    endfunction
+    for (genvar j = 0; j < PAIRS; j++) begin : g_tail
+      localparam int PREVIOUS = 2 * (j / 4) - 3;
+      localparam int BEFORE = 2 * (j % 4) - 3;
 
-    assign {error_pos, error_neg}   = error_sign(y_pick, current, previous, before_previous);
-    assign {prior_pos, prior_neg}   = error_sign(y_prior, previous, before_previous, third);
-    assign {second_pos, second_neg} = error_sign(y_second, before_previous, third, fourth);
+      logic signed [PULL_SUM_W-1:0] pull_sum;
 
-    // -------------------------------------------------------------------------
-    // Scale direction
-    // -------------------------------------------------------------------------
-    // The sign of 256 a + alpha a' + beta a'' is formed exactly. It can be 0,
-    // and then L takes no step.
-    sign_t alpha1;
-    sign_t alpha3;
-    sign_t beta1;
-    sign_t beta3;
-    sign_t alpha_level;
-    sign_t beta_level;
-    sign_t current_level;
-    sign_t level_sum;
-
-    assign alpha1 = SIGN_W'(alpha);
-    assign alpha3 = SIGN_W'(alpha) + SIGN_W'({alpha, 1'b0});
-    assign beta1  = SIGN_W'(beta);
-    assign beta3  = SIGN_W'(beta) + (SIGN_W'(beta) <<< 1);
-
-    always_comb begin
-      case (current)
-        SYM_M3:  current_level = -sign_t'(3 << TARGET_FRAC);
-        SYM_M1:  current_level = -sign_t'(1 << TARGET_FRAC);
-        SYM_P1:  current_level = sign_t'(1 << TARGET_FRAC);
-        default: current_level = sign_t'(3 << TARGET_FRAC);
-      endcase
-      case (previous)
-        SYM_M3:  alpha_level = -alpha3;
-        SYM_M1:  alpha_level = -alpha1;
-        SYM_P1:  alpha_level = alpha1;
-        default: alpha_level = alpha3;
-      endcase
-      case (before_previous)
-        SYM_M3:  beta_level = -beta3;
-        SYM_M1:  beta_level = -beta1;
-        SYM_P1:  beta_level = beta1;
-        default: beta_level = beta3;
-      endcase
+      assign pull_sum = PULL_SUM_W'(PREVIOUS) * $signed(
+          PULL_SUM_W'(product)
+      ) + PULL_SUM_W'(BEFORE) * PULL_SUM_W'(beta_product) + PULL_SUM_W'(HALF);
+      assign pull_of[j] = TARGET_W'(pull_sum >>> TARGET_FRAC);
+      assign lean_of[j] = LEAN_W'(PREVIOUS) * $signed(
+          LEAN_W'(alpha)
+      ) + LEAN_W'(BEFORE) * LEAN_W'(beta);
     end
 
-    assign level_sum  = current_level + alpha_level + beta_level;
-    assign target_pos = !level_sum[SIGN_W-1] && (level_sum != '0);
-    assign target_neg = level_sum[SIGN_W-1];
+    for (genvar i = 0; i < MLSE_WIDE_ENTRIES; i++) begin : g_triple
+      localparam int LEVEL = 2 * (i / PAIRS) - 3;
+      localparam int EDGE = -LEVEL * (1 << TARGET_FRAC);
+
+      assign target_of[i] = TARGET_W'(LEVEL) * $signed(TARGET_W'(scale)) + pull_of[i%PAIRS];
+      assign rises[i]     = lean_of[i%PAIRS] > LEAN_W'(EDGE);
+      assign falls[i]     = lean_of[i%PAIRS] < LEAN_W'(EDGE);
+    end
+
+    // -------------------------------------------------------------------------
+    // Error signs and scale direction
+    // -------------------------------------------------------------------------
+    logic [LEVEL_WIDE_INDEX_W-1:0] index_now;
+    logic [LEVEL_WIDE_INDEX_W-1:0] index_prior;
+    logic [LEVEL_WIDE_INDEX_W-1:0] index_second;
+
+    assign index_now    = {current, previous, before_previous};
+    assign index_prior  = {previous, before_previous, third};
+    assign index_second = {before_previous, third, fourth};
+
+    function automatic logic [1:0] error_sign(input logic [Y_W-1:0] sample, input target_t target);
+      target_t wide_sample;
+      wide_sample = TARGET_W'(signed'(sample));
+      return {wide_sample > target, wide_sample < target};
+    endfunction
+
+    assign {prior_pos, prior_neg} = error_sign(y_prior, target_of[index_prior]);
+    assign {second_pos, second_neg} = error_sign(y_second, target_of[index_second]);
+
+    assign target_pos = rises[index_now];
+    assign target_neg = falls[index_now];
+
+    // The sign at p is compared with every target beside the symbol picks,
+    // so the symbols select two bits instead of a target word. It feeds the
+    // tap accumulators and is the late path of the unit.
+    target_t                         y_wide;
+    logic    [MLSE_WIDE_ENTRIES-1:0] above_of;
+    logic    [MLSE_WIDE_ENTRIES-1:0] below_of;
+
+    assign y_wide = TARGET_W'(signed'(y_pick));
+
+    for (genvar i = 0; i < MLSE_WIDE_ENTRIES; i++) begin : g_compare
+      assign above_of[i] = y_wide > target_of[i];
+      assign below_of[i] = y_wide < target_of[i];
+    end
+
+    assign error_pos = above_of[index_now];
+    assign error_neg = below_of[index_now];
 
   end else begin : g_pair
+    // -------------------------------------------------------------------------
+    // Widths
+    // -------------------------------------------------------------------------
+    localparam int PRODUCT_W = SCALE_W + ALPHA_W;
+    localparam int LEVEL_W = SCALE_W + 3;
+    localparam int PULL_W = PRODUCT_W + 3;
+    localparam int DIFF_W = LEVEL_W + TARGET_FRAC + 2;
+
+    // With |a| = 1 and |a'| = 3 of opposite sign, 256a + alpha a' takes the
+    // sign of a' from this alpha on
+    localparam int ALPHA_FLIP = (1 << TARGET_FRAC) / 3 + 1;
+
+    typedef logic signed [LEVEL_W-1:0] level_t;
+    typedef logic signed [PULL_W-1:0] pull_t;
+    typedef logic signed [DIFF_W-1:0] diff_t;
+
     assign prior_valid = !select[1];
+
+    // -------------------------------------------------------------------------
+    // Target terms
+    // -------------------------------------------------------------------------
+    // t = L a + ((P a' + 128) >> 8) with P = L alpha, because 256 L a leaves
+    // the rounding untouched.
+    level_t scale1;
+    level_t scale3;
+    pull_t  product1;
+    pull_t  product3;
+
+    assign scale1   = LEVEL_W'(scale);
+    assign scale3   = LEVEL_W'(scale) + LEVEL_W'({scale, 1'b0});
+    assign product1 = PULL_W'(product);
+    assign product3 = PULL_W'(product) + PULL_W'({product, 1'b0});
+
+    function automatic level_t level_term(input logic [SYM_W-1:0] symbol);
+      case (symbol)
+        SYM_M3:  return -scale3;
+        SYM_M1:  return -scale1;
+        SYM_P1:  return scale1;
+        default: return scale3;
+      endcase
+    endfunction
+
+    function automatic pull_t pull_term(input logic [SYM_W-1:0] symbol);
+      case (symbol)
+        SYM_M3:  return -product3;
+        SYM_M1:  return -product1;
+        SYM_P1:  return product1;
+        default: return product3;
+      endcase
+    endfunction
 
     // -------------------------------------------------------------------------
     // Error signs
@@ -249,10 +250,6 @@ module dm_adapt_error
     // -------------------------------------------------------------------------
     // Scale direction
     // -------------------------------------------------------------------------
-    // With |a| = 1 and |a'| = 3 of opposite sign, 256a + alpha a' takes the
-    // sign of a' from this alpha on
-    localparam int ALPHA_FLIP = (1 << TARGET_FRAC) / 3 + 1;
-
     logic inner;
     logic outer_previous;
     logic flip;
@@ -263,12 +260,12 @@ module dm_adapt_error
                   (int'(alpha) >= ALPHA_FLIP);
 
     assign target_pos = current[1] ^ flip;
-    assign target_neg = !target_pos;
 
     // The four-state target has no beta term and no second sign
     logic unused_beta;
 
     assign unused_beta  = ^{beta, beta_product};
+    assign target_neg   = !target_pos;
     assign second_valid = 1'b0;
     assign second_pos   = 1'b0;
     assign second_neg   = 1'b0;

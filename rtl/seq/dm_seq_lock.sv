@@ -109,17 +109,22 @@ module dm_seq_lock
     // Bounds per symbol triple
     // -------------------------------------------------------------------------
     // The target gains S B' a'' with B' the beta of the loops, registered
-    // like alpha. Targets reach 3L + (3 alpha + 3 |beta|) L / 256, at most
-    // 3,827, so the bounds take one bit more than the pair bounds.
-    localparam int TRIPLES = MLSE_WIDE_ENTRIES;
+    // like alpha. It splits exactly into t = S a + R(a', a'') with
+    // R = (S A a' + S B' a'' + 128) >> 8, because 256 S a leaves the rounding
+    // untouched. The bounds are kept as R -+ B for the 16 pairs (a', a''),
+    // and every position takes S a off its y before the compare, which needs
+    // a quarter of the bound selects of a table per triple.
+    localparam int PAIRS = MLSE_WIDE_ENTRIES / 4;
+    localparam int LEVELS = 4;
     localparam int BETA_PRODUCT_W = SCALE_W + BETA_W;
-    localparam int TRIPLE_SUM_W = PRODUCT_W + 5;
-    localparam int BOUND_W = Y_W + 4;
+    localparam int PULL_SUM_W = PRODUCT_W + 4;
+    localparam int BOUND_W = Y_W + 3;
 
     logic signed [        BETA_W-1:0] beta_q;
     logic signed [BETA_PRODUCT_W-1:0] beta_product;
-    logic signed [       BOUND_W-1:0] lower_q        [TRIPLES];
-    logic signed [       BOUND_W-1:0] upper_q        [TRIPLES];
+    logic signed [       BOUND_W-1:0] level_q        [LEVELS];
+    logic signed [       BOUND_W-1:0] lower_q        [ PAIRS];
+    logic signed [       BOUND_W-1:0] upper_q        [ PAIRS];
     logic        [         SYM_W-1:0] tap_second;
     logic        [         SYM_W-1:0] carry_second_q;
 
@@ -133,28 +138,37 @@ module dm_seq_lock
 
     assign beta_product = signed'({1'b0, scale_q}) * BETA_PRODUCT_W'(beta_q);
 
-    for (genvar i = 0; i < TRIPLES; i++) begin : g_triple
-      localparam int LEVEL = 2 * (i / 16) - 3;
-      localparam int PREVIOUS = 2 * ((i / 4) % 4) - 3;
-      localparam int BEFORE = 2 * (i % 4) - 3;
-
-      logic signed [TRIPLE_SUM_W-1:0] triple_sum;
-      logic signed [     BOUND_W-1:0] target_level;
-
-      assign triple_sum = TRIPLE_SUM_W'(LEVEL) * $signed(
-          TRIPLE_SUM_W'(scale_q)
-      ) * TRIPLE_SUM_W'(256) + TRIPLE_SUM_W'(PREVIOUS) * $signed(
-          TRIPLE_SUM_W'(product)
-      ) + TRIPLE_SUM_W'(BEFORE) * TRIPLE_SUM_W'(beta_product) + TRIPLE_SUM_W'(128);
-      assign target_level = BOUND_W'(triple_sum >>> 8);
+    for (genvar k = 0; k < LEVELS; k++) begin : g_level
+      localparam int LEVEL = 2 * k - 3;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          lower_q[i] <= '0;
-          upper_q[i] <= '0;
+          level_q[k] <= '0;
         end else begin
-          lower_q[i] <= target_level - $signed(BOUND_W'(limit));
-          upper_q[i] <= target_level + $signed(BOUND_W'(limit));
+          level_q[k] <= BOUND_W'(LEVEL) * $signed(BOUND_W'(scale_q));
+        end
+      end
+    end
+
+    for (genvar j = 0; j < PAIRS; j++) begin : g_tail
+      localparam int PREVIOUS = 2 * (j / 4) - 3;
+      localparam int BEFORE = 2 * (j % 4) - 3;
+
+      logic signed [PULL_SUM_W-1:0] pull_sum;
+      logic signed [   BOUND_W-1:0] pull;
+
+      assign pull_sum = PULL_SUM_W'(PREVIOUS) * $signed(
+          PULL_SUM_W'(product)
+      ) + PULL_SUM_W'(BEFORE) * PULL_SUM_W'(beta_product) + PULL_SUM_W'(128);
+      assign pull = BOUND_W'(pull_sum >>> 8);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lower_q[j] <= '0;
+          upper_q[j] <= '0;
+        end else begin
+          lower_q[j] <= pull - $signed(BOUND_W'(limit));
+          upper_q[j] <= pull + $signed(BOUND_W'(limit));
         end
       end
     end
@@ -175,8 +189,8 @@ module dm_seq_lock
       for (int p = 0; p < SEQ_LOCK_POSITIONS; p++) begin
         logic        [  SYM_W-1:0] previous;
         logic        [  SYM_W-1:0] earlier;
-        logic        [3*SYM_W-1:0] triple;
-        logic signed [BOUND_W-1:0] y_wide;
+        logic        [2*SYM_W-1:0] pair;
+        logic signed [BOUND_W-1:0] offset;
         previous = (p == 0) ? carry_q : tap_sym[(p==0)?0 : p-1];
         if (p == 0) begin
           earlier = carry_second_q;
@@ -185,9 +199,9 @@ module dm_seq_lock
         end else begin
           earlier = tap_sym[(p<2)?0 : p-2];
         end
-        triple = {tap_sym[p], previous, earlier};
-        y_wide = BOUND_W'($signed(tap_y[p]));
-        far[p] = (y_wide < lower_q[triple]) || (y_wide > upper_q[triple]);
+        pair   = {previous, earlier};
+        offset = BOUND_W'($signed(tap_y[p])) - level_q[tap_sym[p]];
+        far[p] = (offset < lower_q[pair]) || (offset > upper_q[pair]);
       end
     end
 

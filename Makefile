@@ -99,7 +99,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-mlse-shared synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -775,17 +775,26 @@ syn_unit_line = $(eval $(call syn_unit,$(strip $(1)),$(strip $(2)),$(strip $(3))
 
 # A replicated unit is timed as one slice by synth-ffe or synth-mlse, which
 # are not rerun here, and its row multiplies the figure in the README
-# measured results by the count. The MLSE figure (1,080,583 cells and
-# 128,738 um2) covers one block together with the logic the blocks share at
-# width 32, so that share (10,105 cells and 3,007.2 um2 in a run of
-# dm_mlse_wrap at width 32 with the block stubbed) is taken off first.
+# measured results by the count. The MLSE figure covers one block together
+# with the logic the blocks share at width 32, so that share is taken off
+# first. The share is the dm_mlse row of synth-mlse-shared, which leaves out
+# the input loads that the stubbed block keeps.
+#
+#   build   synth-mlse                       synth-mlse-shared
+#   4       1,113,293 cells  133,000.6 um2   10,105 cells  3,007.2 um2
+#   8       3,357,294 cells  390,592.0 um2   26,543 cells  8,699.1 um2
+#
+# A row with a state count is used only in that build, and an eight-state
+# row file carries the build in its name.
 define syn_given
-SYN_ROWS += $(BUILD)/synth/unit_$(1).md
-$(BUILD)/synth/unit_$(1).md: Makefile syn/unit_row.sh
+ifneq ($(if $(2),$(filter $(2),$(MLSE_STATES)),both),)
+SYN_ROWS += $(BUILD)/synth/unit_$(1)$(if $(2),$(if $(syn_states_tag),_$(syn_states_tag))).md
+$(BUILD)/synth/unit_$(1)$(if $(2),$(if $(syn_states_tag),_$(syn_states_tag))).md: Makefile syn/unit_row.sh
 	@mkdir -p $$(@D)
-	@syn/unit_row.sh "$(1)" - "$(6)" $(2) $(3) $(4) $(5) > $$@
+	@syn/unit_row.sh "$(1)" - "$(7)" $(3) $(4) $(5) $(6) > $$@
+endif
 endef
-syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
+syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6)),$(strip $(7))))
 
 comma := ,
 empty :=
@@ -814,9 +823,10 @@ $(call syn_unit_line, tx_predist,  dm_tx_predist_wrap,  224,   ,              $(
 $(call syn_unit_line, tx_out,      dm_tx_out_wrap,      224,   ,              $(TX_SRCS))
 $(call syn_unit_line, tx_regs,     dm_tx_regs_wrap,     224,   ,              $(TX_SRCS))
 
-#                    name           count  cells    area (um2)  slack (ps)  how
-$(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
-$(call syn_given_line, mlse_blocks,    7,     1103188, 129993.4,   285,        one block from synth-mlse less its shared logic times 7)
+#                    name           states  count  cells    area (um2)  slack (ps)  how
+$(call syn_given_line, ffe_positions,  ,       224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
+$(call syn_given_line, mlse_blocks,    4,      7,     1103188, 129993.4,   285,        one block from synth-mlse less its shared logic times 7)
+$(call syn_given_line, mlse_blocks,    8,      7,     3330751, 381892.9,   268,        one eight-state block from synth-mlse less its shared logic times 7)
 
 # The transmit lane gets a table and a total of its own.
 TX_SYN_ROWS := $(filter $(BUILD)/synth/unit_tx_%,$(SYN_ROWS))
@@ -832,15 +842,18 @@ define syn_table
 	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' $(2)
 endef
 
+# Both boundary checks read the lane top, which is always taken in the
+# four-state build, so an eight-state run leaves them out and says so.
+syn_boundary_skip = echo "synth: $(1) reads the four-state lane and is left out with MLSE_STATES=$(MLSE_STATES)"
+
 synth: FORCE
-	@test $(MLSE_STATES) = 4 || { echo "synth: the MLSE block row is a four-state figure, run synth-unit-<name> for MLSE_STATES=$(MLSE_STATES)"; exit 1; }
-	@$(MAKE) --no-print-directory boundary
+	@$(if $(syn_states_tag),$(call syn_boundary_skip,boundary),$(MAKE) --no-print-directory boundary)
 	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS) $(TX_SYN_ROWS)
-	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
-	$(call syn_table,$(SYN_ROWS),$(BUILD)/synth/units.md)
+	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only$(if $(syn_states_tag),$(comma) $(MLSE_STATES) states):"
+	$(call syn_table,$(SYN_ROWS),$(BUILD)/synth/units$(if $(syn_states_tag),_$(syn_states_tag)).md)
 	@echo "Transmit lane, same conditions:"
 	$(call syn_table,$(TX_SYN_ROWS),$(BUILD)/synth/tx_units.md)
-	@$(MAKE) --no-print-directory boundary-timing
+	@$(if $(syn_states_tag),$(call syn_boundary_skip,boundary-timing),$(MAKE) --no-print-directory boundary-timing)
 
 # ---- Timing between units ---------------------------------------------------
 
@@ -878,7 +891,7 @@ boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
 	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
-# MLSE_STATES=8 runs any of the three below in the eight-state build under
+# MLSE_STATES=8 runs any of the targets below in the eight-state build under
 # its own run name.
 synth-acs: FORCE
 	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
@@ -898,6 +911,16 @@ synth-mlse: FORCE
 	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv rtl/mlse/dm_mlse_acs.sv rtl/mlse/dm_mlse_bm.sv \
 	  rtl/mlse/dm_mlse_stage.sv rtl/mlse/dm_mlse_traceback.sv rtl/mlse/dm_mlse_block.sv rtl/mlse/dm_mlse.sv \
 	  syn/dm_mlse_wrap.sv),time,$(syn_states_tag))
+
+# The logic the blocks share, with the block stubbed, at the width of
+# synth-mlse. The flow does not track syn/, so the old results are removed.
+MLSE_SHARED_TAG = $(subst $(space),_,$(strip shared $(syn_states_tag)))
+
+synth-mlse-shared: FORCE
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_mlse_wrap_w32_$(MLSE_SHARED_TAG)
+	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
+	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv syn/dm_mlse_block_stub.sv rtl/mlse/dm_mlse.sv \
+	  syn/dm_mlse_wrap.sv),time,$(MLSE_SHARED_TAG))
 
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \

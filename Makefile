@@ -943,35 +943,38 @@ synth-ffe: FORCE
 PNR_THREADS ?= 3
 pnr_flow     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(PNR_THREADS) \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/pnr/$(1)
-pnr_env      = SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) \
+pnr_tag      = $(subst $(space),_,$(strip $(call syn_tag,$(1)) $(if $(2),states$(2))))
+pnr_size     = $(1) $(if $(filter dm_lane,$(1)),LANE_WIDTH,LANES)=$(2)$(if $(4), STATES=$(4))$(if $(3), $(3) stubbed)
+pnr_env      = SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call pnr_tag,$(4),$(6)) $(if $(6),SYN_STATES=$(6)) \
                SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))"
 PNR_UNITS   :=
 
-# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list, states
 define pnr_unit
 PNR_UNITS += $(1)
 pnr_wrapper_$(1) := $(2)
 pnr_width_$(1)   := $(3)
 pnr_stubs_$(1)   := $(4)
 pnr_extra_$(1)   := $(5)
+pnr_states_$(1)  := $(6)
 .PHONY: pnr-$(1)
 pnr-$(1): FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)
 	@printf 'unit     %s\nsize     %s\nnickname %s\ncommand  %s\n' "$(1)" \
-	  "$(2) $(if $(filter dm_lane,$(2)),LANE_WIDTH,LANES)=$(3)$(if $(4), $(4) stubbed)" \
-	  "$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))" "make pnr-$(1)" > $(BUILD)/pnr/$(1)/run.txt
+	  "$(call pnr_size,$(2),$(3),$(4),$(6))" \
+	  "$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))" "make pnr-$(1)" > $(BUILD)/pnr/$(1)/run.txt
 	@echo "pnr $(1): log $(BUILD)/pnr/$(1)/flow.log"
-	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) $(SYN_USAGE) -o $(BUILD)/pnr/$(1)/usage.txt \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) $(SYN_USAGE) -o $(BUILD)/pnr/$(1)/usage.txt \
 	  $(call pnr_flow,$(1)) finish > $(BUILD)/pnr/$(1)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$(1)/flow.log; echo "pnr $(1): FAILED"; exit 1; }
-	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) \
 	  $(call pnr_flow,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(BUILD)/pnr/$(1)/report.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$(1)/report.log; echo "pnr $(1): report FAILED"; exit 1; }
 	@syn/pnr_table.sh $(BUILD)/pnr/$(1)
 endef
-pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
+pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
 
 # An MLSE block repeats one stage of branch metrics and two ACS steps
 # (dm_mlse_stage) 32 times, so the stage is laid out on its own beside the
@@ -1001,6 +1004,12 @@ $(call pnr_unit_line, tx_ffe,       dm_tx_ffe_wrap,      32,    ,              $
 $(call pnr_unit_line, tx_predist,   dm_tx_predist_wrap,  32,    ,              $(TX_SRCS))
 $(call pnr_unit_line, tx_out,       dm_tx_out_wrap,      32,    ,              $(TX_SRCS))
 $(call pnr_unit_line, tx_regs,      dm_tx_regs_wrap,     32,    ,              $(TX_SRCS))
+
+# The eight-state MLSE stage and level estimator, the two units whose size
+# grows with the state count. Every other unit is the same in both builds.
+#                   name          wrapper              width  stubs  sources  states
+$(call pnr_unit_line, level8,       dm_level_est_wrap,   32,    ,      ,        8)
+$(call pnr_unit_line, mlse_stage8,  dm_mlse_stage_wrap,  1,     ,      ,        8)
 
 pnr: FORCE
 	@rc=0; for unit in $(PNR_UNITS); do \
@@ -1215,23 +1224,23 @@ xcheck_sim           = python3 dv/xcheck/xcheck.py --controls dv/xcheck/controls
                        --mem-gb $(XCHECK_MEM_GB) --timeout $(XCHECK_TIMEOUT) \
                        --cells "$(XCHECK_CELLS)" --models "$(XCHECK_MODELS)"
 
-# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list, states
 define xcheck_unit
 XCHECK_ROWS += $(XCHECK_DIR)/$(1)/row.md
 .PHONY: xcheck-$(1)
 xcheck-$(1): FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(XCHECK_DIR)/$(1) $(XCHECK_DIR)/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))
+	@rm -rf $(XCHECK_DIR)/$(1) $(XCHECK_DIR)/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))
 	@mkdir -p $(XCHECK_DIR)/$(1)
 	@echo "xcheck $(1): synthesis log $(XCHECK_DIR)/$(1)/synth.log"
-	@SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))" \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) \
 	  $(xcheck_flow) synth > $(XCHECK_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(XCHECK_DIR)/$(1)/synth.log; echo "xcheck $(1): synthesis FAILED"; \
-	       echo "| $(1) | $(2) LANES=$(3) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
-	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" --window $(XCHECK_WINDOW) \
-	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))) --work $(XCHECK_DIR)/$(1)
+	       echo "| $(1) | $(2) LANES=$(3)$(if $(6), STATES=$(6)) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
+	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(call pnr_size,$(2),$(3),$(4),$(6))" --window $(XCHECK_WINDOW) \
+	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))) --work $(XCHECK_DIR)/$(1)
 endef
-$(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)))))
+$(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)),$(pnr_states_$(unit)))))
 
 # Adaptation and calibration are laid out in two parts each, and they are
 # also checked whole at width 32, with every part driven by its real neighbour

@@ -693,7 +693,8 @@ SYN_THREADS ?= 4
 # MLSE_STATES=8 runs a wrapper with a STATES parameter in the eight-state
 # build under its own run name. syn/config.mk takes the count from
 # SYN_STATES, which is left out of four-state runs so that they match the
-# runs made before the parameter existed. The lane tops stay four-state.
+# runs made before the parameter existed. The lane tops stay four-state
+# outside the netlist test and xcheck-lane.
 MLSE_STATES ?= 4
 ifeq ($(filter 4 8,$(MLSE_STATES)),)
 $(error MLSE_STATES must be 4 or 8)
@@ -1016,14 +1017,21 @@ pnr: FORCE
 # on the netlist. Built with DM_NETLIST, the testbench compares only what the
 # ports show. The cells are simulated from models that dv/netlist/gen_cells.sh
 # writes from the flow's Liberty files, and the register file macro from its
-# model in dv/netlist. Outside CI.
-NETLIST_DIR      := $(BUILD)/netlist
-NETLIST_V        := $(abspath $(NETLIST_DIR))/orfs/results/asap7/dm_lane_w32/base/1_2_yosys.v
-NETLIST_STAT     := $(abspath $(NETLIST_DIR))/orfs/reports/asap7/dm_lane_w32/base/synth_stat.txt
+# model in dv/netlist. MLSE_STATES=8 synthesizes the eight-state lane in its
+# own folder, builds the testbench with the eight-state model and runs
+# bitexact_mlse_p0 with the arguments of tests_s8.list. Outside CI.
+NETLIST_DIR      := $(BUILD)/netlist$(if $(syn_states_tag),_$(syn_states_tag))
+NETLIST_RUNS     := $(BUILD)/test/$(notdir $(NETLIST_DIR))
+NETLIST_NAME     := $(call syn_name,dm_lane,32,$(syn_states_tag))
+NETLIST_V        := $(abspath $(NETLIST_DIR))/orfs/results/asap7/$(NETLIST_NAME)/base/1_2_yosys.v
+NETLIST_STAT     := $(abspath $(NETLIST_DIR))/orfs/reports/asap7/$(NETLIST_NAME)/base/synth_stat.txt
 NETLIST_SIM      := $(NETLIST_DIR)/sim
-NETLIST_TEST     ?= bitexact_p0
+NETLIST_TEST     ?= $(if $(syn_states_tag),bitexact_mlse_p0,bitexact_p0)
+NETLIST_ARGS      = $(if $(syn_states_tag),$(call s8_test_args,$(1)),$(call test_args,$(1)))
+NETLIST_TB_OPT   := $(if $(syn_states_tag),$(S8_OPT))
+NETLIST_LABEL    := dm_lane LANE_WIDTH=32$(if $(syn_states_tag), MLSE_STATES=$(MLSE_STATES))
 NETLIST_TIMEOUT  ?= 14400
-NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(RTL_SRCS)"
+NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) $(syn_states_env) SYN_SRCS="$(RTL_SRCS)"
 NETLIST_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_DIR))/orfs
 NETLIST_LIBS     := dm_mlse_acs dm_mlse_bm dm_ffe_slice
@@ -1039,10 +1047,10 @@ $(NETLIST_V): $(RTL_F) $$(wildcard $$(RTL_SRCS)) syn/config.mk syn/constraint.sd
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(NETLIST_DIR)/orfs
 	@mkdir -p $(NETLIST_DIR)
-	@echo "synth dm_lane LANE_WIDTH=32: log $(NETLIST_DIR)/synth.log"
+	@echo "synth $(NETLIST_LABEL): log $(NETLIST_DIR)/synth.log"
 	@$(NETLIST_ENV) /usr/bin/time -v -o $(NETLIST_DIR)/synth_usage.txt $(NETLIST_FLOW) synth \
 	  > $(NETLIST_DIR)/synth.log 2>&1 \
-	  || { tail -n 30 $(NETLIST_DIR)/synth.log; echo "synth dm_lane LANE_WIDTH=32: FAILED"; exit 1; }
+	  || { tail -n 30 $(NETLIST_DIR)/synth.log; echo "synth $(NETLIST_LABEL): FAILED"; exit 1; }
 
 $(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -1083,19 +1091,20 @@ $(NETLIST_SIM): $(NETLIST_SPLIT)/lane.v $(NETLIST_LIB_A) $(NETLIST_DIR)/netlist.
                 rtl/pkg/dm_pkg.sv $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $$(wildcard $$(TB_SRCS))
 	@mkdir -p $(@D)
 	@rm -f $@
-	@echo "build tb_lane on the netlist: log $(@D)/build.log"
+	@echo "build tb_lane on the netlist of $(NETLIST_LABEL): log $(@D)/build.log"
 	+@{ /usr/bin/time -v -o $(@D)/verilator_usage.txt verilator $(VL_SIM_FLAGS) --top-module tb_lane \
-	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 --timescale 1ns/10ps \
+	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 $(NETLIST_TB_OPT) \
+	    --timescale 1ns/10ps \
 	    $(NETLIST_SRCS) $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)) \
 	  && /usr/bin/time -v -o $(@D)/compile_usage.txt \
 	    $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_lane.mk $(vl_jobs); } > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane on the netlist: FAILED, log $(@D)/build.log"; exit 1; }
 
-$(BUILD)/test/netlist/%.res: FORCE $(NETLIST_SIM)
-	@$(call run_sim,$(NETLIST_SIM),$(call test_args,$*),$(NETLIST_TIMEOUT))
+$(NETLIST_RUNS)/%.res: FORCE $(NETLIST_SIM)
+	@$(call run_sim,$(NETLIST_SIM),$(call NETLIST_ARGS,$*),$(NETLIST_TIMEOUT))
 
 netlist-test: FORCE
-	@$(MAKE) --no-print-directory $(BUILD)/test/netlist/$(NETLIST_TEST).res
+	@$(MAKE) --no-print-directory $(NETLIST_RUNS)/$(NETLIST_TEST).res
 	@echo "netlist $(NETLIST_V)"
 	@echo "synthesis $$($(call usage,$(NETLIST_DIR)/synth_usage.txt))," \
 	  "$$(awk '/=== design hierarchy ===/ { found = 1 } found && $$3 == "dm_lane" { print $$1; exit }' $(NETLIST_STAT))" \
@@ -1103,14 +1112,14 @@ netlist-test: FORCE
 	@echo "Verilator $$($(call usage,$(NETLIST_DIR)/verilator_usage.txt))," \
 	  "$$(cat $(NETLIST_DIR)/obj/*.cpp $(NETLIST_DIR)/obj/*.h | wc -c | awk '{ printf "%.0f", $$1 / 1e6 }') MB of C++"
 	@echo "C++ compile $$($(call usage,$(NETLIST_DIR)/compile_usage.txt))"
-	@log=$(BUILD)/test/netlist/$(NETLIST_TEST).log; \
+	@log=$(NETLIST_RUNS)/$(NETLIST_TEST).log; \
 	cycles=$$(sed -n -E 's/^SUMMARY netlist.* ([0-9]+) cycles$$/\1/p' $$log); \
 	cpu=$$(sed -n -E 's/^- Verilator: cpu ([0-9.]+) s.*/\1/p' $$log); \
 	if [ -n "$$cycles" ] && [ -n "$$cpu" ]; then \
 	  echo "run $$cycles cycles, $$(awk -v c=$$cycles -v s=$$cpu 'BEGIN { printf "%.0f", c / s }') cycles per CPU second"; \
 	else echo "run: cycle count or CPU time missing from $$log"; fi; \
 	grep -E '^(SUMMARY|FIGURE)' $$log || true
-	@result=$$(cat $(BUILD)/test/netlist/$(NETLIST_TEST).res); echo "$$result  netlist/$(NETLIST_TEST)"; \
+	@result=$$(cat $(NETLIST_RUNS)/$(NETLIST_TEST).res); echo "$$result  $(notdir $(NETLIST_RUNS))/$(NETLIST_TEST)"; \
 	[ "$$result" = PASS ]
 
 # ---- Transmit netlist test ---------------------------------------------------
@@ -1259,18 +1268,23 @@ xcheck: FORCE
 	python3 dv/xcheck/xcheck.py --table $(XCHECK_ROWS) | tee $(XCHECK_DIR)/units.md || rc=1; \
 	exit $$rc
 
+# MLSE_STATES=8 checks the eight-state lane under its own name, from the
+# netlist of make netlist-test MLSE_STATES=8 when XCHECK_LANE_NETLIST names it.
+XCHECK_LANE      := lane$(if $(syn_states_tag),_$(syn_states_tag))
+
 xcheck-lane: FORCE
-	@mkdir -p $(XCHECK_DIR)/lane
+	@mkdir -p $(XCHECK_DIR)/$(XCHECK_LANE)
 	@if [ -z "$(XCHECK_LANE_NETLIST)" ]; then \
 	  test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
-	  echo "xcheck lane: synthesis log $(XCHECK_DIR)/lane/synth.log"; \
-	  SYN_TOP=dm_lane SYN_WIDTH=32 SYN_SRCS="$(RTL_SRCS)" $(SYN_USAGE) -o $(XCHECK_DIR)/lane/synth_usage.txt \
-	    $(xcheck_flow) synth > $(XCHECK_DIR)/lane/synth.log 2>&1 \
-	    || { tail -n 30 $(XCHECK_DIR)/lane/synth.log; echo "xcheck lane: synthesis FAILED"; exit 1; }; \
+	  echo "xcheck $(XCHECK_LANE): synthesis log $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log"; \
+	  SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) $(syn_states_env) SYN_SRCS="$(RTL_SRCS)" \
+	    $(SYN_USAGE) -o $(XCHECK_DIR)/$(XCHECK_LANE)/synth_usage.txt \
+	    $(xcheck_flow) synth > $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log 2>&1 \
+	    || { tail -n 30 $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log; echo "xcheck $(XCHECK_LANE): synthesis FAILED"; exit 1; }; \
 	fi
-	@$(xcheck_sim) --unit lane --top dm_lane --size "dm_lane LANE_WIDTH=32" --no-flops \
+	@$(xcheck_sim) --unit $(XCHECK_LANE) --top dm_lane --size "$(NETLIST_LABEL)" --no-flops \
 	  --window $(XCHECK_LANE_WINDOW) --stimulus toggle \
-	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,dm_lane_w32)) --work $(XCHECK_DIR)/lane
+	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,$(NETLIST_NAME))) --work $(XCHECK_DIR)/$(XCHECK_LANE)
 
 # ---- Reference points --------------------------------------------------------
 

@@ -578,7 +578,7 @@ Cover point                     Checker     Case
 Netlist checks
 ==============
 
-Two checks run on netlists of the flow's synthesis step, outside CI. They
+Three checks run on netlists of the flow's synthesis step, outside CI. They
 are listed in the following table.
 
 ==================  ==========================================================
@@ -590,7 +590,11 @@ Target              Content
                     every APB read, ``pi_code``, ``skew_trim`` and ``irq``
                     with the bit-true model in every cycle, since the internal
                     observation points do not exist in the netlist. The
-                    simulation has zero delay
+                    simulation has zero delay. With ``MLSE_STATES=8`` the
+                    eight-state lane is synthesized and runs
+                    ``bitexact_mlse_p0`` in the testbench built for eight
+                    states, which then takes the MLSE vector count from the
+                    ``MLSE_VECTORS`` register alone
 ``xcheck``          Every unit of the layout list at its layout width, and
                     the adaptation engine and the calibration whole at width
                     32, as a netlist in Icarus with the PDK cell models and no
@@ -599,6 +603,9 @@ Target              Content
                     named in ``dv/xcheck/controls.txt`` must carry no X or Z
                     bit in any of the 2,000 cycles after the release, with
                     inputs redrawn every cycle and about every 32 cycles
+``xcheck-lane``     The same check on the lane at width 32 over 200 cycles
+                    after the release with inputs redrawn every cycle, in the
+                    build that ``MLSE_STATES`` selects
 ==================  ==========================================================
 
 Transmit lane tests

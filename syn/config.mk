@@ -20,10 +20,11 @@ export SYNTH_BLACKBOXES   = $(SYN_BLACKBOXES)
 
 # The wrappers take the width as LANES and the two lane tops as LANE_WIDTH. A
 # top without that parameter, such as the one-position FFE wrapper, ignores it.
-# The MLSE state count goes to a wrapper as STATES in the same way, and only
-# when SYN_STATES is set. The lane tops are always taken in the four-state
-# build.
-ifneq ($(filter dm_lane dm_tx_lane,$(SYN_TOP)),)
+# The MLSE state count goes to a wrapper as STATES in the same way, and to
+# the receive lane as MLSE_STATES, only when SYN_STATES is set.
+ifeq ($(SYN_TOP),dm_lane)
+export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)$(if $(SYN_STATES), MLSE_STATES $(SYN_STATES))
+else ifeq ($(SYN_TOP),dm_tx_lane)
 export VERILOG_TOP_PARAMS = LANE_WIDTH $(SYN_WIDTH)
 else
 export VERILOG_TOP_PARAMS = LANES $(SYN_WIDTH)$(if $(SYN_STATES), STATES $(SYN_STATES))

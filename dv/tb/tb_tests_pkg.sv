@@ -85,7 +85,8 @@ package tb_tests_pkg;
 
 `ifdef DM_NETLIST
       // The other tests read points inside the lane, which the netlist lacks
-      if (!(test inside {"bitexact_p0", "bitexact_p1", "bitexact_p2"})) begin
+      if (!(test inside {"bitexact_p0", "bitexact_p1", "bitexact_p2", "bitexact_mlse_p0",
+                         "bitexact_mlse_p1", "bitexact_mlse_p2"})) begin
         $display("ERROR   test '%s' does not run on the netlist", test);
         $display("TEST FAILED");
         $fatal(1, "test '%s' needs points inside the lane", test);
@@ -1858,7 +1859,9 @@ package tb_tests_pkg;
         tb_log::error($sformatf("decoded symbols sit %0d positions off the transmitted ones",
                                 env.sb.data_delta));
       if (beats == 0) tb_log::error("PRBS checker counted no vector");
+`ifndef DM_NETLIST
       need_mlse_vectors(length(3000));
+`endif
     endtask
 
     // -------------------------------------------------------------------------

@@ -227,13 +227,15 @@ lane at width 32 with every unit kept and times every path through the unit
 outputs listed in `syn/boundary_exceptions.txt`. `make pnr` lays out the
 units one by one (one with `make pnr-<name>`). `make netlist-test` runs the
 flow's synthesis step on the lane at width 32 and runs the bit-exact test
-`bitexact_p0` on that netlist, comparing the ports with the bit-true model,
-and `make netlist-test-tx` does the same for the transmit lane with
-`tx_stream`. The transmit units are in `make synth` and `make pnr` as
+`bitexact_p0` on that netlist, comparing the ports with the bit-true model.
+`make netlist-test MLSE_STATES=8` does the same for the eight-state lane
+with `bitexact_mlse_p0`, and `make netlist-test-tx` for the transmit lane
+with `tx_stream`. The transmit units are in `make synth` and `make pnr` as
 `tx_<name>`.
 `make xcheck` synthesizes every unit of the layout list at its layout width,
 and the adaptation engine and the calibration whole, and simulates each
-netlist in Icarus from unknown values through reset. `make acq-model` sweeps
+netlist in Icarus from unknown values through reset. `make xcheck-lane`
+does so for the lane at width 32 in the build that `MLSE_STATES` selects. `make acq-model` sweeps
 the closed-loop acquisition of the bit-true model, `make alpha-model` gives, per
 profile in the double-precision model, the BER against alpha and against the
 sampling phase with the rest points of the loops, and runs the bit-true

@@ -99,7 +99,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-mlse-shared synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -693,7 +693,8 @@ SYN_THREADS ?= 4
 # MLSE_STATES=8 runs a wrapper with a STATES parameter in the eight-state
 # build under its own run name. syn/config.mk takes the count from
 # SYN_STATES, which is left out of four-state runs so that they match the
-# runs made before the parameter existed. The lane tops stay four-state.
+# runs made before the parameter existed. The lane tops stay four-state
+# outside the netlist test and xcheck-lane.
 MLSE_STATES ?= 4
 ifeq ($(filter 4 8,$(MLSE_STATES)),)
 $(error MLSE_STATES must be 4 or 8)
@@ -775,17 +776,26 @@ syn_unit_line = $(eval $(call syn_unit,$(strip $(1)),$(strip $(2)),$(strip $(3))
 
 # A replicated unit is timed as one slice by synth-ffe or synth-mlse, which
 # are not rerun here, and its row multiplies the figure in the README
-# measured results by the count. The MLSE figure (1,080,583 cells and
-# 128,738 um2) covers one block together with the logic the blocks share at
-# width 32, so that share (10,105 cells and 3,007.2 um2 in a run of
-# dm_mlse_wrap at width 32 with the block stubbed) is taken off first.
+# measured results by the count. The MLSE figure covers one block together
+# with the logic the blocks share at width 32, so that share is taken off
+# first. The share is the dm_mlse row of synth-mlse-shared, which leaves out
+# the input loads that the stubbed block keeps.
+#
+#   build   synth-mlse                       synth-mlse-shared
+#   4       1,113,293 cells  133,000.6 um2   10,105 cells  3,007.2 um2
+#   8       3,357,294 cells  390,592.0 um2   26,543 cells  8,699.1 um2
+#
+# A row with a state count is used only in that build, and an eight-state
+# row file carries the build in its name.
 define syn_given
-SYN_ROWS += $(BUILD)/synth/unit_$(1).md
-$(BUILD)/synth/unit_$(1).md: Makefile syn/unit_row.sh
+ifneq ($(if $(2),$(filter $(2),$(MLSE_STATES)),both),)
+SYN_ROWS += $(BUILD)/synth/unit_$(1)$(if $(2),$(if $(syn_states_tag),_$(syn_states_tag))).md
+$(BUILD)/synth/unit_$(1)$(if $(2),$(if $(syn_states_tag),_$(syn_states_tag))).md: Makefile syn/unit_row.sh
 	@mkdir -p $$(@D)
-	@syn/unit_row.sh "$(1)" - "$(6)" $(2) $(3) $(4) $(5) > $$@
+	@syn/unit_row.sh "$(1)" - "$(7)" $(3) $(4) $(5) $(6) > $$@
+endif
 endef
-syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
+syn_given_line = $(eval $(call syn_given,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6)),$(strip $(7))))
 
 comma := ,
 empty :=
@@ -814,9 +824,10 @@ $(call syn_unit_line, tx_predist,  dm_tx_predist_wrap,  224,   ,              $(
 $(call syn_unit_line, tx_out,      dm_tx_out_wrap,      224,   ,              $(TX_SRCS))
 $(call syn_unit_line, tx_regs,     dm_tx_regs_wrap,     224,   ,              $(TX_SRCS))
 
-#                    name           count  cells    area (um2)  slack (ps)  how
-$(call syn_given_line, ffe_positions,  224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
-$(call syn_given_line, mlse_blocks,    7,     1103188, 129993.4,   285,        one block from synth-mlse less its shared logic times 7)
+#                    name           states  count  cells    area (um2)  slack (ps)  how
+$(call syn_given_line, ffe_positions,  ,       224,   15623,   1734.3,     1123,       one position from synth-ffe times 224)
+$(call syn_given_line, mlse_blocks,    4,      7,     1103188, 129993.4,   285,        one block from synth-mlse less its shared logic times 7)
+$(call syn_given_line, mlse_blocks,    8,      7,     3330751, 381892.9,   268,        one eight-state block from synth-mlse less its shared logic times 7)
 
 # The transmit lane gets a table and a total of its own.
 TX_SYN_ROWS := $(filter $(BUILD)/synth/unit_tx_%,$(SYN_ROWS))
@@ -832,15 +843,18 @@ define syn_table
 	            END { printf "| total | %d | %.1f | %s | sum of the rows |\n", cells, area, worst }' $(2)
 endef
 
+# Both boundary checks read the lane top, which is always taken in the
+# four-state build, so an eight-state run leaves them out and says so.
+syn_boundary_skip = echo "synth: $(1) reads the four-state lane and is left out with MLSE_STATES=$(MLSE_STATES)"
+
 synth: FORCE
-	@test $(MLSE_STATES) = 4 || { echo "synth: the MLSE block row is a four-state figure, run synth-unit-<name> for MLSE_STATES=$(MLSE_STATES)"; exit 1; }
-	@$(MAKE) --no-print-directory boundary
+	@$(if $(syn_states_tag),$(call syn_boundary_skip,boundary),$(MAKE) --no-print-directory boundary)
 	@$(MAKE) --no-print-directory -j1 $(SYN_ROWS) $(TX_SYN_ROWS)
-	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only:"
-	$(call syn_table,$(SYN_ROWS),$(BUILD)/synth/units.md)
+	@echo "Area and worst setup slack per unit, slow corner, 2080 ps, data pins only$(if $(syn_states_tag),$(comma) $(MLSE_STATES) states):"
+	$(call syn_table,$(SYN_ROWS),$(BUILD)/synth/units$(if $(syn_states_tag),_$(syn_states_tag)).md)
 	@echo "Transmit lane, same conditions:"
 	$(call syn_table,$(TX_SYN_ROWS),$(BUILD)/synth/tx_units.md)
-	@$(MAKE) --no-print-directory boundary-timing
+	@$(if $(syn_states_tag),$(call syn_boundary_skip,boundary-timing),$(MAKE) --no-print-directory boundary-timing)
 
 # ---- Timing between units ---------------------------------------------------
 
@@ -878,7 +892,7 @@ boundary-timing: $(BOUNDARY_TIMING_RES)/1_2_yosys.v FORCE
 	@python3 syn/boundary_timing.py $(BOUNDARY_TIMING_DIR)/paths.txt syn/boundary_exceptions.txt \
 	  | tee $(BOUNDARY_TIMING_DIR)/boundary_timing.md
 
-# MLSE_STATES=8 runs any of the three below in the eight-state build under
+# MLSE_STATES=8 runs any of the targets below in the eight-state build under
 # its own run name.
 synth-acs: FORCE
 	$(call syn_run,dm_mlse_acs_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/mlse/dm_mlse_acs.sv \
@@ -898,6 +912,16 @@ synth-mlse: FORCE
 	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv rtl/mlse/dm_mlse_acs.sv rtl/mlse/dm_mlse_bm.sv \
 	  rtl/mlse/dm_mlse_stage.sv rtl/mlse/dm_mlse_traceback.sv rtl/mlse/dm_mlse_block.sv rtl/mlse/dm_mlse.sv \
 	  syn/dm_mlse_wrap.sv),time,$(syn_states_tag))
+
+# The logic the blocks share, with the block stubbed, at the width of
+# synth-mlse. The flow does not track syn/, so the old results are removed.
+MLSE_SHARED_TAG = $(subst $(space),_,$(strip shared $(syn_states_tag)))
+
+synth-mlse-shared: FORCE
+	@rm -rf $(BUILD)/synth/orfs/{logs,objects,reports,results}/asap7/dm_mlse_wrap_w32_$(MLSE_SHARED_TAG)
+	$(call syn_run,dm_mlse_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_ffe_if.sv rtl/if/dm_decision_if.sv \
+	  rtl/if/dm_csr_if.sv rtl/if/dm_level_if.sv syn/dm_mlse_block_stub.sv rtl/mlse/dm_mlse.sv \
+	  syn/dm_mlse_wrap.sv),time,$(MLSE_SHARED_TAG))
 
 synth-level: FORCE
 	$(call syn_run,dm_level_est_wrap,32,$(abspath rtl/pkg/dm_pkg.sv rtl/if/dm_decision_if.sv \
@@ -943,35 +967,38 @@ synth-ffe: FORCE
 PNR_THREADS ?= 3
 pnr_flow     = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(PNR_THREADS) \
                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/pnr/$(1)
-pnr_env      = SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) \
+pnr_tag      = $(subst $(space),_,$(strip $(call syn_tag,$(1)) $(if $(2),states$(2))))
+pnr_size     = $(1) $(if $(filter dm_lane,$(1)),LANE_WIDTH,LANES)=$(2)$(if $(4), STATES=$(4))$(if $(3), $(3) stubbed)
+pnr_env      = SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call pnr_tag,$(4),$(6)) $(if $(6),SYN_STATES=$(6)) \
                SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))"
 PNR_UNITS   :=
 
-# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list, states
 define pnr_unit
 PNR_UNITS += $(1)
 pnr_wrapper_$(1) := $(2)
 pnr_width_$(1)   := $(3)
 pnr_stubs_$(1)   := $(4)
 pnr_extra_$(1)   := $(5)
+pnr_states_$(1)  := $(6)
 .PHONY: pnr-$(1)
 pnr-$(1): FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(BUILD)/pnr/$(1)
 	@mkdir -p $(BUILD)/pnr/$(1)
 	@printf 'unit     %s\nsize     %s\nnickname %s\ncommand  %s\n' "$(1)" \
-	  "$(2) $(if $(filter dm_lane,$(2)),LANE_WIDTH,LANES)=$(3)$(if $(4), $(4) stubbed)" \
-	  "$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))" "make pnr-$(1)" > $(BUILD)/pnr/$(1)/run.txt
+	  "$(call pnr_size,$(2),$(3),$(4),$(6))" \
+	  "$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))" "make pnr-$(1)" > $(BUILD)/pnr/$(1)/run.txt
 	@echo "pnr $(1): log $(BUILD)/pnr/$(1)/flow.log"
-	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) $(SYN_USAGE) -o $(BUILD)/pnr/$(1)/usage.txt \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) $(SYN_USAGE) -o $(BUILD)/pnr/$(1)/usage.txt \
 	  $(call pnr_flow,$(1)) finish > $(BUILD)/pnr/$(1)/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$(1)/flow.log; echo "pnr $(1): FAILED"; exit 1; }
-	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5)) \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) \
 	  $(call pnr_flow,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl > $(BUILD)/pnr/$(1)/report.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/$(1)/report.log; echo "pnr $(1): report FAILED"; exit 1; }
 	@syn/pnr_table.sh $(BUILD)/pnr/$(1)
 endef
-pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
+pnr_unit_line = $(eval $(call pnr_unit,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6))))
 
 # An MLSE block repeats one stage of branch metrics and two ACS steps
 # (dm_mlse_stage) 32 times, so the stage is laid out on its own beside the
@@ -1002,6 +1029,12 @@ $(call pnr_unit_line, tx_predist,   dm_tx_predist_wrap,  32,    ,              $
 $(call pnr_unit_line, tx_out,       dm_tx_out_wrap,      32,    ,              $(TX_SRCS))
 $(call pnr_unit_line, tx_regs,      dm_tx_regs_wrap,     32,    ,              $(TX_SRCS))
 
+# The eight-state MLSE stage and level estimator, the two units whose size
+# grows with the state count. Every other unit is the same in both builds.
+#                   name          wrapper              width  stubs  sources  states
+$(call pnr_unit_line, level8,       dm_level_est_wrap,   32,    ,      ,        8)
+$(call pnr_unit_line, mlse_stage8,  dm_mlse_stage_wrap,  1,     ,      ,        8)
+
 pnr: FORCE
 	@rc=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || { echo "pnr-$$unit: FAILED"; rc=1; }; \
@@ -1016,14 +1049,21 @@ pnr: FORCE
 # on the netlist. Built with DM_NETLIST, the testbench compares only what the
 # ports show. The cells are simulated from models that dv/netlist/gen_cells.sh
 # writes from the flow's Liberty files, and the register file macro from its
-# model in dv/netlist. Outside CI.
-NETLIST_DIR      := $(BUILD)/netlist
-NETLIST_V        := $(abspath $(NETLIST_DIR))/orfs/results/asap7/dm_lane_w32/base/1_2_yosys.v
-NETLIST_STAT     := $(abspath $(NETLIST_DIR))/orfs/reports/asap7/dm_lane_w32/base/synth_stat.txt
+# model in dv/netlist. MLSE_STATES=8 synthesizes the eight-state lane in its
+# own folder, builds the testbench with the eight-state model and runs
+# bitexact_mlse_p0 with the arguments of tests_s8.list. Outside CI.
+NETLIST_DIR      := $(BUILD)/netlist$(if $(syn_states_tag),_$(syn_states_tag))
+NETLIST_RUNS     := $(BUILD)/test/$(notdir $(NETLIST_DIR))
+NETLIST_NAME     := $(call syn_name,dm_lane,32,$(syn_states_tag))
+NETLIST_V        := $(abspath $(NETLIST_DIR))/orfs/results/asap7/$(NETLIST_NAME)/base/1_2_yosys.v
+NETLIST_STAT     := $(abspath $(NETLIST_DIR))/orfs/reports/asap7/$(NETLIST_NAME)/base/synth_stat.txt
 NETLIST_SIM      := $(NETLIST_DIR)/sim
-NETLIST_TEST     ?= bitexact_p0
+NETLIST_TEST     ?= $(if $(syn_states_tag),bitexact_mlse_p0,bitexact_p0)
+NETLIST_ARGS      = $(if $(syn_states_tag),$(call s8_test_args,$(1)),$(call test_args,$(1)))
+NETLIST_TB_OPT   := $(if $(syn_states_tag),$(S8_OPT))
+NETLIST_LABEL    := dm_lane LANE_WIDTH=32$(if $(syn_states_tag), MLSE_STATES=$(MLSE_STATES))
 NETLIST_TIMEOUT  ?= 14400
-NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG= SYN_SRCS="$(RTL_SRCS)"
+NETLIST_ENV       = SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) $(syn_states_env) SYN_SRCS="$(RTL_SRCS)"
 NETLIST_FLOW      = $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(SYN_THREADS) \
                     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(NETLIST_DIR))/orfs
 NETLIST_LIBS     := dm_mlse_acs dm_mlse_bm dm_ffe_slice
@@ -1039,10 +1079,10 @@ $(NETLIST_V): $(RTL_F) $$(wildcard $$(RTL_SRCS)) syn/config.mk syn/constraint.sd
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(NETLIST_DIR)/orfs
 	@mkdir -p $(NETLIST_DIR)
-	@echo "synth dm_lane LANE_WIDTH=32: log $(NETLIST_DIR)/synth.log"
+	@echo "synth $(NETLIST_LABEL): log $(NETLIST_DIR)/synth.log"
 	@$(NETLIST_ENV) /usr/bin/time -v -o $(NETLIST_DIR)/synth_usage.txt $(NETLIST_FLOW) synth \
 	  > $(NETLIST_DIR)/synth.log 2>&1 \
-	  || { tail -n 30 $(NETLIST_DIR)/synth.log; echo "synth dm_lane LANE_WIDTH=32: FAILED"; exit 1; }
+	  || { tail -n 30 $(NETLIST_DIR)/synth.log; echo "synth $(NETLIST_LABEL): FAILED"; exit 1; }
 
 $(NETLIST_DIR)/cells.v: dv/netlist/gen_cells.sh syn/config.mk
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -1083,19 +1123,20 @@ $(NETLIST_SIM): $(NETLIST_SPLIT)/lane.v $(NETLIST_LIB_A) $(NETLIST_DIR)/netlist.
                 rtl/pkg/dm_pkg.sv $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $$(wildcard $$(TB_SRCS))
 	@mkdir -p $(@D)
 	@rm -f $@
-	@echo "build tb_lane on the netlist: log $(@D)/build.log"
+	@echo "build tb_lane on the netlist of $(NETLIST_LABEL): log $(@D)/build.log"
 	+@{ /usr/bin/time -v -o $(@D)/verilator_usage.txt verilator $(VL_SIM_FLAGS) --top-module tb_lane \
-	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 --timescale 1ns/10ps \
+	    -Mdir $(@D)/obj -o $(abspath $@) +define+DM_NETLIST +define+TB_LANES=32 $(NETLIST_TB_OPT) \
+	    --timescale 1ns/10ps \
 	    $(NETLIST_SRCS) $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)) \
 	  && /usr/bin/time -v -o $(@D)/compile_usage.txt \
 	    $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_lane.mk $(vl_jobs); } > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; echo "build tb_lane on the netlist: FAILED, log $(@D)/build.log"; exit 1; }
 
-$(BUILD)/test/netlist/%.res: FORCE $(NETLIST_SIM)
-	@$(call run_sim,$(NETLIST_SIM),$(call test_args,$*),$(NETLIST_TIMEOUT))
+$(NETLIST_RUNS)/%.res: FORCE $(NETLIST_SIM)
+	@$(call run_sim,$(NETLIST_SIM),$(call NETLIST_ARGS,$*),$(NETLIST_TIMEOUT))
 
 netlist-test: FORCE
-	@$(MAKE) --no-print-directory $(BUILD)/test/netlist/$(NETLIST_TEST).res
+	@$(MAKE) --no-print-directory $(NETLIST_RUNS)/$(NETLIST_TEST).res
 	@echo "netlist $(NETLIST_V)"
 	@echo "synthesis $$($(call usage,$(NETLIST_DIR)/synth_usage.txt))," \
 	  "$$(awk '/=== design hierarchy ===/ { found = 1 } found && $$3 == "dm_lane" { print $$1; exit }' $(NETLIST_STAT))" \
@@ -1103,14 +1144,14 @@ netlist-test: FORCE
 	@echo "Verilator $$($(call usage,$(NETLIST_DIR)/verilator_usage.txt))," \
 	  "$$(cat $(NETLIST_DIR)/obj/*.cpp $(NETLIST_DIR)/obj/*.h | wc -c | awk '{ printf "%.0f", $$1 / 1e6 }') MB of C++"
 	@echo "C++ compile $$($(call usage,$(NETLIST_DIR)/compile_usage.txt))"
-	@log=$(BUILD)/test/netlist/$(NETLIST_TEST).log; \
+	@log=$(NETLIST_RUNS)/$(NETLIST_TEST).log; \
 	cycles=$$(sed -n -E 's/^SUMMARY netlist.* ([0-9]+) cycles$$/\1/p' $$log); \
 	cpu=$$(sed -n -E 's/^- Verilator: cpu ([0-9.]+) s.*/\1/p' $$log); \
 	if [ -n "$$cycles" ] && [ -n "$$cpu" ]; then \
 	  echo "run $$cycles cycles, $$(awk -v c=$$cycles -v s=$$cpu 'BEGIN { printf "%.0f", c / s }') cycles per CPU second"; \
 	else echo "run: cycle count or CPU time missing from $$log"; fi; \
 	grep -E '^(SUMMARY|FIGURE)' $$log || true
-	@result=$$(cat $(BUILD)/test/netlist/$(NETLIST_TEST).res); echo "$$result  netlist/$(NETLIST_TEST)"; \
+	@result=$$(cat $(NETLIST_RUNS)/$(NETLIST_TEST).res); echo "$$result  $(notdir $(NETLIST_RUNS))/$(NETLIST_TEST)"; \
 	[ "$$result" = PASS ]
 
 # ---- Transmit netlist test ---------------------------------------------------
@@ -1215,23 +1256,23 @@ xcheck_sim           = python3 dv/xcheck/xcheck.py --controls dv/xcheck/controls
                        --mem-gb $(XCHECK_MEM_GB) --timeout $(XCHECK_TIMEOUT) \
                        --cells "$(XCHECK_CELLS)" --models "$(XCHECK_MODELS)"
 
-# Arguments: name, wrapper, width, stubs, sources beyond the lane list
+# Arguments: name, wrapper, width, stubs, sources beyond the lane list, states
 define xcheck_unit
 XCHECK_ROWS += $(XCHECK_DIR)/$(1)/row.md
 .PHONY: xcheck-$(1)
 xcheck-$(1): FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(XCHECK_DIR)/$(1) $(XCHECK_DIR)/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))
+	@rm -rf $(XCHECK_DIR)/$(1) $(XCHECK_DIR)/orfs/{logs,objects,reports,results}/asap7/$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))
 	@mkdir -p $(XCHECK_DIR)/$(1)
 	@echo "xcheck $(1): synthesis log $(XCHECK_DIR)/$(1)/synth.log"
-	@SYN_TOP=$(2) SYN_WIDTH=$(3) SYN_TAG=$(call syn_tag,$(4)) SYN_SRCS="$(call syn_srcs,$(4),$(5),$(2))" \
+	@$(call pnr_env,$(1),$(2),$(3),$(4),$(5),$(6)) \
 	  $(xcheck_flow) synth > $(XCHECK_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(XCHECK_DIR)/$(1)/synth.log; echo "xcheck $(1): synthesis FAILED"; \
-	       echo "| $(1) | $(2) LANES=$(3) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
-	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(2) LANES=$(3)$(if $(4), $(4) stubbed)" --window $(XCHECK_WINDOW) \
-	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call syn_tag,$(4)))) --work $(XCHECK_DIR)/$(1)
+	       echo "| $(1) | $(2) LANES=$(3)$(if $(6), STATES=$(6)) | - | - | - | - | - | synthesis FAILED | - | - | - | - |" > $(XCHECK_DIR)/$(1)/row.md; exit 1; }
+	@$(xcheck_sim) --unit $(1) --top $(2) --size "$(call pnr_size,$(2),$(3),$(4),$(6))" --window $(XCHECK_WINDOW) \
+	  --netlist $(call xcheck_netlist,$(call syn_name,$(2),$(3),$(call pnr_tag,$(4),$(6)))) --work $(XCHECK_DIR)/$(1)
 endef
-$(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)))))
+$(foreach unit,$(PNR_UNITS),$(eval $(call xcheck_unit,$(unit),$(pnr_wrapper_$(unit)),$(pnr_width_$(unit)),$(pnr_stubs_$(unit)),$(pnr_extra_$(unit)),$(pnr_states_$(unit)))))
 
 # Adaptation and calibration are laid out in two parts each, and they are
 # also checked whole at width 32, with every part driven by its real neighbour
@@ -1259,18 +1300,23 @@ xcheck: FORCE
 	python3 dv/xcheck/xcheck.py --table $(XCHECK_ROWS) | tee $(XCHECK_DIR)/units.md || rc=1; \
 	exit $$rc
 
+# MLSE_STATES=8 checks the eight-state lane under its own name, from the
+# netlist of make netlist-test MLSE_STATES=8 when XCHECK_LANE_NETLIST names it.
+XCHECK_LANE      := lane$(if $(syn_states_tag),_$(syn_states_tag))
+
 xcheck-lane: FORCE
-	@mkdir -p $(XCHECK_DIR)/lane
+	@mkdir -p $(XCHECK_DIR)/$(XCHECK_LANE)
 	@if [ -z "$(XCHECK_LANE_NETLIST)" ]; then \
 	  test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
-	  echo "xcheck lane: synthesis log $(XCHECK_DIR)/lane/synth.log"; \
-	  SYN_TOP=dm_lane SYN_WIDTH=32 SYN_SRCS="$(RTL_SRCS)" $(SYN_USAGE) -o $(XCHECK_DIR)/lane/synth_usage.txt \
-	    $(xcheck_flow) synth > $(XCHECK_DIR)/lane/synth.log 2>&1 \
-	    || { tail -n 30 $(XCHECK_DIR)/lane/synth.log; echo "xcheck lane: synthesis FAILED"; exit 1; }; \
+	  echo "xcheck $(XCHECK_LANE): synthesis log $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log"; \
+	  SYN_TOP=dm_lane SYN_WIDTH=32 SYN_TAG=$(syn_states_tag) $(syn_states_env) SYN_SRCS="$(RTL_SRCS)" \
+	    $(SYN_USAGE) -o $(XCHECK_DIR)/$(XCHECK_LANE)/synth_usage.txt \
+	    $(xcheck_flow) synth > $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log 2>&1 \
+	    || { tail -n 30 $(XCHECK_DIR)/$(XCHECK_LANE)/synth.log; echo "xcheck $(XCHECK_LANE): synthesis FAILED"; exit 1; }; \
 	fi
-	@$(xcheck_sim) --unit lane --top dm_lane --size "dm_lane LANE_WIDTH=32" --no-flops \
+	@$(xcheck_sim) --unit $(XCHECK_LANE) --top dm_lane --size "$(NETLIST_LABEL)" --no-flops \
 	  --window $(XCHECK_LANE_WINDOW) --stimulus toggle \
-	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,dm_lane_w32)) --work $(XCHECK_DIR)/lane
+	  --netlist $(or $(XCHECK_LANE_NETLIST),$(call xcheck_netlist,$(NETLIST_NAME))) --work $(XCHECK_DIR)/$(XCHECK_LANE)
 
 # ---- Reference points --------------------------------------------------------
 

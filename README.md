@@ -874,6 +874,20 @@ GB.
   78a8af7 was stopped after 70 minutes in the flow's synthesis step, which
   took 13.8 minutes on an idle machine, to leave the cores to CI. Its row
   above is from 8844cb0, before the own-loop changes.
+- The eight-state lane has no netlist result. `make netlist-test
+  MLSE_STATES=8` was started on the sources of e75bd8f and stopped after
+  59 minutes in the flow's synthesis step, on a machine shared with other
+  jobs, during the ABC mapping of the kept modules (the eighth of them,
+  `dm_level_est`, was being mapped). Synthesis had peaked at 18.3 GB and
+  used 52 minutes of CPU, against 13.8 minutes and 4.5 GB for the whole
+  four-state step on an idle machine. The same test on the RTL lane at width 32
+  (`make build/test/s8w32/bitexact_mlse_p0.res`) passes, with 3,856 beats
+  and 212 APB accesses equal to the eight-state model and 0 bit errors in
+  3,002 beats against the transmitter, and so do `bitexact_mlse_p1` and
+  `bitexact_mlse_p2`. From the MLSE block figures of the eight-state build
+  the lane at width 32 holds about 4.2 million cells, which at 11 KB per
+  cell would need about 46 GB in Icarus, so `make xcheck-lane
+  MLSE_STATES=8` was not run.
 - The bit-exact netlist test (`make netlist-test`) compares only the lane
   ports, runs without timing, and has been run on `bitexact_p0` only. Cells
   are modelled from the flow's Liberty files by Yosys, and the register-file

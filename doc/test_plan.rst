@@ -389,6 +389,15 @@ Test                        Content
 ``s8w32/regs_reset``,       Reset values and access rules of every register
 ``regs_access``
 ``s8w32/level_write``       Host writes and ``INIT`` of the 64-entry table
+``s8w32/mlse_shift1``       As ``s8w32/mlse_viterbi`` with ``MLSE_CFG.SHIFT`` at 1, so
+                            branch metrics of distant table entries reach 2047
+``s8w32/beta_bounds``       Two host relocks under adaptation ownership, the first
+                            with ``ADAPT_INIT.BETA`` at 127 and ``MU_TARGET`` at 0,
+                            the second with ``ADAPT_INIT.BETA`` at -128.
+                            ``ADAPT_TARGET.BETA`` must read 0 in slicer mode and the
+                            lane must reach MLSE mode within 60,000 cycles of each
+                            relock, against the model in every cycle. A lock after
+                            either load is not required
 ==========================  =========================================================
 
 The eight-state trellis also has a unit testbench, ``unit/mlse8``, against the
@@ -520,7 +529,11 @@ Cover points
 
 Every cover point below is a ``cover property`` in the bound checker of its
 unit, and ``make coverage`` fails unless each one was hit in at least one
-run.
+run. The points of one build exist only in the runs of that build, and the
+merged counts of both builds are reported. The best end state and the branch
+metrics are sampled in block 0 and taken with the vector to its output cycle.
+Only the merge half of an overlap-deficit event is seen in the lane, because
+the other half needs the full-length run of the model.
 
 ==============================  ==========  ==============================================================
 Cover point                     Checker     Case
@@ -544,8 +557,8 @@ Cover point                     Checker     Case
 ``c_ffe_commit_meets_relock``   ffe         Host or adaptation commit requested or pending as a relock starts
 ``c_ffe_publish``               ffe         Preset publish
 ``c_regs_commit_refused_hold``  regs        Host commit refused while the sequencer holds the bank
-``c_regs_level_wide_write``    regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the eight-state build
-``c_regs_level_wide_absent``   regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the four-state build
+``c_regs_level_wide_write``     regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the eight-state build
+``c_regs_level_wide_absent``    regs        ``LEVEL_WIDE`` write to entries 16 to 63 of the four-state build
 ``c_seq_locked_preset0``        seq         Lock reached with preset 0 in use
 ``c_seq_locked_preset1``        seq         Lock reached with preset 1 in use
 ``c_seq_locked_preset2``        seq         Lock reached with preset 2 in use
@@ -563,6 +576,18 @@ Cover point                     Checker     Case
 ``c_code_wrap_up``              cdr         Phase code wraps from 127 to 0 on a forward step
 ``c_code_wrap_down``            cdr         Phase code wraps from 0 to 127 on a backward step
 ``c_mlse_metric_wrap``          mlse        Path metric of block 0 wraps while the MLSE decides
+``c_mlse8_survivor_0``          mlse        Best end state 0 of block 0 while the MLSE decides, eight-state build
+``c_mlse8_survivor_1``          mlse        Best end state 1, as above
+``c_mlse8_survivor_2``          mlse        Best end state 2, as above
+``c_mlse8_survivor_3``          mlse        Best end state 3, as above
+``c_mlse8_survivor_4``          mlse        Best end state 4, as above
+``c_mlse8_survivor_5``          mlse        Best end state 5, as above
+``c_mlse8_survivor_6``          mlse        Best end state 6, as above
+``c_mlse8_survivor_7``          mlse        Best end state 7, as above
+``c_mlse8_bm_saturated``        mlse        Branch metric of the first stage of block 0 at 2047 while the MLSE decides, eight-state build
+``c_mlse8_overlap_deficit``     mlse        Merge event counted in ``MLSE_MERGES``, eight-state build
+``c_adapt_beta_max``            adapt       ``BA`` at 32,767 in MLSE mode, eight-state build
+``c_adapt_beta_min``            adapt       ``BA`` at -32,768 in MLSE mode, eight-state build
 ``c_write_over_update``         level       Level-table write to the entry of a learning update
 ``c_tical_saturated``           tical       Calibration with a saturated slice
 ``c_monitor_saturation``        monitor     Monitor counter at its limit

@@ -264,6 +264,7 @@ package tb_loops_pkg;
         "throughput_relock": t_throughput_relock();
         "alpha_adapt":       t_alpha_adapt();
         "dither_tie":        t_dither_tie();
+        "beta_bounds":       t_beta_bounds();
         default:             tb_log::error($sformatf("unknown loop test '%s'", test));
       endcase
       env.watch_pi = 0;
@@ -1129,6 +1130,88 @@ package tb_loops_pkg;
       tb_log::figure($sformatf("alpha_adapt: ADAPT_TARGET.ALPHA changed in %0d of 200 readings, last %0d",
                                moves, previous));
       if (moves == 0) tb_log::error("ADAPT_TARGET.ALPHA never moved with ALPHA_EN set");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // beta_bounds
+    // -------------------------------------------------------------------------
+    // BA is loaded only at the first cycle of MLSE mode, so each bound is
+    // reached through a host relock with ADAPT_INIT.BETA at that end. BETA 127
+    // loads 32,512, and with MU_TARGET 0 any step up from there clamps at
+    // 32,767. BETA -128 loads -32,768 itself. Both loads are far from the beta
+    // of the channel, so the lane is not required to lock after them.
+    localparam int BETA_TOP    = 127;
+    localparam int BETA_BOTTOM = -128;
+    localparam int BETA_DWELL  = 20000;
+
+    task relock_with_beta(int init_beta, int unsigned ctrl, string what);
+      int unsigned word;
+      int unsigned status;
+      int          value;
+      int          lowest;
+      int          highest;
+      bit          err;
+      bit          seen = 0;
+      longint      relock;
+      longint      entry;
+
+      env.write(ADDR_ADAPT_INIT, adapt_init(target_scale > 0 ? target_scale : scale, alpha,
+                                            init_beta));
+      env.write(ADDR_ADAPT_CTRL, ctrl);
+      write_at(env.cycle + 4, ADDR_SEQ_CMD, 1, err);
+      relock = env.apb.access_cycle;
+      if (err) tb_log::error({what, ": SEQ_CMD write refused"});
+
+      // Slicer mode clears BA
+      run_until(relock + 10);
+      env.read(ADDR_ADAPT_TARGET, word);
+      if (take(word, BETA_LSB, 8) != 0)
+        tb_log::error($sformatf("%s: ADAPT_TARGET.BETA %0d in slicer mode", what,
+                                $signed(8'(take(word, BETA_LSB, 8)))));
+
+      // MLSE mode again
+      do begin
+        env.read(tb_regs::STATUS, status);
+        seen = (status & ST_PATH_MLSE) != 0;
+      end while (!seen && env.cycle - relock < LOCK_LIMIT);
+      if (!seen) begin
+        tb_log::error($sformatf("%s: no MLSE mode within %0d cycles of the relock", what,
+                                LOCK_LIMIT));
+        return;
+      end
+      entry = env.apb.access_cycle;
+
+      // beta read through the dwell
+      env.read(ADDR_ADAPT_TARGET, word);
+      value   = $signed(8'(take(word, BETA_LSB, 8)));
+      lowest  = value;
+      highest = value;
+      while (env.cycle - entry < BETA_DWELL) begin
+        env.run(200);
+        env.read(ADDR_ADAPT_TARGET, word);
+        value = $signed(8'(take(word, BETA_LSB, 8)));
+        if (value < lowest) lowest = value;
+        if (value > highest) highest = value;
+      end
+      tb_log::figure($sformatf("%s: MLSE mode %0d cycles after the relock, ADAPT_TARGET.BETA %0d to %0d/256 over %0d cycles, model beta %0d/256 at the end",
+                               what, entry - relock, lowest, highest, BETA_DWELL,
+                               tb_bt_target_beta()));
+    endtask
+
+    task t_beta_bounds();
+      bit locked;
+
+      if (!WIDE_BUILD) begin
+        tb_log::error("beta_bounds needs the eight-state build");
+        return;
+      end
+      bring_up(2, 0.0, 1, 1);
+      acquire("beta_bounds acquisition", locked);
+      if (!locked) return;
+
+      relock_with_beta(BETA_TOP, RESET_ADAPT_CTRL & ~tb_field_mask("ADAPT_CTRL.MU_TARGET"),
+                       "ADAPT_INIT.BETA 127");
+      relock_with_beta(BETA_BOTTOM, RESET_ADAPT_CTRL, "ADAPT_INIT.BETA -128");
     endtask
 
     // -------------------------------------------------------------------------

@@ -130,7 +130,7 @@ package tb_tests_pkg;
         "ber_loops_p2":    t_ber_loops(2);
         "acq", "cdr_wrap", "relock_commit", "relock_publish", "los_relock", "drift",
         "host_relock", "seq_timeouts", "seq_resets", "seq_limits", "cdr_limits", "throughput_relock",
-        "alpha_adapt", "dither_tie":
+        "alpha_adapt", "dither_tie", "beta_bounds":
         t_loops();
         "false_lock", "acq_at", "slip_freq", "slip_jump": t_slip();
         "bank_hold", "preset_list", "adapt_mu_write", "acq_rank_fail": t_presets();
@@ -1868,6 +1868,8 @@ package tb_tests_pkg;
     // event must decide as the full-length run does. The FFE is turned to a
     // duobinary target (y = L(a + a')), because on a 1 + 0D target every
     // state picks the same predecessor and no block ever fails to merge.
+    // +SHIFT below 3 lets distant candidates reach the 2047 cap of the branch
+    // metric.
     task t_mlse_viterbi();
       int          entry[TABLE_ENTRIES];
       int          shift = 3;
@@ -1878,6 +1880,8 @@ package tb_tests_pkg;
       longint      mismatched;
       longint      pushed;
 
+      void'($value$plusargs("SHIFT=%d", shift));
+      if (shift < 0 || shift > 7) tb_log::error($sformatf("SHIFT %0d outside 0 to 7", shift));
       bring_up(1, 8, tb_chan_snr_ber1e4(1));
       coef_b[0] = coef_a[0];
       for (int k = 1; k < TAPS; k++) coef_b[k] = coef_a[k] + coef_a[k-1];
@@ -1905,8 +1909,8 @@ package tb_tests_pkg;
       if (tb_viterbi_finish(blocks, deficits, merge_events, mismatched) != 0)
         tb_log::error("full-length Viterbi check reported a failure");
       env.read(tb_regs::MLSE_MERGES, merges);
-      tb_log::figure($sformatf("full-length Viterbi over %0d late-tap vectors: %0d blocks compared, %0d overlap-deficit events, %0d merge events, %0d mismatched blocks",
-                               pushed, blocks, deficits, merge_events, mismatched));
+      tb_log::figure($sformatf("full-length Viterbi at SHIFT %0d over %0d late-tap vectors: %0d blocks compared, %0d overlap-deficit events, %0d merge events, %0d mismatched blocks",
+                               shift, pushed, blocks, deficits, merge_events, mismatched));
       tb_log::figure($sformatf("MLSE_MERGES %0d, model %0d, over %0d vectors", merges,
                                tb_bt_mlse_merges(), tb_bt_mlse_vectors()));
       if (mismatched != 0) tb_log::error($sformatf("%0d blocks differ from the full-length run",

@@ -261,11 +261,12 @@ module dm_adapt_checker
         {beta_acc, beta_product}
     ));
 
-    c_beta_high :
-    cover property (disable iff (!lane_started) int'(beta_acc) == BETA_ACC_MAX);
+    // BA at either end of its range in MLSE mode
+    c_adapt_beta_max :
+    cover property (disable iff (!lane_started) mlse_mode && int'(beta_acc) == BETA_ACC_MAX);
 
-    c_beta_low :
-    cover property (disable iff (!lane_started) int'(beta_acc) == BETA_ACC_MIN);
+    c_adapt_beta_min :
+    cover property (disable iff (!lane_started) mlse_mode && int'(beta_acc) == BETA_ACC_MIN);
 
     c_beta_negative :
     cover property (disable iff (!lane_started) mlse_mode && beta < 0);

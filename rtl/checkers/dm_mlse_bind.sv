@@ -27,9 +27,11 @@ bind dm_mlse dm_mlse_checker #(
     .vectors    (csr.mlse_vectors),
     .out_merges (merges),
 `ifndef DM_MLSE_LIB
-    .stage_pm   (g_block[0].g_body.u_block.stage_pm)
+    .stage_pm   (g_block[0].g_body.u_block.stage_pm),
+    .front_bm   (g_block[0].g_body.u_block.g_stage[0].u_stage.bm_q)
 `else
     // A block linked from the library has no reachable internals
-    .stage_pm   ('{default: '0})
+    .stage_pm   ('{default: '0}),
+    .front_bm   ('{default: '0})
 `endif
 );

@@ -38,8 +38,9 @@ module dm_mlse_checker
     input logic [COUNT_W-1:0]            vectors,
     input logic [MERGE_W-1:0]            out_merges,
 
-    // Path metrics of the first block
-    input logic [STATES-1:0][PM_W-1:0] stage_pm[MLSE_STEPS/2]
+    // Path metrics and front branch metrics of the first block
+    input logic [ STATES-1:0][     PM_W-1:0] stage_pm[MLSE_STEPS/2],
+    input logic [ENTRIES-1:0][MLSE_BM_W-1:0] front_bm[           2]
 );
 
   localparam int BLOCKS = LANES / MLSE_BLOCK;
@@ -214,5 +215,103 @@ module dm_mlse_checker
 
   c_mlse_metric_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) enable && out_valid && out_mlse && metric_wrap);
+
+  // ---------------------------------------------------------------------------
+  // Eight-state cover points
+  // ---------------------------------------------------------------------------
+  if (STATES == MLSE_WIDE_STATES) begin : g_wide_cover
+    // Ages of the end metrics and the front branch metrics of the vector that
+    // leaves on mlse_out, counted back from its output cycle
+    localparam int END_AGE = MLSE_LATENCY - STAGES - 2;
+    localparam int FRONT_AGE = MLSE_LATENCY - 2;
+    localparam int STATE_W = $clog2(STATES);
+
+    typedef logic [STATE_W-1:0] state_t;
+    typedef logic [STATES-1:0][PM_W-1:0] pm_set_t;
+
+    state_t                 best;
+    state_t                 best_history      [END_AGE];
+    logic                   bm_saturated;
+    logic   [FRONT_AGE-1:0] saturated_history;
+    state_t                 best_out;
+    logic                   saturated_out;
+    logic                   deciding;
+
+    // Modulo compare, the left state wins a tie
+    function automatic state_t lower(input pm_set_t metric, input state_t left,
+                                     input state_t right);
+      logic [PM_W-1:0] diff;
+      diff = metric[left] - metric[right];
+      return diff[PM_TOP] || diff == '0 ? left : right;
+    endfunction
+
+    // Best end state by the pair tree
+    function automatic state_t best_state(input pm_set_t metric);
+      state_t w01;
+      state_t w23;
+      state_t w45;
+      state_t w67;
+      w01 = lower(metric, 3'd0, 3'd1);
+      w23 = lower(metric, 3'd2, 3'd3);
+      w45 = lower(metric, 3'd4, 3'd5);
+      w67 = lower(metric, 3'd6, 3'd7);
+      return lower(metric, lower(metric, w01, w23), lower(metric, w45, w67));
+    endfunction
+
+    assign best = best_state(stage_pm[STAGES-1]);
+
+    always_comb begin
+      bm_saturated = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          bm_saturated |= front_bm[s][i] == MLSE_BM_W'(MLSE_BM_MAX);
+        end
+      end
+    end
+
+    // Age both with the vector
+    always_ff @(posedge clk) begin
+      best_history[0]   <= best;
+      saturated_history <= {saturated_history[FRONT_AGE-2:0], bm_saturated};
+      for (int d = 1; d < END_AGE; d++) begin
+        best_history[d] <= best_history[d-1];
+      end
+    end
+
+    assign best_out      = best_history[END_AGE-1];
+    assign saturated_out = saturated_history[FRONT_AGE-1];
+    assign deciding      = enable && out_valid && out_mlse;
+
+    // Survivor of every end state
+    c_mlse8_survivor_0 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd0);
+    c_mlse8_survivor_1 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd1);
+    c_mlse8_survivor_2 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd2);
+    c_mlse8_survivor_3 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd3);
+    c_mlse8_survivor_4 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd4);
+    c_mlse8_survivor_5 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd5);
+    c_mlse8_survivor_6 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd6);
+    c_mlse8_survivor_7 :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && best_out == 3'd7);
+
+    // Branch metric clipped at 2047
+    c_mlse8_bm_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && saturated_out);
+
+    // A merge event is an overlap-deficit event. The other half of the
+    // definition needs the full-length run, which only the model has.
+    c_mlse8_overlap_deficit :
+    cover property (@(posedge clk) disable iff (!rst_n) deciding && out_merges != '0 && !clear);
+  end else begin : g_narrow_cover
+    logic unused_bm;
+
+    assign unused_bm = ^{front_bm[0], front_bm[1]};
+  end
 
 endmodule

@@ -310,6 +310,8 @@ two cores (103 min 26 s for release 1.1).
 | Closed loop at +150 and -150 ppm, w32 | 51 UI wraps in 10,417 cycles each way, no slip, largest `pi_code` step 32 with `MAX_STEP` 32 (the preset ranking turns the phase by `MAX_STEP`), and 1 with `MAX_STEP` 1, BER 1.0e-4 and 1.1e-4 | `make test` (w32/cdr_wrap) |
 | Taps and phase with adaptation and a detector offset, w32, 40,960 cycles | Mean phase moved 2.42 codes after 3 time constants, no tap at a limit in 41,666 updates, BER 1.9e-4 | `make test` (w32/drift) |
 | Alpha dither with every decision a tie (`MLSE_CFG.MARGIN` 0 after lock), jittery profile, w32 | Alpha read 12 to 20/256 around its centre of 16/256 over 4 decisions, 0 low-margin flags in 35,500 MLSE vectors | `make test` (w32/dither_tie) |
+| `BA` at its limits by host relocks under adaptation ownership, jittery profile, eight-state w32 | Locked at 24,120 cycles. With `ADAPT_INIT.BETA` 127 and `MU_TARGET` 0, MLSE mode 9,269 cycles after the relock and `BA` at 32,767 in 663 cycles. With `ADAPT_INIT.BETA` -128, MLSE mode 8,771 cycles after the relock and `BA` at -32,768 in 315 cycles, beta -36/256 after 20,000 cycles. No model mismatch | `make test` (s8w32/beta_bounds) |
+| Full-length Viterbi check of the eight-state trellis with `MLSE_CFG.SHIFT` 1, w32 | 2,998 blocks compared, 97 overlap-deficit events, 14 merge events, 0 blocks that differ from the full-length run, branch metrics at 2047 in 3,085 decided vectors | `make test` (s8w32/mlse_shift1) |
 | Loss of signal and return, w32 | Locked again 11,377 cycles after the return, BER 1.4e-4 before and 1.2e-4 after, but two relocks where the test expects one, a known issue | `make test` (w32/los_relock) |
 | Bank hold, w32, both ownerships | A host commit in wait for signal, preset ranking, frequency search, phase lock and FFE training, and in the cycle of a preset load, refused with `PSLVERR` with `STATUS.SEQ_BANK` 1 and the active bank unchanged. The host's set reaches the active bank through the sequencer's commit at MLSE enable | `make test` (w32/bank_hold) |
 | Preset list, w32 | Reset values of the four presets equal to the generated family, publish to each index and readback, a publish in the cycle of a load of the same index (the load takes the old set), a lock with each preset, early fail | `make test` (w32/preset_list) |
@@ -337,7 +339,7 @@ two cores (103 min 26 s for release 1.1).
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
 | Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
 | Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 112 rows: 94 killed, 15 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Twelve rows (m105 to m116) were drawn with seed 2614 over the lines of the eight-state build, and four of them (m105, m111, m113, m115) are proved equivalent, m113 at width 32 only. Rows m072 and m076 left the table with their lines. No rows were drawn over the preset ranking, early fail and bank hold | `make mutants` |
-| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.1 %, branch 97.7 %, with the width-32 runs of both builds, every unit at or above 90.7 % (adaptation branches), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 48 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds. The eight-state cover points of the trellis, table and beta loop are not written yet | `make coverage` |
+| Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.4 %, branch 98.3 %, with the width-32 runs of both builds, every unit at or above 91.1 % (clock recovery lines), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 60 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds, every eight-state survivor, a branch metric at 2047, a merge event of the eight-state build and `BA` at both limits. `w32/cal_conv_p1` and `w32/los_relock` fail as known issues and leave no counts | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
 | Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
@@ -431,14 +433,14 @@ are given below.
 | Output stream | 100.0 % | 100.0 % |
 | Register file | 100.0 % | 100.0 % |
 | Clock recovery | 91.1 % | 97.3 % |
-| Adaptation | 95.0 % | 90.7 % |
+| Adaptation | 96.2 % | 94.4 % |
 | Link sequencer | 98.2 % | 97.6 % |
 | TI-ADC calibration | 100.0 % | 99.2 % |
 | Monitor | 98.5 % | 99.1 % |
 | RAM wrapper | 100.0 % | 100.0 % |
 | Lane top | 100.0 % | 100.0 % |
 | Transmit lane | 100.0 % | 100.0 % |
-| Total (804 line and 1,297 branch points, 48 excluded) | 98.1 % | 97.7 % |
+| Total (804 line and 1,297 branch points, 48 excluded) | 98.4 % | 98.3 % |
 
 Area and worst setup slack per unit at the ASAP7 slow corner, 2.08 ns, data
 pins only, each unit synthesized alone at `LANE_WIDTH` 224 with 20 % port
@@ -672,10 +674,10 @@ GB.
   (jittery), and the long profile loses lock during the sweep, against
   1 dB.
 - Eight-state build, closure: `make coverage` counts the eight-state width-32
-  runs, but the cover points of the eight-state trellis, table and beta loop
-  (every survivor selected, a metric at saturation, an overlap-deficit
-  event, beta at each bound) are not written yet, and no formal proof
-  covers the eight-state table latch or the modulo compare. Full-width
+  runs and their cover points. The lane checker sees only the merge half of
+  an overlap-deficit event, since the other half needs the full-length run
+  of the model. No formal proof covers the eight-state table latch or the
+  modulo compare. Full-width
   synthesis of the eight-state lane, its layout and its netlist checks are
   not done. The changed units were synthesized alone at full width in both
   builds (`make synth-unit-<name> MLSE_STATES=8`, on ad11d13). In the

@@ -243,9 +243,11 @@ double-precision search for the alpha and SNR point of each profile
 the eight-state receiver with alpha and beta
 (`dv/tests/cases/snr_points_8.txt`), and `make mlse-scale` checks the MLSE
 branch-metric clip at those points. `make octal` builds and runs only the
-eight-lane test. The eight-state build is selected by `MLSE_STATES=8` in
-`make synth-acs`, `make synth-mlse`, `make synth-bm` (the branch metrics of
-one step, squared and, for an area comparison, absolute) and
+eight-lane test. `make synth-mlse-shared` times the logic that the MLSE
+blocks share at width 32, with the block stubbed. The eight-state build is
+selected by `MLSE_STATES=8` in `make synth`, `make synth-acs`,
+`make synth-mlse`, `make synth-mlse-shared`, `make synth-bm` (the branch
+metrics of one step, squared and, for an area comparison, absolute) and
 `make synth-unit-<name>`, by `ACQ_STATES=8` in `make acq-model` and by
 `JITTER_STATES=8` in `make jitter-model`.
 
@@ -550,6 +552,48 @@ four-state row was rerun on this tree, and its 956 ps step is the worst
 path of the step (low-margin flag), 933 ps from path metric to path metric,
 where the 892 ps of the table above comes from an earlier tree.
 
+`make synth MLSE_STATES=8` prints the unit table of the eight-state lane
+under the conditions of the unit table above. A unit whose synthesis
+wrapper has a `STATES` parameter gets an eight-state run of its own, and
+every other unit keeps its four-state row. The seven MLSE blocks take one
+eight-state block of `make synth-mlse MLSE_STATES=8` less the logic that
+the blocks share at width 32. That share is 26,543 cells and 8,699.1 um2 in
+the eight-state build and 10,105 cells and 3,007.2 um2 in the four-state
+build (`make synth-mlse-shared`, block stubbed, on 282b7d8). The lane top
+is always synthesized in the four-state build, so the eight-state run
+leaves out `make boundary` and `make boundary-timing`.
+
+The rows that differ between the builds are listed below. Every unit ran
+alone at `LANE_WIDTH` 224 with `make synth-unit-<name>`, with
+`MLSE_STATES=8` added for the eight-state columns. The eight-state unit
+runs on 282b7d8 gave exactly the figures of the runs on ad11d13, as only
+the checkers have changed in between. The eight-state block run is the one
+behind the MLSE area table above, and no MLSE source has changed since
+ad11d13. The adaptation engine and the sequencer were not run again on this
+tree, so their eight-state rows are those of ad11d13, and no area was kept
+from those runs.
+
+| Unit | Four states: cells | Area (um2) | Slack (ps) | Eight states: cells | Area (um2) | Slack (ps) | Target | Commit |
+|---|---|---|---|---|---|---|---|---|
+| Register file | 23,440 | 2,980.3 | +1,057 | 24,323 | 3,054.1 | +1,069 | `make synth-unit-regs` | 282b7d8 |
+| Level estimator | 14,190 | 1,430.9 | +667 | 40,841 | 4,417.5 | +453 | `make synth-unit-level` | 282b7d8 |
+| MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | 44,183 | 12,971.8 | +1,387 | `make synth-unit-mlse_shared` | 282b7d8 |
+| MLSE, 7 blocks | 7,722,316 | 909,953.8 | +285 | 23,315,257 | 2,673,250.3 | +268 | `make synth-mlse` | 7e35838 (four states), between ad11d13 and 3b5b998 (eight states) |
+| Clock recovery | 308,957 | 39,980.4 | +460 | 536,594 | 61,285.4 | +418 | `make synth-unit-cdr` | 282b7d8 |
+| Adaptation | 55,448 | 7,415.3 | +270 | 66,373 | not kept | -85 | `make synth-unit-adapt` | unit table above (four states), ad11d13 (eight states) |
+| Link sequencer | 36,168 | 3,834.0 | +322 | 129,318 | not kept | +225 | `make synth-unit-seq` | unit table above (four states), ad11d13 (eight states) |
+| Monitor | 31,633 | 5,831.2 | +797 | 32,429 | 5,907.9 | +797 | `make synth-unit-monitor` | 282b7d8 |
+| Sum without adaptation and sequencer | 8,128,307 | 967,458.7 | +285 | 23,993,627 | 2,760,887.0 | +268 | | |
+
+Apart from the adaptation engine, every eight-state row keeps more than
+208 ps of setup slack, the lowest being the MLSE blocks at +268 ps. The
+eight-state block is 3,330,751 cells and 381,892.9 um2, about three times
+the four-state one, so the seven blocks account for most of the growth.
+On a machine shared with other jobs, the eight-state clock recovery
+needed 18 min and 1.4 GB in synthesis and 6 min and 2.2 GB in timing, the
+four-state one 13 min and 1.1 GB and 3 min and 2.0 GB, and every other
+unit run on 282b7d8 less than 3 min and 0.7 GB.
+
 The closed loop of the eight-state bit-true model was run at full width
 from the cold-start settings like the four-state sweep above
 (`make acq-model ACQ_STATES=8`, 204 runs per profile, seed 1001).
@@ -675,18 +719,15 @@ GB.
   runs, but the cover points of the eight-state trellis, table and beta loop
   (every survivor selected, a metric at saturation, an overlap-deficit
   event, beta at each bound) are not written yet, and no formal proof
-  covers the eight-state table latch or the modulo compare. Full-width
-  synthesis of the eight-state lane, its layout and its netlist checks are
-  not done. The changed units were synthesized alone at full width in both
-  builds (`make synth-unit-<name> MLSE_STATES=8`, on ad11d13). In the
-  eight-state build the level estimator has 40,841 cells and +453 ps, the
-  clock recovery 536,594 cells and +418 ps, the adaptation engine 66,373
-  cells and -85 ps, the sequencer 129,318 cells and +225 ps, the monitor
-  32,429 cells and +797 ps, the register file 24,323 cells and +1,069 ps and
-  the MLSE shared logic 44,183 cells and +1,387 ps. In the same runs the
-  four-state level estimator has 14,190 cells and the four-state sequencer
-  +229 ps, which differ from the synthesis table above because of RTL
-  changes since its run. `make boundary-timing` was not run on this tree.
+  covers the eight-state table latch or the modulo compare. The units that
+  differ in the eight-state build were synthesized one by one at full
+  width (table of the eight-state build), but `make synth MLSE_STATES=8`
+  was not run whole, and the layout, the netlist checks and the boundary
+  checks of the eight-state lane are not done. Some four-state rows of
+  that table, which ran on 282b7d8, differ from the unit table above
+  because of RTL changes since its run, and the four-state sequencer gave
+  +229 ps on ad11d13 against the +322 ps of the unit table.
+  `make boundary-timing` was not run on this tree.
 - Eight-state build, overlap-deficit event: the event is defined against
   the trellis state of the full-length run at the end of the warm-up, so it
   is counted in the model and not in the RTL, and it is exact. A

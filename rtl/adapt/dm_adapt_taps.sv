@@ -55,15 +55,23 @@ module dm_adapt_taps
     return acc_t'(value);
   endfunction
 
-  acc_t [TAPS-1:0] acc_q;
-  logic [CURSOR_W-1:0] cursor_q;
+  acc_t [    TAPS-1:0]               acc_q;
+  acc_t [    TAPS-1:0]               acc_now;
+  logic [CURSOR_W-1:0]               cursor_q;
 
   // ---------------------------------------------------------------------------
   // Steps
   // ---------------------------------------------------------------------------
-  logic [ADAPT_MU_W:0] shift;
+  logic [ADAPT_MU_W:0]               shift;
+  logic [ADAPT_MU_W:0]               shift_q;
+  logic [    TAPS-1:0][SAMPLE_W-1:0] window_q;
 
   assign shift = (ADAPT_MU_W + 1)'(ADAPT_FRAC) - (ADAPT_MU_W + 1)'(mu);
+
+  always_ff @(posedge clk) begin
+    shift_q  <= shift;
+    window_q <= window;
+  end
 
   // ---------------------------------------------------------------------------
   // Tap C + 1
@@ -164,12 +172,19 @@ module dm_adapt_taps
   // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
+  // The step of an update is added one edge late, from the registered error
+  // sign, window and shift, so the late error sign drives two flops instead
+  // of every accumulator. The shadow word reads acc_now, which adds the
+  // pending step back. The held and tied taps never take this step, so
+  // their readers keep acc_q. An update never comes in the cycle of a
+  // reload, so a reload drops no step.
   // The reload also runs through rst_n, so the accumulators hold the active
   // set from the first cycle after it.
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     logic  held;
     logic  tied;
     logic  second;
+    logic  moves;
     step_t step;
     sum_t  raised;
     sum_t  lowered;
@@ -193,9 +208,20 @@ module dm_adapt_taps
       assign second = 1'b0;
     end
 
-    assign step    = STEP_W'(signed'(window[k])) <<< shift;
+    assign moves   = !held && !tied && !second;
+    assign step    = STEP_W'(signed'(window_q[k])) <<< shift_q;
     assign raised  = SUM_W'(signed'(acc_q[k])) + SUM_W'(step);
     assign lowered = SUM_W'(signed'(acc_q[k])) - SUM_W'(step);
+
+    always_comb begin
+      if (moves && tied_pos_q) begin
+        acc_now[k] = saturate_acc(lowered);
+      end else if (moves && tied_neg_q) begin
+        acc_now[k] = saturate_acc(raised);
+      end else begin
+        acc_now[k] = acc_q[k];
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n || reload) begin
@@ -204,12 +230,8 @@ module dm_adapt_taps
         acc_q[k] <= tied_next;
       end else if (second) begin
         acc_q[k] <= second_next;
-      end else if (update && !held) begin
-        if (error_pos) begin
-          acc_q[k] <= saturate_acc(lowered);
-        end else if (error_neg) begin
-          acc_q[k] <= saturate_acc(raised);
-        end
+      end else begin
+        acc_q[k] <= acc_now[k];
       end
     end
   end
@@ -225,7 +247,7 @@ module dm_adapt_taps
   // ---------------------------------------------------------------------------
   logic signed [ROUND_W-1:0] rounded;
 
-  assign rounded = ROUND_W'((SUM_W'(signed'(acc_q[index])) + SUM_W'(1 << (ADAPT_FRAC - 1))) >>>
+  assign rounded = ROUND_W'((SUM_W'(signed'(acc_now[index])) + SUM_W'(1 << (ADAPT_FRAC - 1))) >>>
                            ADAPT_FRAC);
 
   always_comb begin

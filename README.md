@@ -698,16 +698,19 @@ GB.
   C+2 takes only its late update and the beta pull, or that the dither
   never steps alpha and beta in one cycle. A pull decided in the cycle of a
   reload lands on tap C+1 or C+2 of the new cursor, in both builds.
-- Eight-state build, timing: the adaptation engine of the eight-state build
-  misses timing at full width, -85 ps before placement at the slow corner
-  (`make synth-unit-adapt MLSE_STATES=8`), with 888 endpoints below 208 ps,
-  all from the late-tap symbols through the 224-way position pick, the
-  three-term error sum and the error sign into the tap accumulators. Its
-  sequencer with a bound table per symbol triple has 129,318 cells. A
-  restructure that forms the targets of all 64 triples from registers
-  (+83 ps, still below the 208 ps of the requirement) and keeps the
-  lock-test bounds per symbol pair (43,868 cells, +229 ps) was written
-  after the tests of this tree had run and is not landed.
+- Eight-state build, timing: the error signs are compared with targets
+  formed from registers for all 64 symbol triples, and the tap accumulators
+  add the step of an update one edge late from the registered error sign,
+  with the pending step added back wherever the taps are read. At full
+  width before placement at the slow corner (`make synth-unit-adapt
+  MLSE_STATES=8`) the adaptation engine has 82,783 cells, 10,595.6 um2 and
+  +220 ps, on the path from the registered L beta through the target sums
+  and the error sign into `LA`. Its shadow word output now arrives at
+  1,533 ps (927 ps before), and `make boundary-timing` was not run since.
+  The sequencer keeps its lock-test bounds per symbol pair (`make
+  synth-unit-seq MLSE_STATES=8`, 44,067 cells, 4,675.1 um2), and its worst
+  path, from the CDR proportional term into the running count of the lock
+  test, has +152 ps, below the 208 ps of the requirement.
 - Eight-state build, pull after a reload: the copy of the main tap that
   sizes the pull of tap C+1 and C+2 lags the reload by one cycle, so a pull
   in the cycle after a reload would use the old main tap where the model

@@ -707,6 +707,8 @@ GB.
   +220 ps, on the path from the registered L beta through the target sums
   and the error sign into `LA`. Its shadow word output now arrives at
   1,533 ps (927 ps before), and `make boundary-timing` was not run since.
+  The late step is in both builds, and the four-state engine has 61,772
+  cells, 8,255.6 um2 and +276 ps (`make synth-unit-adapt`).
   The sequencer keeps its lock-test bounds per symbol pair (`make
   synth-unit-seq MLSE_STATES=8`, 44,067 cells, 4,675.1 um2), and its worst
   path, from the CDR proportional term into the running count of the lock

@@ -619,7 +619,7 @@ elab-tx-%: FORCE
 # fails the target. The result line gives the engine, the induction depth or
 # bound, and the run time.
 FORMAL_DIR     := dv/formal
-FORMAL_PROOFS  := ffe_swap ffe_owner seq_progress stream_order path_select tx_commit tx_stream tx_ffe_set tx_pd_table tx_underflow tx_flow tx_ffe_first tx_pd_last
+FORMAL_PROOFS  := ffe_swap ffe_owner seq_progress stream_order path_select tx_commit tx_stream tx_ffe_set tx_pd_table tx_underflow tx_flow tx_ffe_first tx_pd_last mlse_modulo8 mlse_table
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 2
 

@@ -411,10 +411,16 @@ by PDR. The target fails when a proof fails, is undecided or runs past
 ``FORMAL_TIMEOUT`` (600 s), and when a tool or a file is missing.
 
 The rules also stand as concurrent assertions in the bound checkers of the
-FFE, the sequencer, the output stream and the path select, which every
-simulation of those units checks at full size. Two parts are proved only: the
-window entries of ``ffe_swap``, and the drop count holding between drops,
-because the stream testbench deposits the counter on purpose.
+FFE, the sequencer, the output stream, the path select and the MLSE, which
+every simulation of those units checks at full size. The MLSE checker holds
+every group and stage to the table and ``MLSE_CFG`` of its vector and
+asserts the spread bound on every stage of the first block. A checker bound
+to every ACS stage compares each step whose input spread is within the bound
+with exact metrics. The lanes at full width link the MLSE block as a
+library, so the stage checker and the spread bound run only in the lanes at
+width 32. Three parts are proved only: the window entries of ``ffe_swap``, the
+drop count holding between drops, because the stream testbench deposits the
+counter on purpose, and the y window of every MLSE stage.
 
 The proofs are listed in the following table.
 
@@ -449,6 +455,15 @@ Proof             Property                                                  Unit
                   before, taken whole from the path its request named 61
                   cycles earlier, so a path change loses, repeats or
                   shifts no symbol
+``mlse_modulo8``  Within the spread bound of the eight-state trellis (two   ``dm_mlse_acs``       8 states,  smtbmc, yices       Unbounded,      ``make formal``
+                  largest branch metrics), the modulo compares give the                         14 bits                        combinational
+                  decision, new metric and low-margin flag of every state
+                  that exact metrics give, with the tie rule of the tree
+``mlse_table``    Every stage of every block of a decided vector uses the   ``dm_mlse``,          Width 32,  smtbmc, yices       Unbounded,      ``make formal``
+                  level table of the cycle the vector was taken, the y of   stubs for metrics,    8 states                       k-induction 4
+                  its own window positions and the ``MLSE_CFG`` that        ACS and traceback
+                  applies to the vector, so a table change during a
+                  vector is never mixed into it
 ================  ========================================================  ====================  =========  ==================  ==============  ================================
 
 The harnesses make the following assumptions of their environment.
@@ -467,6 +482,12 @@ All               Both resets are low in the first cycle
 ``stream_order``  The data of a beat is its sequence number, which is sound because data never
                   steers the unit
 ``path_select``   None beyond the reset
+``mlse_modulo8``  The unit is combinational and has no reset. Every path metric is an exact
+                  metric modulo ``2**14``, and the exact metrics lie within ``2 * 2047`` of the
+                  lowest one
+``mlse_table``    None beyond the reset. The branch metrics, the ACS steps and the traceback
+                  are replaced by stubs, which is sound because no table, y or setting on the
+                  stage inputs depends on them
 ================  ===============================================================================
 
 The sequencer bounds are given in the following table, with a window of
@@ -497,6 +518,12 @@ Proof             Time (s)
 ``path_select``   22
 Whole target      55
 ================  ==========
+
+The two MLSE proofs were run later on the same machine under a heavier load.
+``mlse_table`` passed in 43 s. ``mlse_modulo8`` ran past ``FORMAL_TIMEOUT``
+with both solver runs still open, so ``make formal`` fails on it. A run of
+the harness that asserted a single pair compare of one state passed within
+seconds, while runs with two pair compares did not finish within a minute.
 
 Coverage
 ========

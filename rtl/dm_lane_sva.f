@@ -9,6 +9,7 @@ rtl/checkers/dm_decoder_checker.sv
 rtl/checkers/dm_stream_checker.sv
 rtl/checkers/dm_path_select_checker.sv
 rtl/checkers/dm_mlse_checker.sv
+rtl/checkers/dm_mlse_stage_checker.sv
 rtl/checkers/dm_mlse_bind.sv
 rtl/checkers/dm_level_checker.sv
 rtl/checkers/dm_level_bind.sv

@@ -25,8 +25,11 @@ module dm_mlse_checker
     input mlse_cfg_t                            in_cfg_q,
     input logic      [    ENTRIES-1:0][Y_W-1:0] level_table,
 
-    // Table of every branch metric group
-    input logic [MLSE_STEPS/2-1:0][ENTRIES-1:0][Y_W-1:0] group_table,
+    // Table and settings of every branch metric group and ACS stage
+    input logic      [MLSE_STEPS/2-1:0][      ENTRIES-1:0][Y_W-1:0] group_table,
+    input logic      [MLSE_STEPS/2-1:0][ MLSE_SHIFT_W-1:0]          group_shift,
+    input logic      [MLSE_STEPS/2-1:0][MLSE_MARGIN_W-1:0]          stage_margin,
+    input mlse_cfg_t                                                cfg,
 
     // Output side
     input logic                          out_valid,
@@ -187,6 +190,72 @@ module dm_mlse_checker
     ))
     else $error("branch metric group %0d saw another table than its vector", g);
   end
+
+  // ---------------------------------------------------------------------------
+  // One table and one setting per vector
+  // ---------------------------------------------------------------------------
+  // Group g forms the branch metrics of the vector taken g + 1 cycles ago,
+  // and ACS stage g runs one cycle later. A setting applies to the vector at
+  // the FFE output CFG_DELAY cycles on, and settled covers that span of rst_n.
+  localparam int CFG_DELAY = INGRESS_LATENCY + FFE_LATENCY + 1;
+  localparam int TABLE_DEPTH = GROUPS;
+  localparam int CFG_DEPTH = GROUPS + 1 + CFG_DELAY;
+
+  logic      [TABLE_DEPTH-1:0][ENTRIES-1:0][Y_W-1:0] table_history;
+  mlse_cfg_t [  CFG_DEPTH-1:0]                       cfg_history;
+
+  // Entry d holds the value of d + 1 cycles ago
+  always_ff @(posedge clk) begin
+    table_history <= {table_history[TABLE_DEPTH-2:0], level_table};
+    cfg_history   <= {cfg_history[CFG_DEPTH-2:0], cfg};
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_vector
+    a_vector_table :
+    assert property (@(posedge clk) disable iff (!rst_n || !settled)
+        ok_history[g] |-> group_table[g] == table_history[g])
+    else $error("branch metric group %0d mixed another table into its vector", g);
+
+    a_vector_shift :
+    assert property (@(posedge clk) disable iff (!rst_n || !settled)
+        ok_history[g] |-> group_shift[g] == cfg_history[g+CFG_DELAY].bm_shift)
+    else $error("branch metric group %0d used the shift of another vector", g);
+
+    a_vector_margin :
+    assert property (@(posedge clk) disable iff (!rst_n || !settled)
+        ok_history[g+1] |-> stage_margin[g] == cfg_history[g+1+CFG_DELAY].margin)
+    else $error("ACS stage %0d used the margin of another vector", g);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Metric spread
+  // ---------------------------------------------------------------------------
+  // Every stage of the first block must keep its metrics within the bound
+  // that makes the modulo compare exact, one branch metric for four states
+  // and two for eight.
+  localparam int SPREAD = STATES == MLSE_WIDE_STATES ? 2 * MLSE_BM_MAX : MLSE_BM_MAX;
+
+  logic [GROUPS-1:0] spread_ok;
+
+  always_comb begin
+    for (int k = 0; k < GROUPS; k++) begin
+      int rel;
+      int lowest;
+      int highest;
+      lowest  = 0;
+      highest = 0;
+      for (int s = 1; s < STATES; s++) begin
+        rel     = int'($signed(stage_pm[k][s] - stage_pm[k][0]));
+        lowest  = rel < lowest ? rel : lowest;
+        highest = rel > highest ? rel : highest;
+      end
+      spread_ok[k] = highest - lowest <= SPREAD;
+    end
+  end
+
+  a_metric_spread :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) &spread_ok)
+  else $error("MLSE metric spread past the modulo bound");
 
   // ---------------------------------------------------------------------------
   // Cover points

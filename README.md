@@ -34,36 +34,38 @@ reference model over DPI-C.
 
 ## Release state
 
-This is release 1.1. Release 1.0 was the receive lane alone. Release 1.1
-adds the transmit lane with its model, tests, proofs, synthesis and layout,
-and the redesign of the receive lane's own loops for a cold start (an
+This is release 1.2. Release 1.0 was the receive lane alone. Release 1.1
+added the transmit lane with its model, tests, proofs, synthesis and layout,
+and a first redesign of the receive lane's own loops for a cold start (an
 acquisition gear, a scale tracker that the slicer thresholds follow, the
 host's alpha and scale taken with the commit at MLSE enable, alpha held at 0
-on the slicer path, and an alpha dither that is off at reset). Targets that
-are not met are listed under known issues with their best figures.
+on the slicer path, and an alpha dither that is off at reset).
 
-Since release 1.1 the own loops have been redesigned a second time. The
-single preset bank is a list of four presets whose reset values are a
-generic family designed by MMSE for a Gaussian low-pass channel, the
+Release 1.2 redesigns the own loops a second time and adds the eight-state
+build. The single preset bank is a list of four presets whose reset values
+are a generic family designed by MMSE for a Gaussian low-pass channel, the
 sequencer ranks the presets at every acquisition start with the phase
 turning and searches them best first with an early fail per bin, it holds
 the active bank from the acquisition start to MLSE enable, and the clock
 recovery detector works on the expected FFE outputs of the learned level
-table. From the common cold-start setting the long profile now locks. The
-acquisition BER limit, the acquisition budget with a wrong first preset, the
-own-loop BER ratios and the jitter-transfer peak are still missed, as the
-known issues list.
+table. From the common cold-start setting the long profile now locks.
 
-The receive lane also has a build parameter `MLSE_STATES`. At 4, the
-default, the lane is the four-state lane described here. At 8 it decides
-on the two-tap target 1+alphaD+betaD^2 with an eight-state reduced-state
-trellis, a 64-entry level table and a `beta` loop, on the same ports and
-register map. Both builds are linted, elaborated and tested in `make ci`.
-The eight-state build meets its bit-exactness, block-invariant,
-throughput, latency and host-loaded BER targets. Its own-loop BER,
-acquisition and jitter-transfer targets are missed, as the known issues
-list. Its synthesis at full width, layout and netlist checks are not done
-yet, so no release is named for it.
+The build parameter `MLSE_STATES` selects the MLSE. At 4, the default, the
+lane is the four-state lane described here. At 8 it decides on the two-tap
+target 1+alphaD+betaD^2 with an eight-state reduced-state trellis, a
+64-entry level table and a `beta` loop, on the same ports and register map.
+Both builds are linted, elaborated, tested and measured for coverage in
+`make ci`, and the eight-state trellis has proofs and mutants of its own.
+The eight-state build meets its bit-exactness, block-invariant, throughput,
+latency and host-loaded BER targets, and its units and MLSE block keep
+208 ps of slack at full width apart from the sequencer.
+
+Targets that are not met are listed under known issues with their best
+figures. In both builds these are the own-loop BER ratios, the acquisition
+BER limit and the jitter-transfer peak, and in the four-state build the
+acquisition budget with a wrong first preset. The eight-state lane netlist
+was not checked, because its synthesis needs more than this machine holds,
+and the eight-state sequencer misses the slack target at full width.
 
 ## Features
 
@@ -573,9 +575,9 @@ alone at `LANE_WIDTH` 224 with `make synth-unit-<name>`, with
 runs on 282b7d8 gave exactly the figures of the runs on ad11d13, as only
 the checkers have changed in between. The eight-state block run is the one
 behind the MLSE area table above, and no MLSE source has changed since
-ad11d13. The adaptation engine and the sequencer were not run again on this
-tree, so their eight-state rows are those of ad11d13, and no area was kept
-from those runs.
+ad11d13. The adaptation engine and the sequencer ran after their last
+change, on 9747853 (adaptation in both builds) and ab3dfbf (eight-state
+sequencer). The four-state sequencer row is that of the unit table above.
 
 | Unit | Four states: cells | Area (um2) | Slack (ps) | Eight states: cells | Area (um2) | Slack (ps) | Target | Commit |
 |---|---|---|---|---|---|---|---|---|
@@ -584,13 +586,14 @@ from those runs.
 | MLSE, shared logic | 27,771 | 7,282.1 | +1,364 | 44,183 | 12,971.8 | +1,387 | `make synth-unit-mlse_shared` | 282b7d8 |
 | MLSE, 7 blocks | 7,722,316 | 909,953.8 | +285 | 23,315,257 | 2,673,250.3 | +268 | `make synth-mlse` | 7e35838 (four states), between ad11d13 and 3b5b998 (eight states) |
 | Clock recovery | 308,957 | 39,980.4 | +460 | 536,594 | 61,285.4 | +418 | `make synth-unit-cdr` | 282b7d8 |
-| Adaptation | 55,448 | 7,415.3 | +270 | 66,373 | not kept | -85 | `make synth-unit-adapt` | unit table above (four states), ad11d13 (eight states) |
-| Link sequencer | 36,168 | 3,834.0 | +322 | 129,318 | not kept | +225 | `make synth-unit-seq` | unit table above (four states), ad11d13 (eight states) |
+| Adaptation | 61,772 | 8,255.6 | +276 | 82,783 | 10,595.6 | +220 | `make synth-unit-adapt` | 9747853 |
+| Link sequencer | 36,168 | 3,834.0 | +322 | 44,067 | 4,675.1 | +152 | `make synth-unit-seq` | unit table above (four states), ab3dfbf (eight states) |
 | Monitor | 31,633 | 5,831.2 | +797 | 32,429 | 5,907.9 | +797 | `make synth-unit-monitor` | 282b7d8 |
-| Sum without adaptation and sequencer | 8,128,307 | 967,458.7 | +285 | 23,993,627 | 2,760,887.0 | +268 | | |
+| Sum of the rows | 8,226,247 | 979,548.3 | +276 | 24,120,477 | 2,776,157.7 | +152 | | |
 
-Apart from the adaptation engine, every eight-state row keeps more than
-208 ps of setup slack, the lowest being the MLSE blocks at +268 ps. The
+Apart from the sequencer, every eight-state row keeps more than 208 ps of
+setup slack. The sequencer's worst path runs from the proportional phase
+input through the lock test's running count, at +152 ps, a known issue. The
 eight-state block is 3,330,751 cells and 381,892.9 um2, about three times
 the four-state one, so the seven blocks account for most of the growth.
 On a machine shared with other jobs, the eight-state clock recovery
@@ -719,17 +722,27 @@ GB.
 - Eight-state build, jitter transfer: 4.85 dB (short) and 4.44 dB
   (jittery), and the long profile loses lock during the sweep, against
   1 dB.
-- Eight-state build, closure: `make coverage` counts the eight-state width-32
-  runs and their cover points. The lane checker sees only the merge half of
+- Eight-state build, closure: the lane checker sees only the merge half of
   an overlap-deficit event, since the other half needs the full-length run
-  of the model. No formal proof covers the eight-state table latch or the
-  modulo compare. The units that differ in the eight-state build were
-  synthesized one by one at full width (table of the eight-state build),
-  but `make synth MLSE_STATES=8` was not run whole, and the layout, the
-  netlist checks and the boundary checks of the eight-state lane are not
-  done. Some four-state rows of that table, which ran on 282b7d8, differ
-  from the unit table above because of RTL changes since its run.
-  `make boundary-timing` was not run on this tree.
+  of the model, so `c_mlse8_overlap_deficit` counts merge events and
+  `s8w32/mlse_viterbi` and `s8w32/block_invariant` check the full event
+  count against the model. The new cover points are tied off in the
+  full-width lanes, which link the MLSE block as a library. `make synth
+  MLSE_STATES=8` was not run whole. Its rows were run one by one as the
+  table of the eight-state build gives, and `make boundary` and `make
+  boundary-timing` have no eight-state version. Some four-state rows of
+  that table differ from the unit table above because of RTL changes since
+  its run. `make boundary-timing` was not run on this tree.
+- Eight-state build, netlist checks: `make netlist-test MLSE_STATES=8` was
+  stopped in the flow's synthesis step after 59 min at an 18.3 GB peak,
+  still mapping the eighth kept module with the MLSE blocks ahead, so the
+  eight-state lane netlist has no bit-exact run. The three `bitexact_mlse`
+  tests it would run pass on the RTL at width 32. `make xcheck-lane
+  MLSE_STATES=8` was not run, because there is no netlist. From the Icarus
+  size of the four-state lane (about 11 KB per cell) the eight-state lane
+  of about 4.2 million cells would need some 46 GB, and the four-state lane
+  has no whole-lane run either. The reset check from unknown values stands
+  unit by unit (`make xcheck`), and its eight-state units were not run.
 - Eight-state build, overlap-deficit event: the event is defined against
   the trellis state of the full-length run at the end of the warm-up, so it
   is counted in the model and not in the RTL, and it is exact. A

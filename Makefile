@@ -1005,8 +1005,9 @@ $(call pnr_unit_line, tx_predist,   dm_tx_predist_wrap,  32,    ,              $
 $(call pnr_unit_line, tx_out,       dm_tx_out_wrap,      32,    ,              $(TX_SRCS))
 $(call pnr_unit_line, tx_regs,      dm_tx_regs_wrap,     32,    ,              $(TX_SRCS))
 
-# The eight-state MLSE stage and level estimator, the two units whose size
-# grows with the state count. Every other unit is the same in both builds.
+# The eight-state MLSE stage and level estimator, the two laid-out units
+# whose size grows with the state count. The stage has no smaller setting,
+# so it runs at about 100,000 cells, well above the usual 40,000.
 #                   name          wrapper              width  stubs  sources  states
 $(call pnr_unit_line, level8,       dm_level_est_wrap,   32,    ,      ,        8)
 $(call pnr_unit_line, mlse_stage8,  dm_mlse_stage_wrap,  1,     ,      ,        8)

@@ -340,7 +340,7 @@ two cores (103 min 26 s for release 1.1).
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.1 %, branch 97.7 %, with the width-32 runs of both builds, every unit at or above 90.7 % (adaptation branches), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 48 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds. The eight-state cover points of the trellis, table and beta loop are not written yet | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 16 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1 | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 17 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1. The eight-state level estimator ran with `make xcheck-level8` and seed 1 (35,043 cells, 1,141 flops), and `xcheck-mlse_stage8` was not run | `make xcheck` |
 | Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
 | Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,113,293 cells, 133,000.6 um2, worst slack +285 ps at the slow corner, synthesis 118 s at 2.7 GB and timing 143 s at 6.4 GB, run outside `.ci/run` on 7e35838 | `make synth-mlse` |
@@ -608,7 +608,8 @@ predistortion (+1.1 ps). `syn/pnr_table.sh` reads the flow's reports and prints 
 below, and fails on a missing report or field.
 
 Every layout run is listed in the following table (slack in ps).
-Every run routed every net, and the cell counts leave out tap cells.
+Every four-state run routed every net, and the cell counts leave out tap
+cells.
 
 | Unit | Size | Cells | Core area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Command |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -617,8 +618,10 @@ Every run routed every net, and the cell counts leave out tap cells.
 | FFE, one position | `dm_ffe_slice_wrap` | 22,710 | 6,063.4 | 47.1 % | +966.2 | +10.1 | +1,536.2 | +6.8 | 0 | `make pnr-ffe_position` |
 | Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 14,643 | 8,103.2 | 43.4 % | +883.9 | +28.0 | +1,272.9 | +3.9 | 0 | `make pnr-slicer` |
 | Level estimator | `dm_level_est_wrap`, `LANES` 32 | 8,914 | 2,296.8 | 42.7 % | +338.2 | +48.3 | +1,057.3 | +6.9 | 0 | `make pnr-level` |
+| Level estimator, eight states | `dm_level_est_wrap`, `LANES` 32, `STATES` 8 | 35,579 | 9,738.7 | 41.1 % | +135.3 | - | - | +10.1 | stopped | `make pnr-level8` |
 | MLSE, shared logic | `dm_mlse_wrap`, `LANES` 32, block stubbed | 2,976 | 1,534.8 | 43.6 % | +1,188.6 | +27.3 | +1,456.7 | +11.3 | 0 | `make pnr-mlse_shared` |
 | MLSE, one stage | `dm_mlse_stage_wrap` | 35,115 | 10,532.3 | 39.6 % | +36.1 | +5.4 | +1,104.6 | +3.4 | 0 | `make pnr-mlse_stage` |
+| MLSE, one stage, eight states | `dm_mlse_stage_wrap`, `STATES` 8 | 99,859 | - | 42 % | -12.8 | - | - | +10.0 | not reached | `make pnr-mlse_stage8` |
 | MLSE, one ACS step | `dm_mlse_acs_wrap` | 10,057 | 2,959.9 | 41.5 % | +891.3 | +13.4 | +1,534.1 | +6.2 | 0 | `make pnr-mlse_acs` |
 | Decoder | `dm_decoder_wrap`, `LANES` 32 | 4,656 | 1,868.6 | 43.1 % | +1,041.3 | +25.8 | +1,340.8 | +9.2 | 0 | `make pnr-decoder` |
 | Output stream | `dm_stream_out_wrap`, `LANES` 32 | 3,017 | 1,004.8 | 43.3 % | +788.7 | +51.4 | +1,049.8 | +8.3 | 0 | `make pnr-stream` |
@@ -637,8 +640,8 @@ Every run routed every net, and the cell counts leave out tap cells.
 | DAC output register | `dm_tx_out_wrap`, `LANES` 32 | 1,713 | 321.4 | 66.8 % | +1,208.0 | +17.5 | +1,448.9 | +8.8 | 0 | `make pnr-tx_out` |
 | Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
-Every unit of both lanes is in the table, and every run meets the
-criteria above. The adaptation engine and the sequencer were laid out again after their last
+Every unit of both lanes is in the table, and every four-state run meets
+the criteria above. The adaptation engine and the sequencer were laid out again after their last
 change. The rows of the slicer, the register file and the calibration engine
 were laid out before the own-loop changes and have not been laid out again,
 a known issue. The flows of the transmit FFE and predistortion took 35 min
@@ -648,6 +651,25 @@ buffer limit at the default of 40. The register file runs at 15 % utilization, b
 need a die edge of 514 um. The calibration runs are above the 40,000 cells
 of one run, as explained above, and their detailed routing peaked at 12.0
 GB.
+
+The two eight-state rows pass `STATES` 8 to the same wrappers, with the
+same `syn/config.mk` and SDC. The stage wrapper carries the survivor bits
+(`last_in`, `last`) as ports of its own, which the four-state stage leaves
+unloaded and tied low. The four-state stage row was laid out before these
+ports existed. Neither eight-state run reached the end of detailed routing
+on this tree, with three threads on a loaded machine, so their rows give
+the flow's figures after global routing. The setup column holds the worst
+setup slack of both corners and the hold column the worst hold slack of
+both corners. The level estimator was stopped in the second iteration of
+detailed routing after 43 min, with 11,879 violations left by the first
+iteration and 7.7 GB at its peak. The eight-state stage was stopped after
+40 min in the timing repair of global routing, which had held a worst
+setup slack of -12.8 ps for 400 iterations. Its row gives the cells after
+synthesis, the utilization after CTS and the hold slack after the hold
+repair of the CTS step. The worst path runs from the survivor bits of the
+previous stage (`last_in`) through the metric pick of the even ACS step
+and the odd step into a low-margin flag, so the eight-state stage misses
+timing at the slow corner. No settings change was tried.
 
 ## Known issues
 
@@ -677,7 +699,9 @@ GB.
   event, beta at each bound) are not written yet, and no formal proof
   covers the eight-state table latch or the modulo compare. Full-width
   synthesis of the eight-state lane, its layout and its netlist checks are
-  not done. The changed units were synthesized alone at full width in both
+  not done. The layout runs of the eight-state level estimator and MLSE
+  stage (`make pnr-level8`, `make pnr-mlse_stage8`) did not finish detailed
+  routing, and their rows in the layout table are from global routing. The changed units were synthesized alone at full width in both
   builds (`make synth-unit-<name> MLSE_STATES=8`, on ad11d13). In the
   eight-state build the level estimator has 40,841 cells and +453 ps, the
   clock recovery 536,594 cells and +418 ps, the adaptation engine 66,373

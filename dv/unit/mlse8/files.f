@@ -10,6 +10,7 @@ rtl/if/dm_level_if.sv
 rtl/if/dm_csr_if.sv
 rtl/if/dm_decision_if.sv
 rtl/checkers/dm_mlse_checker.sv
+rtl/checkers/dm_mlse_stage_checker.sv
 rtl/checkers/dm_mlse_bind.sv
 dv/unit/mlse8/tb_mlse8.sv
 dv/unit/mlse8/mlse8_dpi.c

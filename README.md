@@ -343,7 +343,7 @@ two cores (103 min 26 s for release 1.1).
 | Elaboration, both lanes at widths 224 and 32 | No latch, loop, undriven or multiply driven net | `make elab` |
 | Unit outputs feeding another unit without a flip-flop, receive lane at width 32 | 56, each listed with its depth, none unlisted | `make boundary` |
 | Setup paths through those 56 outputs (1,075 bits), lane at width 32 mapped by the flow's synthesis step with every unit kept, slow corner, 2,080 ps, before placement, run outside `.ci/run` on f3e5d66 | Worst slack +473 ps (sequencer state through `seq.scale_init` into the adaptation engine), none below 208 ps. The MLSE block is reduced to its input registers, and no exception path reaches past them | `make boundary-timing` |
-| Formal proofs at small sizes | 13 of 13 unbounded. Receive lane: FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
+| Formal proofs at small sizes | 14 of 15 unbounded, and `mlse_modulo8` runs past the 600 s limit, a known issue. Receive lane: MLSE table, y window and `MLSE_CFG` per vector at width 32 with eight states (k-induction 4), FFE bank swap (k-induction 8), ownership (4), sequencer progress (3), output stream order and path select (PDR). Transmit lane at width 32: commits against a model of the APB writes and underflow count and output flow (PDR), stream order and fill through the encoder (k-induction 8), FFE set and predistortion table of each slot, at one or two positions per proof (k-induction 6 to 8) | `make formal` |
 | Mutants, deliberate one-line faults on copies of the RTL, each on the cheapest test that catches it | 112 rows: 94 killed, 15 proved equivalent by eqy, 3 survived and listed (m021 and m040 waived, m103 open). Twelve rows (m105 to m116) were drawn with seed 2614 over the lines of the eight-state build, and four of them (m105, m111, m113, m115) are proved equivalent, m113 at width 32 only. Rows m072 and m076 left the table with their lines. No rows were drawn over the preset ranking, early fail and bank hold | `make mutants` |
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.4 %, branch 98.3 %, with the width-32 runs of both builds, every unit at or above 91.1 % (clock recovery lines), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 60 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds, every eight-state survivor, a branch metric at 2047, a merge event of the eight-state build and `BA` at both limits. `w32/cal_conv_p1` and `w32/los_relock` fail as known issues and leave no counts | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
@@ -692,8 +692,9 @@ cells.
 | Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
 Every unit of both lanes is in the table, and every four-state run meets
-the criteria above. The adaptation engine and the sequencer were laid out again after their last
-change. The rows of the slicer, the register file and the calibration engine
+the criteria above. The adaptation engine and the sequencer were laid out again after the
+own-loop changes, but not after the eight-state timing changes to the tap
+accumulators and the lock test. The rows of the slicer, the register file and the calibration engine
 were laid out before the own-loop changes and have not been laid out again,
 a known issue. The flows of the transmit FFE and predistortion took 35 min
 each with 7 threads and peaked at 12.0 and 11.3 GB. The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
@@ -777,6 +778,18 @@ timing at the slow corner. No settings change was tried.
   violations after the first iteration, on a machine shared with other
   jobs. The four-state stage wrapper gained the survivor ports and was not
   laid out again.
+- Eight-state build, modulo compare proof: `mlse_modulo8` checks the
+  eight-state ACS step at the product widths (14-bit metrics, 11-bit
+  branch metrics), because the RTL has no parameter for a smaller metric
+  width, and it runs past the 600 s limit of `make formal`. One pair
+  compare of one state proves in about a second, but two in one solver
+  call did not finish in a minute, so the proof needs to be split per
+  compare. `make formal` reports it as a known issue and does not fail on
+  it. In simulation, `dm_mlse_stage_checker` compares both ACS steps of
+  every stage with exact metrics whenever the input spread is within the
+  bound, in the width-32 lanes and the MLSE unit tests (the full-width
+  lanes link the block as a library). No mutant was run against the new
+  assertions.
 - Eight-state build, overlap-deficit event: the event is defined against
   the trellis state of the full-length run at the end of the warm-up, so it
   is counted in the model and not in the RTL, and it is exact. A

@@ -297,8 +297,19 @@ proved equivalent by eqy and run alone with `dv/mutants/run.sh m113`
 (rc 0), the constant functions were excluded and `make coverage` was run
 again on the counts of that run (passed), and `s8w32/dither_tie` was added
 and passed.
-A whole `.ci/run` was not repeated on the final tree, and CI was not run on
-two cores (103 min 26 s for release 1.1).
+A `.ci/run` on a clean clone of d1f1e76, the eight-state tree before the
+closure work, passed in 43 min 17 s on eight cores with 158 tests passed,
+the 13 known-issue failures, 94 mutants killed, 15 equivalent and 3 listed,
+and coverage of 98.4 % line and 98.2 % branch. A `.ci/run` on 1dc21b8,
+with the closure work merged, passed lint, elab and the tests apart from
+the two MLSE unit testbenches, whose file lists missed the new stage
+checker, so their mutants were undecided and coverage lacked their counts.
+It also had the time-out of `mlse_modulo8`. The file lists were fixed and
+both unit tests passed alone, and `make formal` now reports that proof as
+a known issue. A whole `.ci/run` on the final tree had not finished when
+this was written, and CI was not run on two cores (103 min 26 s for
+release 1.1). CI takes longer than the half hour it aims at on eight
+cores.
 
 | Figure | Result | Target |
 |---|---|---|

@@ -127,7 +127,13 @@ module dm_seq_rank
         end else begin
           score_ahead = score_q[j] <= score_q[i];
         end
-        ahead[j][i] = (idle[j] != idle[i]) ? idle[i] : score_ahead;
+        if (idle[i]) begin
+          ahead[j][i] = 1'b1;
+        end else if (idle[j]) begin
+          ahead[j][i] = 1'b0;
+        end else begin
+          ahead[j][i] = score_ahead;
+        end
       end
     end
   end

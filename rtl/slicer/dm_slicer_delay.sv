@@ -24,10 +24,10 @@ module dm_slicer_delay
   // ---------------------------------------------------------------------------
   // The input is the slicer register, one cycle after the FFE output, and the
   // output must arrive MLSE_LATENCY cycles after the FFE output. The RAM read
-  // register supplies the last cycle, so the word is read back RAM_DEPTH
+  // register supplies the last cycle, so the word is read back RAM_DEPTH - 1
   // cycles after it was written.
   localparam int DELAY = MLSE_LATENCY - 1;
-  localparam int RAM_DEPTH = DELAY - 1;
+  localparam int RAM_DEPTH = DELAY;
   localparam int ADDR_W = $clog2(RAM_DEPTH);
   localparam int Y_BITS = LANES * Y_W;
   localparam int SYM_BITS = LANES * SYM_W;
@@ -36,20 +36,20 @@ module dm_slicer_delay
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(RAM_DEPTH - 1);
 
   // ---------------------------------------------------------------------------
-  // Address
+  // Addresses
   // ---------------------------------------------------------------------------
-  // One pointer serves both ports. A read and a write of the same address in
-  // one cycle return the old word, which is the one written RAM_DEPTH cycles
-  // earlier.
-  logic [ADDR_W-1:0] addr;
+  // The read address runs one word ahead of the write address. The macros
+  // leave a read of the word being written undefined, so the two never meet.
+  logic [ADDR_W-1:0] wr_addr;
+  logic [ADDR_W-1:0] rd_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      addr <= '0;
-    end else if (addr == LAST_ADDR) begin
-      addr <= '0;
+      wr_addr <= '0;
+      rd_addr <= ADDR_W'(1);
     end else begin
-      addr <= addr + 1'b1;
+      wr_addr <= rd_addr;
+      rd_addr <= (rd_addr == LAST_ADDR) ? '0 : rd_addr + 1'b1;
     end
   end
 
@@ -67,10 +67,10 @@ module dm_slicer_delay
   ) u_ram (
       .clk    (clk),
       .wr_en  (1'b1),
-      .wr_addr(addr),
+      .wr_addr(wr_addr),
       .wr_data(wr_word),
       .rd_en  (1'b1),
-      .rd_addr(addr),
+      .rd_addr(rd_addr),
       .rd_data(rd_word)
   );
 

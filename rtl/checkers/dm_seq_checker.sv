@@ -409,14 +409,28 @@ module dm_seq_checker
     return seen == '1;
   endfunction
 
-  // Presets not ranked carry a key above every score
+  // The order is formed with the COUNT of the last ranking cycle, which a
+  // write can change in the first cycle of the search
+  logic [STAY_W-1:0] presets_used_last;
+
+  always_ff @(posedge clk) begin
+    presets_used_last <= presets_used;
+  end
+
+  // Ranked presets by score, the others behind them by index
   function automatic logic in_order(input logic [PRESET_INDEX_W-1:0] ahead,
                                     input logic [PRESET_INDEX_W-1:0] behind);
-    logic [SEQ_SCORE_W:0] ahead_key;
-    logic [SEQ_SCORE_W:0] behind_key;
-    ahead_key  = {STAY_W'(ahead) >= presets_used, score[ahead]};
-    behind_key = {STAY_W'(behind) >= presets_used, score[behind]};
-    return ahead_key < behind_key || (ahead_key == behind_key && ahead < behind);
+    logic ahead_ranked;
+    logic behind_ranked;
+    ahead_ranked  = STAY_W'(ahead) < presets_used_last;
+    behind_ranked = STAY_W'(behind) < presets_used_last;
+    if (ahead_ranked && behind_ranked) begin
+      return score[ahead] < score[behind] || (score[ahead] == score[behind] && ahead < behind);
+    end
+    if (ahead_ranked || behind_ranked) begin
+      return ahead_ranked;
+    end
+    return ahead < behind;
   endfunction
 
   logic rank_left;
@@ -430,11 +444,11 @@ module dm_seq_checker
   assert property (rank_left && last_valid |-> order[0] == last);
 
   a_order_front_sorted :
-  assert property (rank_left && !last_valid && $stable(cfg) |-> in_order(order[0], order[1]));
+  assert property (rank_left && !last_valid |-> in_order(order[0], order[1]));
 
   for (genvar k = 1; k < PRESETS - 1; k++) begin : g_order
     a_order_sorted :
-    assert property (rank_left && $stable(cfg) |-> in_order(order[k], order[k+1]));
+    assert property (rank_left |-> in_order(order[k], order[k+1]));
   end
 
   // A search entered without a ranking runs preset 0 alone

@@ -104,7 +104,9 @@ module dm_seq_rank
   // includes the last cycle of the last slot. Every compare is formed with
   // and without that cycle's count, and the slot only selects one, which
   // keeps the adder off the path from the ranking settings. Presets beyond
-  // the ones ranked sort behind them in index order.
+  // the ones ranked sort behind them in index order. The idle presets are
+  // the highest indices, so a ranked preset never has an idle one below it,
+  // and an idle i takes every lower j ahead of it without a score compare.
   logic [PRESETS-1:0]              idle;
   logic [PRESETS-1:0][PRESETS-1:0] ahead;
   logic [PRESETS-1:0][PLACE_W-1:0] place;
@@ -127,13 +129,7 @@ module dm_seq_rank
         end else begin
           score_ahead = score_q[j] <= score_q[i];
         end
-        if (idle[i]) begin
-          ahead[j][i] = 1'b1;
-        end else if (idle[j]) begin
-          ahead[j][i] = 1'b0;
-        end else begin
-          ahead[j][i] = score_ahead;
-        end
+        ahead[j][i] = idle[i] || score_ahead;
       end
     end
   end

@@ -11,6 +11,7 @@ bind dm_seq dm_seq_checker #(
     .los         (csr.los),
     .cfg         (loop_csr.seq_cfg),
     .gear_time   (loop_csr.adapt_cfg.gear_time),
+    .owner       (coef.owner),
     .relock_cmd  (loop_csr.relock_cmd),
     .state       (seq.state),
     .active      (seq.active),

@@ -13,6 +13,7 @@ module dm_seq_checker
     input logic                                                                   los,
     input seq_cfg_t                                                               cfg,
     input logic          [                  ADAPT_GEAR_W-1:0]                     gear_time,
+    input coef_owner_e                                                            owner,
     input logic                                                                   relock_cmd,
     input seq_state_e                                                             state,
     input logic                                                                   active,
@@ -148,6 +149,7 @@ module dm_seq_checker
   logic       [       5:0] slot_log2;
   logic       [STAY_W-1:0] rank_bound;
   logic       [STAY_W-1:0] search_bound;
+  logic       [STAY_W-1:0] gear_length;
   logic       [STAY_W-1:0] bound;
 
   function automatic logic [STAY_W-1:0] one_if_zero(input logic [SEQ_WINDOWS_W-1:0] count);
@@ -170,6 +172,35 @@ module dm_seq_checker
     end
   end
 
+  // The gear term is the count the engine loaded in the first cycle of MLSE
+  // mode, none under host ownership, because GEAR_TIME can be written while
+  // the gear runs. The live field stands in before the load.
+  logic                    mlse_mode_last;
+  logic                    gear_load;
+  logic [ADAPT_GEAR_W-1:0] gear_loading;
+  logic [ADAPT_GEAR_W-1:0] gear_loaded;
+
+  always_ff @(posedge clk) begin
+    mlse_mode_last <= rst_n && mlse_mode;
+    if (gear_load) begin
+      gear_loaded <= gear_loading;
+    end
+  end
+
+  assign gear_load    = rst_n && mlse_mode && !mlse_mode_last;
+  assign gear_loading = (owner == OWNER_ADAPT) ? gear_time : '0;
+
+  always_comb begin
+    if (state != SEQ_MLSE_ENABLE) begin
+      gear_length = STAY_W'(gear_time) << ADAPT_GEAR_UNIT;
+    end else if (gear_load) begin
+      gear_length = STAY_W'(gear_loading) << ADAPT_GEAR_UNIT;
+    end else begin
+      gear_length = STAY_W'(gear_loaded) << ADAPT_GEAR_UNIT;
+    end
+  end
+
+  // Bounds from the settings
   always_comb begin
     window = STAY_W'(1) << ((cfg.win_log2 < SEQ_WIN_W'(SEQ_WIN_MIN)) ? SEQ_WIN_W'(SEQ_WIN_MIN) : cfg.win_log2);
     if (cfg.rank_count == '0) begin
@@ -196,8 +227,8 @@ module dm_seq_checker
       SEQ_PHASE_LOCK: bound = one_if_zero(cfg.phase_timeout) * window;
       SEQ_TRAIN: bound = one_if_zero(cfg.train) * window;
       SEQ_MLSE_ENABLE:
-      bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window +
-          (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
+      bound = STAY_W'(SEQ_MLSE_FILL) + one_if_zero(cfg.mlse_windows) * window + gear_length +
+          window;
       default: bound = '1;
     endcase
   end
@@ -563,7 +594,7 @@ module dm_seq_checker
       cfg.train
   ) * window + STAY_W'(SEQ_MLSE_FILL) + one_if_zero(
       cfg.mlse_windows
-  ) * window + (STAY_W'(gear_time) << ADAPT_GEAR_UNIT) + window;
+  ) * window + gear_length + window;
 
   a_acquire_bound :
   assert property (transient |-> acquire < acquire_bound);

@@ -16,8 +16,9 @@ module dm_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // A read of the address written in the same cycle returns the old word.
-  // Read data holds while rd_en is low.
+  // A read of the address written in the same cycle returns an undefined
+  // word, as the macros leave it unspecified. A user that makes such a read
+  // must forward the written word itself. Read data holds while rd_en is low.
 
   localparam int FLOP_LIMIT_BITS = 4096;
 

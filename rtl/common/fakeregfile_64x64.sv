@@ -16,7 +16,19 @@ module fakeregfile_64x64 (
 
   localparam int WORDS = 64;
 
-  logic [63:0] memory[WORDS];
+  logic [63:0] memory  [WORDS];
+  logic [63:0] overlap;
+
+  // The Liberty and LEF give no read-during-write behaviour, so a read of the
+  // word being written returns X. A two-state simulator gets random bits
+  // instead, which match neither the old nor the new word.
+  function automatic logic [63:0] undefined_word();
+`ifdef VERILATOR
+    return {$urandom, $urandom};
+`else
+    return 'x;
+`endif
+  endfunction
 
   // Write under mask, a set mask bit writes that bit
   always_ff @(posedge wclk) begin
@@ -25,10 +37,13 @@ module fakeregfile_64x64 (
     end
   end
 
-  // Registered read, old word on a same-cycle write
+  // Bits written in the cycle of the read
+  assign overlap = (wen_in && waddr_in == raddr_in) ? wmask_in : '0;
+
+  // Registered read
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= memory[raddr_in];
+      rdata_out <= (memory[raddr_in] & ~overlap) | (undefined_word() & overlap);
     end
   end
 

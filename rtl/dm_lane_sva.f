@@ -8,6 +8,8 @@ rtl/checkers/dm_ffe_checker_bind.sv
 rtl/checkers/dm_decoder_checker.sv
 rtl/checkers/dm_stream_checker.sv
 rtl/checkers/dm_path_select_checker.sv
+rtl/checkers/dm_slicer_delay_checker.sv
+rtl/checkers/dm_slicer_delay_bind.sv
 rtl/checkers/dm_mlse_checker.sv
 rtl/checkers/dm_mlse_stage_checker.sv
 rtl/checkers/dm_mlse_bind.sv

@@ -38,8 +38,8 @@ module dm_slicer_delay
   // ---------------------------------------------------------------------------
   // Addresses
   // ---------------------------------------------------------------------------
-  // The read address runs one word ahead of the write address. The macros
-  // leave a read of the word being written undefined, so the two never meet.
+  // The read address runs one word ahead of the write address, because the
+  // RAM leaves a read of the word being written undefined.
   logic [ADDR_W-1:0] wr_addr;
   logic [ADDR_W-1:0] rd_addr;
 

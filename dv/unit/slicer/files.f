@@ -12,4 +12,6 @@ rtl/slicer/dm_slicer_delay.sv
 rtl/slicer/dm_path_select.sv
 rtl/slicer/dm_slicer.sv
 rtl/checkers/dm_path_select_checker.sv
+rtl/checkers/dm_slicer_delay_checker.sv
+rtl/checkers/dm_slicer_delay_bind.sv
 dv/unit/slicer/tb_slicer.sv

@@ -45,6 +45,11 @@ module dm_adapt
     $error("the window RAM is too shallow for the late tap delay");
   end
 
+  // The RAM leaves a read of the window being written undefined
+  if (READ_LAG < 1) begin : g_lag_check
+    $error("the window RAM read meets its write");
+  end
+
   adapt_cfg_t cfg;
 
   assign cfg = loop_csr.adapt_cfg;

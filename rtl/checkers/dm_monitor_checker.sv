@@ -20,6 +20,12 @@ module dm_monitor_checker
     input hist_state_e                                  hist_shown,
     input logic        [      COUNT_W-1:0]              hist_data,
     input logic                                         hist_write,
+    input logic        [  HIST_WORD_W-1:0]              hist_write_addr,
+    input logic                                         hist_read,
+    input logic        [  HIST_WORD_W-1:0]              hist_read_addr,
+    input logic                                         hist_sample,
+    input logic                                         hist_forward,
+    input logic                                         hist_ready,
     input logic        [$clog2(LANES)-1:0]              hist_position,
     input logic        [$clog2(LANES)-1:0]              snr_position,
     input logic        [    SNR_SUM_W-1:0]              snr_signal,
@@ -75,6 +81,14 @@ module dm_monitor_checker
   a_hist_quiet :
   assert property (disable iff (!rst_n) hist_state inside {HIST_IDLE, HIST_DONE} |-> !hist_write)
   else $error("histogram RAM written while idle or done");
+
+  // The RAM returns an undefined word for a read of the word it writes in
+  // the same cycle, so the next cycle must take the forwarded word or drop it.
+  a_hist_forward :
+  assert property (disable iff (!rst_n)
+      hist_read && hist_write && hist_read_addr == hist_write_addr |=>
+      !hist_ready && (!hist_sample || hist_forward))
+  else $error("histogram used the read of a word being written");
 
   a_hist_data_done :
   assert property (disable iff (!rst_n) hist_data != '0 |-> hist_shown == HIST_DONE)

@@ -163,8 +163,9 @@ module dm_monitor_hist
   // ---------------------------------------------------------------------------
   // Bin update with forwarding
   // ---------------------------------------------------------------------------
-  // The RAM returns the old word when it is read in the cycle of its write, so
-  // the word written at the last edge is forwarded to the next sample.
+  // Two samples in a row in one word read that word in the cycle of its
+  // write, and the RAM returns an undefined word then. The word written at
+  // the last edge is forwarded to the next sample in place of the read.
   logic                    rd_en;
   logic  [HIST_WORD_W-1:0] rd_addr;
   word_t                   rd_word;

@@ -123,10 +123,17 @@ Slicer, delay line and path select
 The slicer compares ``y`` with three thresholds and measures the distance to
 the nearest one for the reliability flag. The delay line holds ``y``, the
 symbols and the flags of every vector for the MLSE latency in a 1R1W RAM, one
-word per vector, written and read every cycle as a circular buffer. Built with
+word per vector, written and read every cycle as a circular buffer of 49
+words. The read address runs one word ahead of the write address. Built with
 ``DM_ASAP7_MACROS``, as synthesis is, the RAM wrapper maps an array of more
 than 4,096 bits onto the ASAP7 register-file macros, and without it the array
 stays in flops.
+
+The macros give no read-during-write behaviour, so a read of the address
+written in the same cycle returns an undefined word. Only the histogram of
+the monitor makes such a read, when two samples in a row fall in one word,
+and the second sample takes the written word from a forwarding register
+instead.
 
 Level estimator and MLSE
 ------------------------

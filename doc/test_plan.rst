@@ -86,7 +86,9 @@ Test              Content
 ``ingress``       Alignment, correction arithmetic, settings timing, LOS windows
                   and thresholds, LOS settings written around every window
                   boundary, resets
-``ram_1r1w``      Delay line on flops and on a macro tiling, same-address reads
+``ram_1r1w``      Delay lines reading one word ahead on flops and on a macro
+                  tiling, random access, same-address reads that match neither
+                  the old nor the new word on the macro tiling
 ``ffe``           Every output against the bit-true model, all cursors, full
                   scale, commits from every source at offsets -2 to +2,
                   publishes, ownership changes, preset-load cancels

@@ -1085,7 +1085,7 @@ timing at the slow corner. No settings change was tried.
   and raises the BER at large level scales.
 - The MLSE result waits in a 13-stage flop delay (about 8,800 flops at full
   width) to match the 50-cycle path. A RAM through the wrapper would be
-  smaller. The delay line holds 139,776 bits at full width, because it
+  smaller. The delay line holds 142,688 bits at full width, because it
   carries `y` as well as the decisions.
 - The level estimator has no unit testbench. Its exactness is checked by the
   lane tests against the model. An `INIT` followed by a table write in the

@@ -99,7 +99,7 @@ MODEL_OBJS     := $(patsubst dv/model/%.c,$(BUILD)/model/%.o,$(MODEL_SRCS))
 MODEL_CFLAGS   := -O2 -std=gnu11 -Wall -fPIC -Idv/model -Isw \
                   -I$(VERILATOR_ROOT)/include/vltstd
 
-.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-mlse-shared synth-bm synth-level synth-ffe pnr netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
+.PHONY: octal ci lint lint-tx formal sims test coverage test-runs elab elab-tx boundary boundary-timing synth synth-acs synth-mlse synth-mlse-shared synth-bm synth-level synth-ffe pnr pnr-gate netlist-test netlist-test-tx xcheck xcheck-lane xcheck-tx_lane snr-points snr-points-8 presets mlse-scale acq-model alpha-model jitter-model mutants model clean FORCE
 .SECONDEXPANSION:
 
 ci:
@@ -1044,11 +1044,42 @@ $(call pnr_unit_line, tx_regs,      dm_tx_regs_wrap,     32,    ,              $
 $(call pnr_unit_line, level8,       dm_level_est_wrap,   32,    ,      ,        8)
 $(call pnr_unit_line, mlse_stage8,  dm_mlse_stage_wrap,  1,     ,      ,        8)
 
-pnr: FORCE
+pnr: pnr-gate FORCE
 	@rc=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || { echo "pnr-$$unit: FAILED"; rc=1; }; \
 	done; \
 	syn/pnr_table.sh $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) | tee $(BUILD)/pnr/units.md || rc=1; \
+	exit $$rc
+
+# ---- Layout gate -------------------------------------------------------------
+
+# syn/pnr_table.sh runs on each hand-written report set and must fail with
+# exactly the messages in the set's expected.txt, or pass when it is empty.
+# Run on all sets at once, it must still print a row for each and fail.
+PNR_GATE_DIR  := $(BUILD)/pnr-gate
+PNR_GATE_SETS := $(patsubst %/run.txt,%,$(sort $(wildcard dv/tests/cases/pnr/*/run.txt)))
+
+pnr-gate: FORCE
+	@mkdir -p $(PNR_GATE_DIR)
+	@rc=0; for set in $(PNR_GATE_SETS); do \
+	  name=$$(basename $$set); \
+	  if syn/pnr_table.sh $$set > $(PNR_GATE_DIR)/$$name.md 2> $(PNR_GATE_DIR)/$$name.err; \
+	  then status=pass; else status=fail; fi; \
+	  if [[ -s $$set/expected.txt ]]; then expected=fail; else expected=pass; fi; \
+	  if [[ $$status == $$expected ]] && cmp -s $$set/expected.txt $(PNR_GATE_DIR)/$$name.err; then \
+	    echo "pnr-gate $$name: $$status as expected"; \
+	  else \
+	    echo "pnr-gate $$name: FAILED ($$status)"; cat $(PNR_GATE_DIR)/$$name.err; rc=1; \
+	  fi; \
+	done; \
+	if syn/pnr_table.sh $(PNR_GATE_SETS) > $(PNR_GATE_DIR)/all.md 2> /dev/null; \
+	then status=pass; else status=fail; fi; \
+	rows=$$(tail -n +3 $(PNR_GATE_DIR)/all.md | wc -l); \
+	if [[ $$status == fail && $$rows == $(words $(PNR_GATE_SETS)) ]]; then \
+	  echo "pnr-gate all sets: fail with $$rows rows"; \
+	else \
+	  echo "pnr-gate all sets: FAILED ($$status with $$rows rows)"; rc=1; \
+	fi; \
 	exit $$rc
 
 # ---- Netlist test ------------------------------------------------------------

@@ -1,13 +1,21 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr_table.sh : table of routed units from the flow reports
+# pnr_table.sh : table and sign-off gate of routed units
 # =============================================================================
 # Usage: pnr_table.sh build/pnr/<unit> ...
 set -euo pipefail
 
+status=0
+
 fail() {
   echo "pnr_table: $*" >&2
   exit 1
+}
+
+# Missed criterion, the table goes on
+miss() {
+  echo "pnr_table: $unit: $*" >&2
+  status=1
 }
 
 # Field of a "name value" file, never empty
@@ -40,9 +48,6 @@ for work in "$@"; do
     [[ -f $file ]] || fail "no $file"
   done
 
-  # Every net routed
-  [[ $(field "$report" routed) == 1 ]] || fail "unrouted nets in $work"
-
   # Router violations after the last iteration
   drc=$(grep -oE '"detailedroute__route__drc_errors": *[0-9]+' "$route" | tail -n 1 | grep -oE '[0-9]+$') \
     || fail "no DRC count in $route"
@@ -51,11 +56,9 @@ for work in "$@"; do
   [[ $kilobytes =~ ^[0-9]+$ ]] || fail "no run time and memory in $usage"
 
   # Each value is taken on its own line, so a missing field stops the script.
-  values=()
-  for key in unit size; do
-    value=$(field "$run" $key)
-    values+=("$value")
-  done
+  unit=$(field "$run" unit)
+  size=$(field "$run" size)
+  values=("$unit" "$size")
   for key in cells macros core_area_um2 utilization_pct setup_ps_WC hold_ps_WC setup_ps_BC hold_ps_BC; do
     value=$(field "$report" $key)
     values+=("$value")
@@ -68,4 +71,23 @@ for work in "$@"; do
 
   printf '| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %.0f | %d | `%s` |\n' \
     "${values[@]}" "$drc" "$seconds" $((kilobytes / 1024)) "$command"
+
+  # Sign-off criteria
+  routed=$(field "$report" routed)
+  [[ $routed == 1 ]] || miss "unrouted nets"
+  [[ $drc =~ ^0+$ ]] || miss "$drc router DRC violations"
+
+  # The report rounds to 0.1 ps, so -0.0 stands for a slack below zero.
+  for corner in WC BC; do
+    for check in setup hold; do
+      slack=$(field "$report" "${check}_ps_$corner")
+      if [[ ! $slack =~ ^[+-]?([0-9]+(\.[0-9]*)?|\.[0-9]+)$ ]]; then
+        miss "$check slack at $corner is not a number ($slack)"
+      elif [[ $slack == -* ]]; then
+        miss "$check slack at $corner is $slack ps"
+      fi
+    done
+  done
 done
+
+exit $status

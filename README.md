@@ -666,8 +666,17 @@ insertion delay early and asked for a hold buffer on every input. Hold is
 repaired to 10 ps of slack, because routing moved repaired paths by up to
 7 ps. Routing took up to 9.3 ps of that margin, in the register file
 (+0.7 ps at the fast corner), the transmit FFE (+2.0 ps) and the
-predistortion (+1.1 ps). `syn/pnr_table.sh` reads the flow's reports and prints the table
-below, and fails on a missing report or field.
+predistortion (+1.1 ps).
+
+`syn/pnr_table.sh` reads the flow's reports and prints the table below. It
+stops at a missing report or field. Otherwise it prints the row of every
+unit and then fails if any unit has an unrouted net, a router DRC violation,
+or a setup or hold slack at either corner that is negative or not a number,
+naming the unit and the criterion on the error output. The report rounds
+slack to 0.1 ps, so -0.0 ps counts as negative. `make pnr` first runs
+`make pnr-gate`, which fails unless the script fails the hand-written report
+sets in `dv/tests/cases/pnr/` with a negative hold slack and with router DRC
+violations and passes the clean one.
 
 Every layout run is listed in the following table (slack in ps).
 Every four-state run routed every net, and the cell counts leave out tap

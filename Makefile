@@ -18,6 +18,7 @@ TESTS_LIST   := dv/tests/tests.list
 W32_LIST     := dv/tests/tests_w32.list
 S8_LIST      := dv/tests/tests_s8.list
 S8_W32_LIST  := dv/tests/tests_s8_w32.list
+W32M_LIST    := dv/tests/tests_w32m.list
 KNOWN_LIST   := dv/tests/known_issues.list
 VLT_WAIVERS  := rtl/lint/waivers.vlt
 TX_WAIVERS   := rtl/lint/waivers_tx.vlt
@@ -51,6 +52,7 @@ TESTS     := $(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(TESTS_LIST) 2>/dev/
 W32_TESTS := $(addprefix w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W32_LIST) 2>/dev/null))
 S8_TESTS  := $(addprefix s8/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_LIST) 2>/dev/null))
 S8_W32_TESTS := $(addprefix s8w32/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(S8_W32_LIST) 2>/dev/null))
+W32M_TESTS   := $(addprefix w32m/,$(shell awk '!/^[ \t]*(\#|$$)/ { print $$1 }' $(W32M_LIST) 2>/dev/null))
 
 # ---- Tools -------------------------------------------------------------------
 
@@ -286,6 +288,18 @@ $(BUILD)/lane32/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) \
 	$(call vl_build,tb_lane,$@,$(VL_COV_FLAGS) +define+TB_LANES=32 $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) \
 	  $(call f_opt,$(TB_F)) $(abspath $(MODEL_OBJS)),tb_lane at width 32)
 
+# The same lane built with DM_ASAP7_MACROS, as synthesis builds it, so the
+# RAM wrapper tiles every array over 4,096 bits onto the register file macro.
+# The macro is the model of dv/netlist, which gives no defined word for a read
+# of the address written in the same cycle. Its runs count no coverage.
+MACRO_MODEL := dv/netlist/fakeregfile_64x64.sv
+
+$(BUILD)/lane32m/sim: $(RTL_F) $(SVA_F) $(TB_F) $(MODEL_OBJS) $(SIM_VLT) $(MACRO_MODEL) \
+                      $$(wildcard $$(RTL_SRCS) $$(SVA_SRCS) $$(TB_SRCS))
+	$(call vl_build,tb_lane,$@,+define+TB_LANES=32 +define+DM_ASAP7_MACROS $(abspath $(MACRO_MODEL)) \
+	  $(call f_opt,$(RTL_F)) $(call f_opt,$(SVA_F)) $(call f_opt,$(TB_F)) \
+	  $(abspath $(MODEL_OBJS)),tb_lane at width 32 with the RAM macros)
+
 # The eight-state build (MLSE_STATES 8) at full width and at width 32. The
 # testbench passes TB_MLSE_STATES to the lane and to the model.
 S8_OPT := +define+TB_MLSE_STATES=8
@@ -385,6 +399,12 @@ $(BUILD)/test/w32/%.res: FORCE $(BUILD)/lane32/sim
 	@rm -f $(@:.res=.dat)
 	@$(call run_sim,$(BUILD)/lane32/sim,$(call test_args,$*) $(COV_RUN_FLAGS),$(W32_TIMEOUT))
 
+# Runs on the RAM macros take their arguments from their own list
+w32m_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(W32M_LIST))
+
+$(BUILD)/test/w32m/%.res: FORCE $(BUILD)/lane32m/sim
+	@$(call run_sim,$(BUILD)/lane32m/sim,$(call w32m_test_args,$*),$(W32_TIMEOUT))
+
 # Eight-state runs take their arguments from the two eight-state lists
 s8_test_args = $(shell awk '$$1 == "$(1)" { $$1 = ""; print; exit }' $(S8_LIST) $(S8_W32_LIST))
 
@@ -406,14 +426,15 @@ $(BUILD)/test/tb/unknown_test.res: FORCE $(BUILD)/lane32/sim
 	else echo "PASS" > $@; fi
 
 # Every testbench of make test
-sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(BUILD)/lane8/sim $(BUILD)/lane8_32/sim \
-      $(UNIT_SIMS) $(MODEL_SIMS)
+sims: $(OCTAL_SIM) $(BUILD)/lane/sim $(BUILD)/lane32/sim $(BUILD)/lane32m/sim $(BUILD)/lane8/sim \
+      $(BUILD)/lane8_32/sim $(UNIT_SIMS) $(MODEL_SIMS)
 
 TEST_RESULTS  := $(foreach t,$(TESTS),$(BUILD)/test/$(t).res)
 W32_RESULTS   := $(foreach t,$(W32_TESTS),$(BUILD)/test/$(t).res)
 S8_RESULTS    := $(foreach t,$(S8_TESTS) $(S8_W32_TESTS),$(BUILD)/test/$(t).res)
+W32M_RESULTS  := $(foreach t,$(W32M_TESTS),$(BUILD)/test/$(t).res)
 CHECK_NAMES   := $(addprefix model/,$(MODEL_TESTS)) $(addprefix unit/,$(UNITS)) $(TESTS) $(W32_TESTS) \
-                 $(S8_TESTS) $(S8_W32_TESTS) tb/unknown_test octal/eight_lanes
+                 $(S8_TESTS) $(S8_W32_TESTS) $(W32M_TESTS) tb/unknown_test octal/eight_lanes
 
 # Build failures are kept going (-k) and show up as failed tests.
 test: FORCE
@@ -453,8 +474,8 @@ LONG_RUNS := $(OCTAL_DIR)/eight_lanes.res \
                $(BUILD)/test/acq_jittery_p150.res $(BUILD)/test/w32/cal_conv_p0.res \
                $(BUILD)/test/w32/cal_conv_p2.res)
 
-test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(S8_RESULTS) $(BUILD)/test/tb/unknown_test.res \
-           $(UNIT_RESULTS) $(MODEL_RESULTS)
+test-runs: $(LONG_RUNS) $(TEST_RESULTS) $(W32_RESULTS) $(S8_RESULTS) $(W32M_RESULTS) \
+           $(BUILD)/test/tb/unknown_test.res $(UNIT_RESULTS) $(MODEL_RESULTS)
 
 # ---- Transmit lane -----------------------------------------------------------
 

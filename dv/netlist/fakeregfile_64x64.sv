@@ -25,11 +25,20 @@ module fakeregfile_64x64 (
     end
   end
 
-  // The PDK gives no read-during-write rule for this macro. The model returns
-  // the old word, as dm_ram_1r1w promises, and read data holds while ren_in is
-  // low.
+  // Read port
+  //
+  // The Liberty and LEF give no read-during-write behaviour, so a read of the
+  // address written at the same edge returns X, or random bits in the
+  // two-state Verilator build. A user that relies on the old or the new word
+  // then fails in simulation. Read data holds while ren_in is low.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && wen_in && raddr_in == waddr_in) begin
+`ifdef VERILATOR
+      rdata_out <= {$urandom, $urandom};
+`else
+      rdata_out <= 'x;
+`endif
+    end else if (ren_in) begin
       rdata_out <= memory[raddr_in];
     end
   end

@@ -900,9 +900,17 @@ package tb_mon_pkg;
       int unsigned value;
       int          state;
       longint      start;
+      int          mlse = 0;
 
       bring_up(0);
       env.run(200);
+
+      // +MLSE=1 runs every collection with the path select on the MLSE
+      void'($value$plusargs("MLSE=%d", mlse));
+      if (mlse) begin
+        mlse_on();
+        env.run(LANE_LATENCY + 10);
+      end
 
       // Register map and reset values, up to the level table window at 0xB00
       for (int addr = 'ha00; addr < 'hb00; addr += 4) begin

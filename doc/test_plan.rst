@@ -407,6 +407,34 @@ the model self-test ``model/mlse8`` checks the block invariant on the three
 profiles and on random streams and the saturated case at 13 and 14 metric
 bits.
 
+RAM macro build
+===============
+
+Synthesis builds the RAM wrapper with ``DM_ASAP7_MACROS``, which places every
+array of more than 4,096 bits on the ASAP7 register file macro
+``fakeregfile_64x64``. The macro's Liberty and LEF define no read-during-write
+behaviour, so no RAM user may rely on the word read from the address written
+in the same cycle. The lane testbench at width 32 is therefore also built
+with ``DM_ASAP7_MACROS`` and the macro model of ``dv/netlist``
+(``build/lane32m/sim``). That model returns X for such a read, or random bits
+in the two-state Verilator build. The tests of this build are listed in
+``dv/tests/tests_w32m.list`` and reported as ``w32m/<test>``. They count no
+coverage.
+
+The tests of the macro build are listed below.
+
+========================  =========================================================
+Test                      Content
+========================  =========================================================
+``w32m/bitexact_p0``      ``bitexact_p0`` with the path select on the slicer, so the
+                          delay line's output is compared with the model in every
+                          cycle
+``w32m/mon_hist_mlse``    ``mon_hist`` with ``+MLSE=1``, which moves the path select
+                          to the MLSE before the first collection. Samples that
+                          fall in one bin read that bin in the cycle it is
+                          written, in MLSE mode
+========================  =========================================================
+
 Formal proofs
 =============
 

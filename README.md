@@ -214,7 +214,10 @@ packages it needs and checks that the HDL tools are present.
   into the receive lane runs at width 32 (`dv/tests/loopback.list`, also
   `make loopback`). The eight-state build has its own full-width and
   width-32 testbenches and lists (`dv/tests/tests_s8.list` and
-  `dv/tests/tests_s8_w32.list`, results named `s8/` and `s8w32/`). Tests
+  `dv/tests/tests_s8_w32.list`, results named `s8/` and `s8w32/`). The
+  lane at width 32 is also built with the RAM macros and a macro model that
+  gives no defined word for a read of the address written in the same cycle
+  (`dv/tests/tests_w32m.list`, results named `w32m/`). Tests
   listed in `dv/tests/known_issues.list` are reported but do not fail the
   target.
 - `make coverage`: merges the line, branch and cover-point counts that the

@@ -518,7 +518,9 @@ last 31 bits received. While locked, every vector adds its number of bits that
 differ from the reference to ``PRBS_ERRORS`` and 1 to ``PRBS_BEATS``. A vector
 whose error count is at least ``PRBS_CFG.BURST`` (when ``BURST`` is not 0)
 unlocks the checker from the next vector on. Clearing ``CTRL.PRBS_EN`` unlocks
-the checker and holds it unlocked. The counters saturate at ``2**32 - 1``.
+the checker and holds it unlocked. A vector to which ``PRBS_EN`` 0 applies is
+never clean, so both clean vectors that lock the checker come after
+``PRBS_EN`` is set. The counters saturate at ``2**32 - 1``.
 They and the lock are reset by ``rst_n``, and the received bit history is
 cleared to 0. ``STATUS.PRBS_LOCK`` shows the outcome of vector ``v`` from
 cycle ``v + 66``, and the counters include vector ``v`` from cycle ``v + 67``.
@@ -725,8 +727,8 @@ updates at any frequency offset. The other loads of the loop state follow.
   is cleared. A write at that edge is dropped.
 
 ``rst_n`` clears ``F``, ``u``, the sum, the detector pipeline, the carried
-values and an update or ranking step not yet written. ``PH`` is kept, and
-``presetn`` clears it.
+values and an update or ranking step not yet written. ``PH`` is loaded with
+``PI_MANUAL`` as in every disabled cycle, and ``presetn`` clears it.
 
 Adaptation
 ----------
@@ -1582,8 +1584,19 @@ APB                      Transfers complete                        ``pready`` lo
 Register contents        Kept                                      Reset to their defaults
 Coefficient banks        Kept                                      Reset to the identity set
 Lane status, counters    Reset                                     Kept (``IRQ_STATUS`` is reset)
-``pi_code``, trims       Kept                                      Reset to 0
+``pi_code``, trims       ``pi_code`` follows ``PI_MANUAL``, since  Reset to 0
+                         the sequencer is disabled.
+                         ``skew_trim`` follows ``SKEW_TRIM``, or
+                         carries trim 0 while ``CAL_CTRL.ENABLE``
+                         is 1
 =======================  ========================================  ========================================
+
+With ``presetn`` low in cycle ``t``, every unit processes vector ``t + 2``
+and later with the reset values. A vector presented before cycle ``t + 2``
+can be processed partly with the old values. Settings taken at the start of a
+window or a run keep their old values until the next one starts, as given for
+the loss-of-signal windows, the SNR window, a histogram collection and a
+calibration period.
 
 Samples presented while ``rst_n`` is low count as raw samples of 0 where
 alignment reaches back to them, and as corrected samples of 0 where the FFE
@@ -1763,8 +1776,8 @@ A shadowed field reads back the value written. The lane uses it after the
 next ``UPDATE.APPLY``. ``PRBS_EN`` and ``PRBS_CFG.BURST`` apply to vector
 ``t + 2`` and later for a write in cycle ``t``, without an apply. Other fields
 act in the cycle after the write. Status and counter registers follow their
-events within a few cycles, and only the lags stated in sections 3 to 6 are
-exact.
+events within three cycles, except where sections 3 to 6 state a lag, and
+those lags are exact.
 
 Map
 ---
@@ -2120,7 +2133,7 @@ disabled. ``SEQ_STATUS``, ``SEQ_RELOCKS``, ``SEQ_LOCK_TIME``,
 ``SEQ_SCORE01``, ``SEQ_SCORE23``, ``ADAPT_UPDATES``, ``ADAPT_TARGET`` and
 ``CDR_FREQ`` are reset by ``rst_n``. ``SEQ_RANK`` and ``SEQ_EARLY`` are not
 shadowed and act in the cycle after the write, like the other sequencer
-settings. ``CDR_PHASE`` is kept through it, and ``presetn`` resets it.
+settings. ``presetn`` resets ``CDR_PHASE``.
 
 ``COEF_STATUS`` is kept through ``rst_n``, except ``PENDING``, which
 ``rst_n`` clears along with the pending commit.
@@ -2151,7 +2164,8 @@ A status bit of ``IRQ_STATUS`` is set in the cycle after its event. A change
 bit is set on every change of its status while ``presetn`` is high,
 including a change caused by ``rst_n``. An event in the same cycle as a clear
 of its bit leaves the bit set. ``irq`` is a register output, high in the
-cycle after ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common.
+cycle after ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common, and
+``presetn`` clears it at the same edge as ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 Requests that meet
 ==================

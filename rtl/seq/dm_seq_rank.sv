@@ -105,8 +105,7 @@ module dm_seq_rank
   // and without that cycle's count, and the slot only selects one, which
   // keeps the adder off the path from the ranking settings. Presets beyond
   // the ones ranked sort behind them in index order. The idle presets are
-  // the highest indices, so a ranked preset never has an idle one below it,
-  // and an idle i takes every lower j ahead of it without a score compare.
+  // the highest indices, so an idle i takes every lower j ahead of it.
   logic [PRESETS-1:0]              idle;
   logic [PRESETS-1:0][PRESETS-1:0] ahead;
   logic [PRESETS-1:0][PLACE_W-1:0] place;

@@ -1020,8 +1020,9 @@ timing at the slow corner. No settings change was tried.
 - The bit-exact netlist test (`make netlist-test`) compares only the lane
   ports, runs without timing, and has been run on `bitexact_p0` only. Cells
   are modelled from the flow's Liberty files by Yosys, and the register-file
-  macro by a model in `dv/netlist` that returns the old word when the word
-  being written is read, which the PDK leaves unspecified. A fault planted
+  macro by a model in `dv/netlist` that returns an unknown word when the
+  word being written is read, which the PDK leaves unspecified. The netlist
+  test was not run again since that model changed. A fault planted
   by hand in one compressor bit of the FFE slice (an XOR made an OR) was not
   caught by `bitexact_p0`, and whether that bit is redundant was not
   checked.

@@ -210,6 +210,17 @@ Test                      Content
                           in the acquisition gear and after lock, then one update
                           at ``MU`` 0, whose tap moves must follow ``MU`` of the
                           cycle before the update
+``rank_order_short``      Ranking of four slots on random samples cut to two by
+                          a ``COUNT`` write in the second half of slot 2. The
+                          search starts two cycles after the write, and
+                          ``SEQ_STATUS.ORDER`` holds presets 0 and 1 by their
+                          scores, then 2 and 3 by index, with preset 2 left
+                          with a partial score
+``gear_time_write``       ``GEAR_TIME`` cleared early in MLSE enable under
+                          adaptation ownership, with the sequencer checker on.
+                          MLSE enable still waits out the gear loaded at its
+                          start (528 cycles with a gear of 512), and the lane
+                          locks and stays locked
 ``los_relock``            Loss of signal mid-traffic, relock with its cause, lock
                           again after the return
 ``slip_freq``             Clock offset stepped from 0 to +150 ppm after lock,

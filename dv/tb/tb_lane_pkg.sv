@@ -401,6 +401,11 @@ package tb_lane_pkg;
     real                    symbol_phase[longint];
     int                     history = 4096;
 
+    // Samples drawn uniform in -noise_span to +noise_span in place of the
+    // channel's, while it is above 0. The channel still steps, so its
+    // vector count stays aligned with the lane cycles.
+    int                     noise_span;
+
     function new(lane_vif_t vif);
       this.vif = vif;
     endfunction
@@ -413,6 +418,9 @@ package tb_lane_pkg;
       symbol_offset[cycle] = tb_chan_symbol_offset();
       symbol_phase[cycle]  = tb_loops_symbol_phase();
       tb_chan_step(code, phase_valid ? vif.skew_trim : '0, vector);
+      if (noise_span > 0)
+        for (int p = 0; p < LANES; p++)
+          vector[SAMPLE_W*p+:SAMPLE_W] = SAMPLE_W'(tb_rand_range(-noise_span, noise_span));
       vif.adc_sample <= vector;
       if (chan_vector.exists(cycle - history)) begin
         chan_vector.delete(cycle - history);

@@ -59,11 +59,13 @@ package tb_presets_pkg;
         tb_log::error($sformatf("model header has %0d presets, the package %0d", tb_preset_count(),
                                 PRESETS));
       case (test)
-        "bank_hold":      t_bank_hold();
-        "preset_list":    t_preset_list();
-        "adapt_mu_write": t_adapt_mu_write();
-        "acq_rank_fail":  t_acq_rank_fail(p, offset, phase);
-        default:          tb_log::error($sformatf("unknown preset test '%s'", test));
+        "bank_hold":        t_bank_hold();
+        "preset_list":      t_preset_list();
+        "adapt_mu_write":   t_adapt_mu_write();
+        "acq_rank_fail":    t_acq_rank_fail(p, offset, phase);
+        "rank_order_short": t_rank_order_short();
+        "gear_time_write":  t_gear_time_write();
+        default:            tb_log::error($sformatf("unknown preset test '%s'", test));
       endcase
       env.watch_pi = 0;
     endtask
@@ -1086,6 +1088,218 @@ package tb_presets_pkg;
       check_freq(offset, "after lock");
       measure_data(1000000, "after lock", 1.0e-3);
       check_still_locked("after the BER window");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // rank_order_short
+    // -------------------------------------------------------------------------
+    // Order of a ranking of COUNT presets: the ranked ones in ascending
+    // score with ties to the lower index, the others after them by index
+    function void short_order(int score[PRESETS], int count, output int order[PRESETS]);
+      for (int i = 0; i < PRESETS; i++) order[i] = i;
+      for (int i = 1; i < count; i++) begin
+        int j = i;
+        while (j > 0 && score[order[j-1]] > score[i]) begin
+          order[j] = order[j-1];
+          j--;
+        end
+        order[j] = i;
+      end
+    endfunction
+
+    // Steps one cycle with a SEQ_STATUS read kept in flight. The lane state
+    // is that of a read whose access phase was the cycle just run (-1 when
+    // none was), and the model state is that of the cycle to come.
+    task status_step(output int lane_state, output int model_state);
+      if (!env.apb.busy()) env.apb.start(0, ADDR_SEQ_STATUS, 0, 0);
+      env.step();
+      lane_state = -1;
+      if (env.apb.done && env.apb.access_cycle == env.cycle - 1)
+        lane_state = take(env.apb.rdata, 0, 3);
+      model_state = tb_bt_seq_state();
+    endtask
+
+    // Ranking of four slots of 128 cycles cut to two by a COUNT write in the
+    // second half of slot 2. Every sample is random, so the lock test counts
+    // in every slot and preset 2 leaves ranking with a partial score.
+    localparam int SHORT_LOG2 = 6;
+    localparam int SHORT_STEP = 8;
+
+    task t_rank_order_short();
+      int          score[PRESETS];
+      int          order[PRESETS];
+      int          expected[PRESETS];
+      int          state;
+      int          model_state;
+      int          in_use;
+      int          last;
+      bit          last_valid;
+      longint      rank_start;
+      longint      written;
+      bit          err;
+
+      open(3, -1.0, 0.0);
+      env.adc.noise_span = 100;
+      reset_lane(0);
+
+      // Registers
+      env.write(tb_regs::LOS_THRESH, tb_regs::field("LOS_THRESH.LOW", COLD_LOS_LOW) |
+                tb_regs::field("LOS_THRESH.HIGH", COLD_LOS_HIGH));
+      env.write(tb_regs::LOS_TIME, tb_regs::field("LOS_TIME.WIN_LOG2", 3) |
+                tb_regs::field("LOS_TIME.ASSERT_COUNT", 1) |
+                tb_regs::field("LOS_TIME.RELEASE_COUNT", 1));
+      env.write(ADDR_SEQ_LOCK, seq_lock(4, 100, 16));
+      env.write(ADDR_SEQ_RANK, seq_rank(PRESETS, SHORT_LOG2, SHORT_STEP));
+      env.write(ADDR_SEQ_EARLY, seq_early(0, 0));
+      env.write(ADDR_CDR_CTRL, cdr_ctrl(1, 2, 32));
+      env.write(ADDR_SEQ_CTRL, seq_ctrl(1, 1) | put(3, 1, 1));
+      env.write(tb_regs::CTRL, LANE_EN);
+      enable_cycle = env.apb.access_cycle;
+
+      // First cycle of ranking
+      while (tb_bt_seq_state() != SEQ_RANK && env.cycle - enable_cycle < 2000) env.step();
+      rank_start = env.cycle;
+      read_state(state);
+      if (state != SEQ_RANK) begin
+        tb_log::error($sformatf("no preset ranking within 2000 cycles of the enable (state %s)",
+                                state_name(state)));
+        return;
+      end
+
+      // COUNT 2 in the second half of slot 2
+      written = rank_start + tb_rand_range(335, 380);
+      write_at(written, ADDR_SEQ_RANK, seq_rank(2, SHORT_LOG2, SHORT_STEP), err);
+      model_state = tb_bt_seq_state();
+      if (model_state != SEQ_RANK)
+        tb_log::error($sformatf("model in %s in the cycle after the COUNT write, expected ranking",
+                                state_name(model_state)));
+      status_step(state, model_state);
+      env.wait_apb();
+      state = take(env.apb.rdata, 0, 3);
+      tb_log::info($sformatf("COUNT 2 written at ranking timer %0d, %s read %0d cycles after it",
+                             written - rank_start, state_name(state),
+                             env.apb.access_cycle - written));
+      if (model_state != SEQ_FREQ_SEARCH)
+        tb_log::error($sformatf("model in %s two cycles after the COUNT write, expected frequency search",
+                                state_name(model_state)));
+      if (state != SEQ_FREQ_SEARCH)
+        tb_log::error($sformatf("SEQ_STATUS.STATE %s two cycles after the COUNT write, expected frequency search",
+                                state_name(state)));
+
+      // Scores and order in the search
+      env.run(8);
+      read_scores(score);
+      read_seq(state, in_use, last, last_valid, order);
+      short_order(score, 2, expected);
+      tb_log::info($sformatf("scores %0d %0d %0d %0d, order %s, preset %0d in use", score[0],
+                             score[1], score[2], score[3], order_text(order), in_use));
+      if (state != SEQ_FREQ_SEARCH)
+        tb_log::error($sformatf("scores read in %s, expected frequency search", state_name(state)));
+      if (score[2] == 0) tb_log::error("preset 2 left ranking with no partial score");
+      if (score[3] != 0) tb_log::error($sformatf("unranked preset 3 has score %0d", score[3]));
+      if (last_valid) tb_log::error("LAST_VALID set before any lock");
+      if (order != expected)
+        tb_log::error($sformatf("SEQ_STATUS.ORDER %s, expected %s", order_text(order),
+                                order_text(expected)));
+      if (in_use != expected[0])
+        tb_log::error($sformatf("preset %0d in use in the search, expected %0d", in_use,
+                                expected[0]));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // gear_time_write
+    // -------------------------------------------------------------------------
+    // GEAR_TIME cleared in MLSE enable after the counter has taken it. The
+    // counter keeps its load, so MLSE enable still waits for the gear.
+    localparam int GEAR_UNITS    = 2;
+    localparam int LOCK_WIN_LOG2 = 4;
+    localparam int MLSE_FILL     = 64;
+
+    task t_gear_time_write();
+      int unsigned gear_ctrl;
+      int unsigned status;
+      int unsigned relocks;
+      int unsigned relocks_after;
+      int          state;
+      int          lane_state;
+      int          model_state;
+      longint      entry_model = -1;
+      longint      entry_lane = -1;
+      longint      lock_model = -1;
+      longint      lock_lane = -1;
+      longint      written;
+      longint      last_window;
+      longint      expected;
+      bit          err;
+
+      bring_up(0, 0.0, 1, 1);
+      env.write(tb_regs::LOS_TIME, tb_regs::field("LOS_TIME.WIN_LOG2", 3) |
+                tb_regs::field("LOS_TIME.ASSERT_COUNT", 1) |
+                tb_regs::field("LOS_TIME.RELEASE_COUNT", 1));
+      env.write(ADDR_SEQ_LOCK, seq_lock(LOCK_WIN_LOG2, 245));
+      env.write(ADDR_SEQ_TIME, seq_time(3, 1, 2, 1));
+      set_rank_count(1);
+      gear_ctrl = (tb_reg_reset("ADAPT_CTRL", 0) & ~GEAR_TIME_MASK) | put(24, 8, GEAR_UNITS);
+      env.write(ADDR_ADAPT_CTRL, gear_ctrl);
+      enable_lane();
+
+      // First cycle of MLSE enable
+      while ((entry_model < 0 || entry_lane < 0) && env.cycle - enable_cycle < LOCK_LIMIT) begin
+        status_step(lane_state, model_state);
+        if (entry_model < 0 && model_state == SEQ_MLSE_ENABLE) entry_model = env.cycle;
+        if (entry_lane < 0 && lane_state == SEQ_MLSE_ENABLE) entry_lane = env.cycle - 1;
+      end
+      if (entry_model < 0 || entry_lane < 0) begin
+        tb_log::error($sformatf("MLSE enable not reached within %0d cycles of the enable",
+                                LOCK_LIMIT));
+        return;
+      end
+      env.wait_apb();
+      tb_log::info($sformatf("MLSE enable from cycle %0d, first read %0d cycles after the enable",
+                             entry_model - enable_cycle, entry_lane - enable_cycle));
+
+      // GEAR_TIME 0 inside the gear
+      written = entry_model + tb_rand_range(20, 150);
+      write_at(written, ADDR_ADAPT_CTRL, gear_ctrl & ~GEAR_TIME_MASK, err);
+      if (err) tb_log::error("ADAPT_CTRL write in MLSE enable refused");
+      tb_log::info($sformatf("GEAR_TIME 0 written %0d cycles into MLSE enable", written - entry_model));
+
+      // Locked, or a relock
+      while ((lock_model < 0 || lock_lane < 0) && env.cycle - entry_model < 4000) begin
+        status_step(lane_state, model_state);
+        if (lock_model < 0 && model_state == SEQ_LOCKED) lock_model = env.cycle;
+        if (lock_lane < 0 && lane_state == SEQ_LOCKED) lock_lane = env.cycle - 1;
+        if (lane_state == SEQ_WAIT_SIGNAL) break;
+      end
+      env.wait_apb();
+
+      // Path move after the fill, then the first window that ends out of the gear
+      last_window = entry_model + MLSE_FILL - 1 + (1 << LOCK_WIN_LOG2);
+      while (last_window < entry_model + 1 + 256 * GEAR_UNITS) last_window += 1 << LOCK_WIN_LOG2;
+      expected = last_window + 1 - entry_model;
+      tb_log::info($sformatf("locked %0d cycles after the start of MLSE enable (reads %0d), expected %0d",
+                             lock_model - entry_model, lock_lane - entry_lane, expected));
+      if (lock_lane < 0) begin
+        read_state(state);
+        tb_log::error($sformatf("no lock within 4000 cycles of MLSE enable (state %s)",
+                                state_name(state)));
+        return;
+      end
+      if (lock_model - entry_model != expected)
+        tb_log::error($sformatf("model in MLSE enable for %0d cycles, expected %0d",
+                                lock_model - entry_model, expected));
+      if (lock_lane - entry_lane > expected + 1 || lock_lane - entry_lane < expected - 1)
+        tb_log::error($sformatf("SEQ_STATUS reads MLSE enable for %0d cycles, expected %0d within a read",
+                                lock_lane - entry_lane, expected));
+
+      // Lock kept
+      read_relocks(relocks);
+      env.run(2000);
+      env.read(tb_regs::STATUS, status);
+      read_relocks(relocks_after);
+      if (!(status & ST_LOCKED) || relocks_after != relocks)
+        tb_log::error($sformatf("lock lost after MLSE enable, %0d relocks",
+                                relocks_after - relocks));
     endtask
   endclass
 

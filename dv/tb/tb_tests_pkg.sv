@@ -134,7 +134,9 @@ package tb_tests_pkg;
         "alpha_adapt", "dither_tie", "beta_bounds":
         t_loops();
         "false_lock", "acq_at", "slip_freq", "slip_jump": t_slip();
-        "bank_hold", "preset_list", "adapt_mu_write", "acq_rank_fail": t_presets();
+        "bank_hold", "preset_list", "adapt_mu_write", "acq_rank_fail", "rank_order_short",
+        "gear_time_write":
+        t_presets();
         default:
           if (test.substr(0, 3) == "cal_") t_cal();
           else if (test.substr(0, 3) == "mon_") t_mon();

@@ -362,7 +362,7 @@ cores.
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.4 %, branch 98.3 %, with the width-32 runs of both builds, every unit at or above 91.1 % (clock recovery lines), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 60 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds, every eight-state survivor, a branch metric at 2047, a merge event of the eight-state build and `BA` at both limits. `w32/cal_conv_p1` and `w32/los_relock` fail as known issues and leave no counts | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in all 17 runs that have one. The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1. The eight-state level estimator ran with `make xcheck-level8` and seed 1 (35,043 cells, 1,141 flops), and `xcheck-mlse_stage8` was not run | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in the 17 runs that have one, except the monitor, which fails on the current tree (see the known issues). The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1. The eight-state level estimator ran with `make xcheck-level8` and seed 1 (35,043 cells, 1,141 flops), and `xcheck-mlse_stage8` was not run | `make xcheck` |
 | Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
 | Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,113,293 cells, 133,000.6 um2, worst slack +285 ps at the slow corner, synthesis 118 s at 2.7 GB and timing 143 s at 6.4 GB, run outside `.ci/run` on 7e35838 | `make synth-mlse` |
@@ -690,7 +690,7 @@ cells.
 | Ingress | `dm_ingress_wrap`, `LANES` 32 | 33,309 | 10,610.0 | 42.6 % | +972.4 | +22.9 | +1,319.5 | +4.3 | 0 | `make pnr-ingress` |
 | FFE, shared logic | `dm_ffe_wrap`, `LANES` 32, position stubbed | 10,569 | 3,078.6 | 42.1 % | +707.2 | +45.3 | +1,216.0 | +3.6 | 0 | `make pnr-ffe_shared` |
 | FFE, one position | `dm_ffe_slice_wrap` | 22,710 | 6,063.4 | 47.1 % | +966.2 | +10.1 | +1,536.2 | +6.8 | 0 | `make pnr-ffe_position` |
-| Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 14,643 | 8,103.2 | 43.4 % | +883.9 | +28.0 | +1,272.9 | +3.9 | 0 | `make pnr-slicer` |
+| Slicer, delay line (7 RAM macros) and path select | `dm_slicer_wrap`, `LANES` 32 | 15,398 | 8,338.2 | 43.2 % | +940.0 | +23.2 | +1,292.5 | +3.2 | 0 | `make pnr-slicer` |
 | Level estimator | `dm_level_est_wrap`, `LANES` 32 | 8,914 | 2,296.8 | 42.7 % | +338.2 | +48.3 | +1,057.3 | +6.9 | 0 | `make pnr-level` |
 | Level estimator, eight states | `dm_level_est_wrap`, `LANES` 32, `STATES` 8 | 35,579 | 9,738.7 | 41.1 % | +135.3 | - | - | +10.1 | stopped | `make pnr-level8` |
 | MLSE, shared logic | `dm_mlse_wrap`, `LANES` 32, block stubbed | 2,976 | 1,534.8 | 43.6 % | +1,188.6 | +27.3 | +1,456.7 | +11.3 | 0 | `make pnr-mlse_shared` |
@@ -703,7 +703,7 @@ cells.
 | Clock recovery | `dm_cdr_wrap`, `LANES` 32 | 19,699 | 6,181.7 | 41.3 % | +198.1 | +34.2 | +1,040.1 | +9.6 | 0 | `make pnr-cdr` |
 | Adaptation, window RAM (4 RAM macros), error and target | `dm_adapt_wrap`, `LANES` 32, tap accumulators stubbed | 20,330 | 8,303.7 | 40.6 % | +163.0 | +42.1 | +964.7 | +5.8 | 0 | `make pnr-adapt` |
 | Adaptation, tap accumulators | `dm_adapt_taps_wrap` | 22,894 | 6,715.0 | 39.8 % | +49.8 | +27.3 | +727.4 | +9.3 | 0 | `make pnr-adapt_taps` |
-| Link sequencer | `dm_seq_wrap`, `LANES` 32 | 31,867 | 8,752.5 | 39.4 % | +85.9 | +69.5 | +727.7 | +6.5 | 0 | `make pnr-seq` |
+| Link sequencer | `dm_seq_wrap`, `LANES` 32 | 34,509 | 9,526.7 | 39.5 % | +110.6 | +53.5 | +726.6 | +1.0 | 0 | `make pnr-seq` |
 | TI-ADC calibration, engine and rounding | `dm_tical_wrap`, `LANES` 32, sums stubbed | 44,452 | 12,945.4 | 40.5 % | +241.1 | +23.6 | +1,100.2 | +7.6 | 0 | `make pnr-tical_engine` |
 | TI-ADC calibration, per-slice sums | `dm_tical_measure_wrap`, `LANES` 32 | 44,624 | 13,173.8 | 41.2 % | +63.1 | +23.5 | +878.7 | +8.9 | 0 | `make pnr-tical_measure` |
 | Monitor and its histogram RAM (2 RAM macros) | `dm_monitor_wrap`, `LANES` 32 | 38,785 | 14,319.5 | 41.3 % | +802.9 | +42.6 | +1,280.5 | +2.8 | 0 | `make pnr-monitor` |
@@ -715,9 +715,12 @@ cells.
 | Transmit register file | `dm_tx_regs_wrap`, `LANES` 32 | 5,186 | 1,453.4 | 45.4 % | +156.6 | +58.2 | +711.7 | +6.1 | 0 | `make pnr-tx_regs` |
 
 Every unit of both lanes is in the table, and every four-state run meets
-the criteria above. The adaptation engine and the sequencer were laid out again after the
+the criteria above. The slicer and the sequencer were laid out on the RTL of
+this release, at commits 25e106e and f185e7c, with the gate above. The
+slicer's RTL has changed since only in comments. Their hold slack at the
+fast corner (+3.2 and +1.0 ps) is positive but thin. The adaptation engine was laid out again after the
 own-loop changes, but not after the eight-state timing changes to the tap
-accumulators and the lock test. The rows of the slicer, the register file and the calibration engine
+accumulators. The rows of the register file and the calibration engine
 were laid out before the own-loop changes and have not been laid out again,
 a known issue. The flows of the transmit FFE and predistortion took 35 min
 each with 7 threads and peaked at 12.0 and 11.3 GB. The DAC output register runs with `HOLD_BUFFER_PERCENT` at 100 in
@@ -910,18 +913,34 @@ timing at the slow corner. No settings change was tried.
   as open in `dv/mutants/survivors.tsv`. Two eqy runs were made, the second
   with the skew sum and the trim step it feeds left unmatched, and the
   second ran past the 30-minute limit of `dv/mutants/run.sh` undecided.
-- Layout after the changes: `make pnr-slicer` routed every net with 0 DRC
-  and +763.0 ps setup at WC but -4.8 ps of hold at BC, so it misses the
-  criteria and its table row above is from the earlier run. `make pnr-cdr`
+- Layout after the changes: `make pnr-cdr`
   was stopped by the machine in detailed routing at 15.3 GB, after global
   routing had reached +159.7 ps. `make pnr-tical_engine` was stopped in
   detailed routing at 12.3 GB to leave the memory to CI. The register file,
-  the sequencer, the FFE
+  the FFE
   shared logic and the clock recovery were not laid out after their
-  changes, and `make netlist-test` was not rerun. The synthesis rows of the
-  changed units are `make synth-unit-seq` 36,168 cells and +322 ps,
-  `make synth-unit-regs` 23,321 cells and +1,054 ps and
+  changes, and `make netlist-test` was not rerun. Since the eight-state
+  layouts stopped before the end of detailed routing, `make pnr` fails on
+  `level8` and `mlse_stage8`. The synthesis rows of the
+  changed units are `make synth-unit-regs` 23,321 cells and +1,054 ps and
   `make synth-unit-ffe_shared` 62,273 cells and +1,173 ps.
+- `make xcheck-monitor` fails on the current tree, and failed the same way
+  before this release's RAM changes. Seven bits of the SNR signal sum stay
+  unknown through reset in Icarus, so `csr_snr_signal` and `csr_snr_db` are
+  unknown from cycle 81 (toggle stimulus) and 446 (slow stimulus). The RTL
+  resets the sum. ASAP7 has no flop with a synchronous reset, so synthesis
+  folds the reset into the adder, and for these bits the gates reduce to
+  `NOR(!q, q)` with reset low, which is 0 in silicon and unknown in the
+  simulation. The adder could take a cleared operand instead of the
+  register being cleared, which was not done.
+- The calibration engine may count an update in `CAL_UPDATES` when
+  `CAL_CTRL.ENABLE` is cleared after the snapshot of a period, where the
+  datasheet counts an update when it is made. This was found by reading the
+  RTL and is not tested.
+- The sequencer checker's slot assertions of the ranking (`a_rank_*`) are
+  skipped after any change of the sequencer settings during a ranking, so
+  a ranking shortened by a `SEQ_RANK` write is checked by its order
+  assertions and the model compare alone.
 - The transmit lane's bank-timing proofs check one or two of the 32
   positions each (a proof over four positions gave no answer in 600 s), hold
   precoding off, and check PRBS31 vectors for presence only. The chain from

@@ -362,7 +362,7 @@ cores.
 | Coverage of the RTL, bound checkers left out, unit tests and w32 lane tests of both lanes | Line 98.4 %, branch 98.3 %, with the width-32 runs of both builds, every unit at or above 91.1 % (clock recovery lines), 48 points excluded with their reasons in `dv/coverage/exclusions.txt`, all 60 cover points of the test plan hit, among them the `LEVEL_WIDE` writes of both builds, every eight-state survivor, a branch metric at 2047, a merge event of the eight-state build and `BA` at both limits. `w32/cal_conv_p1` and `w32/los_relock` fail as known issues and leave no counts | `make coverage` |
 | Full-width lane testbench, measured on a loaded machine | 29 MB of C++ and a 49 MB MLSE block library, against 638 MB before the library and the configuration file. 867 cycles per CPU second on bitexact_p0, against 170 | `make build/lane/sim`, `make build/test/bitexact_p0.res` |
 | Bit-exact lane test on the netlist of the flow's synthesis step, w32, short profile | 6,109 beats and 41 APB reads equal to the bit-true model over 6,190 cycles, `pi_code`, `skew_trim` and `irq` equal in every cycle, 0 bit errors in 6,006 beats against the transmitter. Netlist of 1,959,279 cells (synthesis 13.8 min, 4.5 GB), 175 MB of C++, 982 cycles per CPU second on a loaded machine. Run on 8844cb0, before the late-tap select became a flop | `make netlist-test` |
-| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in the 17 runs that have one, except the monitor, which fails on the current tree (see the known issues). The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer after its last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1. The eight-state level estimator ran with `make xcheck-level8` and seed 1 (35,043 cells, 1,141 flops), and `xcheck-mlse_stage8` was not run | `make xcheck` |
+| Reset from unknown values, every unit netlist at its layout width and the adaptation engine and calibration whole at width 32, in Icarus with the PDK cell models, 16 reset cycles, 2,000 cycles after, two stimuli | Every control output known in every cycle (`m_axis_tvalid` and the tuser status bits, `pready`, `pslverr`, `irq`, `pi_code`, `skew_trim`, valids, strobes, states) in the 17 runs that have one, except the monitor, which fails on the current tree (see the known issues). The MLSE stage, ACS step, FFE position and calibration sums have no control output. Run unit by unit with `make xcheck-<name>`, with seeds 1 and 2 on the other units, whose sources have not changed since, seeds 1 and 2 on the sequencer and the slicer after their last change, seed 1 on the three adaptation runs after their last change and on the calibration sums. The calibration engine and the whole calibration were run again after the correction state gained its reset, with no input held during reset, `xcheck-tical_engine` with seeds 1 and 2 and `xcheck-tical_whole` with seed 1. The eight-state level estimator ran with `make xcheck-level8` and seed 1 (35,043 cells, 1,141 flops), and `xcheck-mlse_stage8` was not run | `make xcheck` |
 | Transmit lane from unknown values, netlist of the flow's synthesis step at width 32 (77,227 cells, 5,680 flops) and each transmit unit at `LANES` 32, in Icarus, 16 reset cycles, 2,000 after, both stimuli | `s_axis_tready`, `pready`, `pslverr`, `irq` and every `dac_code` bit known in every cycle, `dac_code` 0 (squelched), in all 7 runs. The random APB traffic never sets the lane enable, so the lane stays stopped in these runs | `make xcheck-tx_lane`, `make xcheck-tx_<name>` |
 | Bit-exact transmit lane test on the netlist of the flow's synthesis step, w32 (`tx_stream`, seed 311) | 3,679 cycles and 954 APB accesses, every port equal to the bit-true model in every cycle. Netlist synthesis 5 min 15 s, 0.5 GB. Run in a clone with the transmit testbench merged, before a fix to how the rule reads its usage files | `make netlist-test-tx` |
 | MLSE, one block with the shared logic (`LANE_WIDTH` 32) | 1,113,293 cells, 133,000.6 um2, worst slack +285 ps at the slow corner, synthesis 118 s at 2.7 GB and timing 143 s at 6.4 GB, run outside `.ci/run` on 7e35838 | `make synth-mlse` |

@@ -1335,8 +1335,9 @@ port) and their trim states sum to zero, each within half a state LSB per
 slice. The ports may differ from that by the rounding of each slice.
 
 At every update edge, made or not, ``CAL_SATURATED`` takes the saturated
-slices, ``CAL_UPDATES`` counts the update when it is made, even if every
-slice is masked, and the decision level becomes::
+slices, ``CAL_UPDATES`` counts the update when it is made by the
+``CAL_CTRL`` taken at ``t = N``, even if every slice is masked or loads its
+state at that edge, and the decision level becomes::
 
     L = min(127, (sum over all 32 slices of M[s]) >> (WIN_LOG2 + 6))
 

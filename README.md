@@ -936,10 +936,6 @@ timing at the slow corner. No settings change was tried.
   `NOR(!q, q)` with reset low, which is 0 in silicon and unknown in the
   simulation. The adder could take a cleared operand instead of the
   register being cleared, which was not done.
-- The calibration engine may count an update in `CAL_UPDATES` when
-  `CAL_CTRL.ENABLE` is cleared after the snapshot of a period, where the
-  datasheet counts an update when it is made. This was found by reading the
-  RTL and is not tested.
 - The sequencer checker's slot assertions of the ranking (`a_rank_*`) are
   skipped after any change of the sequencer settings during a ranking, so
   a ranking shortened by a `SEQ_RANK` write is checked by its order

@@ -1066,8 +1066,9 @@ timing at the slow corner. No settings change was tried.
 - The fast-corner ASAP7 library has an extra non-unate arc on XOR, XNOR and
   half-adder cells that the slow-corner library lacks, and STA drops it with
   warning STA-1111.
-- CI misses the half hour: 40 min 9 s on eight cores for this tree, and
-  103 min 26 s on two for release 1.1 (19 and 59 minutes on release 1.0).
+- CI misses the half hour on eight cores. The measured results give its
+  time for this tree, and for release 1.1 on two cores (19 and 59 minutes
+  on release 1.0).
   `make mutants` takes the largest share, since 24 of the mutants build
   the width-32 receive lane again and 12 the transmit lane, one after
   another.

@@ -506,7 +506,7 @@ Proof             Property                                                  Unit
                   cycles earlier, so a path change loses, repeats or
                   shifts no symbol
 ``mlse_modulo8``  Within the spread bound of the eight-state trellis (two   ``dm_mlse_acs``       8 states,  smtbmc, yices       Unbounded,      ``make formal``
-                  largest branch metrics), the modulo compares give the                         14 bits                        combinational
+                  largest branch metrics), the modulo compares give the                           14 bits                        combinational
                   decision, new metric and low-margin flag of every state
                   that exact metrics give, with the tie rule of the tree
 ``mlse_table``    Every stage of every block of a decided vector uses the   ``dm_mlse``,          Width 32,  smtbmc, yices       Unbounded,      ``make formal``

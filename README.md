@@ -309,13 +309,15 @@ the two MLSE unit testbenches, whose file lists missed the new stage
 checker, so their mutants were undecided and coverage lacked their counts.
 It also had the time-out of `mlse_modulo8`. The file lists were fixed and
 both unit tests passed alone, and `make formal` now reports that proof as
-a known issue. A `.ci/run` on a clean clone of 039840d, the tree of this
-release apart from README changes, passed in 64 min 45 s on eight cores
-shared with a layout run and reset checks, with 166 tests passed and the
-13 known-issue failures, 94 mutants killed, 15 equivalent and 3 listed, and
-coverage of 98.9 % line and 98.6 % branch. CI was not run on two cores
-(103 min 26 s for release 1.1). CI takes longer than the half hour it aims
-at on eight cores.
+a known issue. A `.ci/run` on a clean clone of 55e37cc, the tree of this
+release apart from README changes, passed in 107 min 50 s on eight cores
+with no other job running, with 166 tests passed and the 13 known-issue
+failures (the three `s8/ber_loops_*` ones at their 900 s time-out), 94
+mutants killed, 15 equivalent and 3 listed, and coverage of 98.9 % line
+and 98.6 % branch. A run on 039840d, which differs from it in documents
+alone, took 64 min 45 s on eight cores shared with a layout run, with the
+same results. CI was not run on two cores (103 min 26 s for release
+1.1). CI takes longer than the half hour it aims at on eight cores.
 
 | Figure | Result | Target |
 |---|---|---|
